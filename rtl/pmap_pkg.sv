@@ -98,6 +98,10 @@ package pmap_pkg;
   localparam int unsigned CRC_REG_WORDS = 4;
   localparam int unsigned PARSER_ENTRY_WORDS = 4;
 
+  // context operation words
+  localparam int unsigned CTX_KEY_WORDS = 16;
+  localparam int unsigned CTX_STATE_WORDS = 8;
+
   // counters
   localparam int unsigned PORT_COUNTERS = 32;
   localparam int unsigned GLOBAL_COUNTERS = 16;
@@ -435,8 +439,6 @@ package pmap_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_FORMAT_BASE = 16'h5000;
 
   localparam int unsigned CRC_STRIDE = 'h10;
-  localparam int unsigned CTX_KEY_WORDS = 16;
-  localparam int unsigned CTX_STATE_WORDS = 8;
   localparam int unsigned PORT_COUNTER_STRIDE = 'h80;
   localparam int unsigned PARSER_STRIDE = 'h10;
   localparam int unsigned CLASS_STRIDE = 'h40;

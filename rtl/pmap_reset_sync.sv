@@ -1,0 +1,25 @@
+module pmap_reset_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk,
+    input  logic rst_n_in,
+    output logic rst_n_out
+);
+
+  if (STAGES < 2) begin : g_stage_check
+    $error("pmap_reset_sync needs at least two stages");
+  end
+
+  logic [STAGES-1:0] sync_q;
+
+  always_ff @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_n_out = sync_q[STAGES-1];
+
+endmodule
