@@ -5,17 +5,14 @@ package pmap_pkg;
   localparam int unsigned WAYS = 2;
   localparam int unsigned BUCKET_W = 1;
   localparam int unsigned STASH_DEPTH = 1;
-  localparam int unsigned SWEEP_EPOCH_SHIFT = 3;
 `elsif PMAP_LAYOUT
   localparam int unsigned WAYS = 4;
   localparam int unsigned BUCKET_W = 8;
   localparam int unsigned STASH_DEPTH = 4;
-  localparam int unsigned SWEEP_EPOCH_SHIFT = 10;
 `else
   localparam int unsigned WAYS = 4;
   localparam int unsigned BUCKET_W = 12;
   localparam int unsigned STASH_DEPTH = 32;
-  localparam int unsigned SWEEP_EPOCH_SHIFT = 14;
 `endif
 
   localparam int unsigned WAY_W = $clog2(WAYS);
@@ -449,7 +446,6 @@ package pmap_pkg;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // control and status bits
-  localparam int unsigned CTRL_ENABLE_BIT = 0;
   localparam int unsigned STATUS_INIT_DONE_BIT = 0;
   localparam int unsigned STATUS_ACTIVE_BANK_BIT = 1;
   localparam int unsigned STATUS_COMMIT_BUSY_BIT = 2;

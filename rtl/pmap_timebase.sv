@@ -1,0 +1,220 @@
+module pmap_timebase
+  import pmap_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    pipe_en,
+    output epoch_t                  timebase_epoch,
+    output logic   [LOCATION_W-1:0] timebase_sweep_ptr,
+    output logic                    timebase_stash_visit_valid,
+    output logic   [   STASH_W-1:0] timebase_stash_visit_index,
+    input  logic                    lookup_timebase_copy_wr_en,
+    input  logic   [LOCATION_W-1:0] lookup_timebase_copy_wr_addr,
+    input  logic   [     EPOCH_W:0] lookup_timebase_copy_wr_data,
+    output logic                    timebase_lookup_visit_valid,
+    output logic   [LOCATION_W-1:0] timebase_lookup_visit_location,
+    output logic   [     EPOCH_W:0] timebase_lookup_visit_entry,
+    input  logic                    lookup_timebase_invalidate_valid,
+    input  maint_t                  lookup_timebase_invalidate,
+    output logic                    timebase_lookup_invalidate_ready,
+    output logic                    timebase_ingress_maint_valid,
+    output maint_t                  timebase_ingress_maint,
+    input  logic                    ingress_timebase_maint_ready,
+    output logic                    timebase_lookup_clear_valid,
+    output logic   [  BUCKET_W-1:0] timebase_lookup_clear_bucket,
+    output logic                    timebase_init_done
+);
+
+  localparam int unsigned COPY_W = EPOCH_W + 1;
+  localparam int unsigned STRIDE_SHIFT = $clog2(STASH_STRIDE);
+  localparam int unsigned INVALIDATE_DEPTH = 4;
+  localparam int unsigned INVALIDATE_PTR_W = $clog2(INVALIDATE_DEPTH);
+  localparam int unsigned INVALIDATE_COUNT_W = $clog2(INVALIDATE_DEPTH + 1);
+  localparam logic [LOCATION_W-1:0] LAST_LOCATION = LOCATION_W'(TABLE_LOCATIONS - 1);
+  localparam logic [BUCKET_W-1:0] LAST_BUCKET = BUCKET_W'(BUCKETS - 1);
+  localparam logic [LOCATION_W-1:0] STRIDE_MASK = LOCATION_W'(STASH_STRIDE - 1);
+
+  // sweep copy word
+  typedef struct packed {
+    logic   valid;
+    epoch_t expiry;
+  } timebase_copy_entry_t;
+
+  typedef logic [INVALIDATE_PTR_W-1:0] invalidate_ptr_t;
+  typedef logic [INVALIDATE_COUNT_W-1:0] invalidate_count_t;
+
+  if ((1 << STRIDE_SHIFT) != STASH_STRIDE) begin : g_stride_check
+    $error("pmap_timebase needs a power-of-two stash stride");
+  end
+
+  if ((1 << INVALIDATE_PTR_W) != INVALIDATE_DEPTH) begin : g_queue_check
+    $error("pmap_timebase needs a power-of-two invalidate queue depth");
+  end
+
+  // clear pass, one bucket of every way per enabled cycle
+  logic                init_done_q;
+  logic [BUCKET_W-1:0] clear_bucket_q;
+  logic                clear_write;
+
+  assign clear_write = !init_done_q && pipe_en;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q    <= 1'b0;
+      clear_bucket_q <= '0;
+    end else if (clear_write) begin
+      clear_bucket_q <= clear_bucket_q + 1'b1;
+      if (clear_bucket_q == LAST_BUCKET) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign timebase_lookup_clear_valid = clear_write;
+  assign timebase_lookup_clear_bucket = clear_bucket_q;
+  assign timebase_init_done = init_done_q;
+
+  // sweep pointer and epoch
+  logic   [LOCATION_W-1:0] sweep_ptr_q;
+  epoch_t                  epoch_q;
+  logic                    sweep_step;
+
+  assign sweep_step = init_done_q && pipe_en;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_ptr_q <= '0;
+      epoch_q     <= '0;
+    end else if (sweep_step) begin
+      if (sweep_ptr_q == LAST_LOCATION) begin
+        sweep_ptr_q <= '0;
+        epoch_q     <= epoch_q + 1'b1;
+      end else begin
+        sweep_ptr_q <= sweep_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  assign timebase_sweep_ptr = sweep_ptr_q;
+  assign timebase_epoch = epoch_q;
+
+  // stash visit
+  assign timebase_stash_visit_valid = init_done_q && ((sweep_ptr_q & STRIDE_MASK) == '0);
+
+  if (STASH_DEPTH > 1) begin : g_stash_index
+    assign timebase_stash_visit_index = sweep_ptr_q[LOCATION_W-1:STRIDE_SHIFT];
+  end else begin : g_single_stash
+    assign timebase_stash_visit_index = '0;
+  end
+
+  // sweep copy, one bank per way
+  logic                 [   WAY_W-1:0] sweep_way;
+  logic                 [BUCKET_W-1:0] sweep_bucket;
+  logic                 [   WAY_W-1:0] lookup_write_way;
+  logic                 [BUCKET_W-1:0] lookup_write_bucket;
+  logic                 [BUCKET_W-1:0] copy_write_bucket;
+  timebase_copy_entry_t                copy_write_entry;
+  logic                 [  COPY_W-1:0] copy_read_data      [WAYS];
+
+  assign sweep_way = sweep_ptr_q[LOCATION_W-1-:WAY_W];
+  assign sweep_bucket = sweep_ptr_q[BUCKET_W-1:0];
+  assign lookup_write_way = lookup_timebase_copy_wr_addr[LOCATION_W-1-:WAY_W];
+  assign lookup_write_bucket = lookup_timebase_copy_wr_addr[BUCKET_W-1:0];
+  assign copy_write_bucket = clear_write ? clear_bucket_q : lookup_write_bucket;
+  assign copy_write_entry = clear_write ? '0 : lookup_timebase_copy_wr_data;
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_copy_way
+    localparam logic [WAY_W-1:0] WAY_INDEX = WAY_W'(unsigned'(way));
+
+    logic read_en;
+    logic write_en;
+
+    assign read_en = init_done_q && (sweep_way == WAY_INDEX);
+    assign write_en = clear_write || (lookup_timebase_copy_wr_en && (lookup_write_way == WAY_INDEX));
+
+    pmap_ram_1r1w #(
+        .DEPTH(BUCKETS),
+        .WIDTH(COPY_W)
+    ) u_copy_ram (
+        .clk     (clk),
+        .stage_en(pipe_en),
+        .rd_en   (read_en),
+        .rd_addr (sweep_bucket),
+        .rd_data (copy_read_data[way]),
+        .wr_en   (write_en),
+        .wr_addr (copy_write_bucket),
+        .wr_data (copy_write_entry)
+    );
+  end
+
+  // visit pipeline, aligned with the two-cycle read
+  // A visit returns the word as it was before its read cycle. A lookup write to
+  // the same location in that cycle or the next is not in the visit data.
+  logic                  visit_valid_s1;
+  logic                  visit_valid_s2;
+  logic [LOCATION_W-1:0] visit_location_s1;
+  logic [LOCATION_W-1:0] visit_location_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_valid_s1 <= 1'b0;
+      visit_valid_s2 <= 1'b0;
+    end else if (pipe_en) begin
+      visit_valid_s1 <= init_done_q;
+      visit_valid_s2 <= visit_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      visit_location_s1 <= sweep_ptr_q;
+      visit_location_s2 <= visit_location_s1;
+    end
+  end
+
+  assign timebase_lookup_visit_valid = visit_valid_s2;
+  assign timebase_lookup_visit_location = visit_location_s2;
+  assign timebase_lookup_visit_entry = copy_read_data[visit_location_s2[LOCATION_W-1-:WAY_W]];
+
+  // invalidate queue towards the maintenance slots
+  maint_t            invalidate_queue   [INVALIDATE_DEPTH];
+  invalidate_ptr_t   invalidate_head_q;
+  invalidate_ptr_t   invalidate_tail_q;
+  invalidate_count_t invalidate_count_q;
+  logic              invalidate_push;
+  logic              invalidate_pop;
+
+  assign timebase_lookup_invalidate_ready = pipe_en && init_done_q &&
+      (invalidate_count_q != invalidate_count_t'(INVALIDATE_DEPTH));
+  assign invalidate_push = lookup_timebase_invalidate_valid && timebase_lookup_invalidate_ready;
+  assign timebase_ingress_maint_valid = (invalidate_count_q != '0);
+  assign timebase_ingress_maint = invalidate_queue[invalidate_head_q];
+  assign invalidate_pop = timebase_ingress_maint_valid && ingress_timebase_maint_ready && pipe_en;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      invalidate_head_q  <= '0;
+      invalidate_tail_q  <= '0;
+      invalidate_count_q <= '0;
+    end else if (pipe_en) begin
+      if (invalidate_push) begin
+        invalidate_tail_q <= invalidate_tail_q + 1'b1;
+      end
+      if (invalidate_pop) begin
+        invalidate_head_q <= invalidate_head_q + 1'b1;
+      end
+      if (invalidate_push && !invalidate_pop) begin
+        invalidate_count_q <= invalidate_count_q + 1'b1;
+      end else if (invalidate_pop && !invalidate_push) begin
+        invalidate_count_q <= invalidate_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (invalidate_push) begin
+      invalidate_queue[invalidate_tail_q] <= lookup_timebase_invalidate;
+    end
+  end
+
+endmodule
