@@ -1,0 +1,227 @@
+Pirongia-MAP architecture
+=========================
+
+Pirongia-MAP is one synchronous pipeline. It takes one packet header, one maintenance operation or a
+bubble per enabled cycle from the two ingress ports, classifies the packet, looks up and updates its
+context, rewrites the header and rejoins it with its payload 48 cycles after admission. Payload
+beats never enter the pipeline. They wait in a per-port buffer and are realigned behind the new
+header on the way out. The whole block runs on one clock (575 MHz, 1.739 ns) with one asynchronous
+active-low reset, so there is no clock-domain crossing. What the ports and registers show is
+specified in the interface document. This page covers how the block is built.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Unit
+     - Top module
+     - Work
+   * - Ingress slot scheduler and header splitter
+     - ``pmap_ingress``
+     - Slot frame, per-port 3-beat header window, beat credits, payload buffer writes, maintenance
+       slot arbitration between the control plane and the sweep.
+   * - Programmable parser
+     - ``pmap_parser``
+     - Six TCAM-driven layers (``pmap_parser_layer``) that fill the packet header vector.
+   * - Profile classifier
+     - ``pmap_classifier``
+     - Ternary match on the classification key, mode and profile per flow.
+   * - Context lookup
+     - ``pmap_lookup``
+     - Four-way hashed exact match, one read per way in parallel, 32-entry stash CAM, in-flight
+       key-table writes, learning.
+   * - Stateful context engine
+     - ``pmap_ctx_engine``
+     - State read, forwarding from younger stages, the one-cycle update, write-back four stages
+       after
+       the read.
+   * - Compress action unit
+     - ``pmap_compress``
+     - LSB encoding, format choice by context state, packing through the format table.
+   * - Decompress action unit
+     - ``pmap_decompress``
+     - Unpacking ahead of the lookup, interval decoding, header field reconstruction.
+   * - CRC action unit
+     - ``pmap_crc``
+     - CRC-3, 7, 8 and 32 over the header image, the three repair candidates, the constant
+       generator run at commit.
+   * - Deparser and payload realigner
+     - ``pmap_deparser``, ``pmap_realigner``
+     - Header rebuild from the header vector and the parked header bytes, 512-bit byte shifter
+       that joins the payload.
+   * - Egress buffer and per-port release
+     - ``pmap_egress``
+     - Skid buffers and the registered global pipeline enable.
+   * - Time base and timeout sweep
+     - ``pmap_timebase``
+     - Post-reset clear, sweep pointer and epoch, sweep copy, invalidate queue.
+   * - Control plane
+     - ``pmap_ctrl``
+     - AXI4-Lite slave, banked tables and commit, context operations, counters, interrupts.
+
+Shared code is ``pmap_pkg`` (widths, enums, packed structs, register map, build configurations),
+``pmap_top``, the RAM wrapper ``pmap_ram_1r1w``, the reset synchronizer ``pmap_reset_sync`` and the
+TCAM modules ``pmap_tcam_match`` and ``pmap_tcam_pick`` shared by the parser and the classifier. Every
+assertion lives in a ``pmap_<unit>_checker`` module bound to its unit.
+
+Stage map
+---------
+
+Every pipeline flop is enabled by ``pipe_en``, so an egress stall freezes all stages together and
+latency is counted in enabled cycles. A unit that finishes early pads with registers, so every packet
+spends the same number of stages in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Stages
+     - Unit
+     - Work
+   * - S0
+     - ingress
+     - Header vector, port, ``tuser``, sampled ``tod``, frame length if known, bank bit, tag. Header
+       bytes written to the header buffer at the tag.
+   * - S1 to S12
+     - parser
+     - Six layers of two stages: byte select and TCAM match, then extract and next offset.
+   * - S13 to S15
+     - classifier, lookup, decompress
+     - Classification TCAM, flow key and the four way hashes, compressed-header unpacking.
+   * - S16 to S19
+     - lookup, CRC
+     - Key-table read issued at S16, data at S18, compare, stash, in-flight writes, timeout status,
+       learn decision. IR CRC finished. Context ID known at S19.
+   * - S20 to S23
+     - context engine, CRC
+     - State read issued at S21, data at S23, everything the update needs that does not depend on an
+       older packet of the same context.
+   * - S24 to S25
+     - context engine
+     - The update, with forwarding from S26 to S28 and one step of speculation on the packet at
+       S25. State write issued at S25.
+   * - S25 to S34
+     - compress, decompress, CRC
+     - Encoding or reconstruction, output CRC, format packing.
+   * - S35 to S41
+     - deparser
+     - Header buffer read, header rebuild, IPv4 header checksum.
+   * - S42 to S48
+     - realigner, egress
+     - Payload reads, byte shift, merge. First egress beat at S48.
+
+The budget is one 32-bit add or one 16x16 multiply per stage at the slow corner. No stage holds a
+loop that searches a RAM, a divide, or a priority search wider than a 64-entry TCAM. The
+decompressor's update is split over S24 and S25: at S24 each packet decodes its four candidates
+against each of the five outcomes its same-context predecessor can have, and at S25 it picks its
+verdict with the predecessor's registered one.
+
+The parser holds the 128-byte header vector in flops through S12 only. After S12 only the packet
+header vector and the per-packet control travel in flops, and the deparser reads the parked header
+bytes back at S35.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 30 28
+
+   * - Memory
+     - Type
+     - Full build
+     - Layout build
+   * - Key table, one per way
+     - 1R1W
+     - 4,096 x key word
+     - 256 x key word
+   * - Context state
+     - 1R1W
+     - 16,384 x 256, stash state in flops
+     - 1,024 x 256
+   * - Sweep copy (valid, expiry epoch), one per way
+     - 1R1W
+     - 4,096 x 17
+     - 256 x 17
+   * - Header buffer
+     - 1R1W
+     - 64 x 1,024
+     - 64 x 1,024
+   * - Payload buffer, one per port
+     - 1R1W
+     - 64 x 577
+     - 64 x 577
+   * - Tables, both banks
+     - flops
+     - carrier 256 x 32, parser 16 x 128, classifier 16 x 512, profile 8 x 256, format 16 x 128,
+       CRC 4 x 128
+     - same
+
+Every array over 4,096 bits goes through ``pmap_ram_1r1w``. Its simulation model has a two-cycle
+read latency and returns old data on a read of the address written in the same cycle. With
+``PMAP_ASAP7_MACROS`` defined it tiles the ASAP7 1R1W register-file macros (128 x 64, 64 x 64 and
+32 x 46), and smaller arrays stay in flops.
+
+Build configurations
+--------------------
+
+One define selects the configuration, and every size derives from it in ``pmap_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Build
+     - Define
+     - Use
+   * - Full
+     - none
+     - 16,384 contexts as 4 ways of 4,096 buckets, 32-entry stash. Simulation, lint and ``make
+       synth``.
+   * - Layout
+     - ``PMAP_LAYOUT``
+     - 1,024 contexts as 4 ways of 256 buckets, 4-entry stash. ``make pnr``, from the same
+       configuration and SDC as the full build.
+   * - Proof
+     - ``PMAP_PROOF``
+     - 2 ways of 2 buckets and one stash entry. SymbiYosys proofs and the small-build tests.
+
+Table depths other than the context memories are the same in all three.
+
+What runs where
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 58
+
+   * - Target
+     - Tool
+     - Work
+   * - ``make lint``
+     - Verilator, slang
+     - ``-Wall`` lint of the full and layout builds. In CI.
+   * - ``make test``
+     - Verilator
+     - Unit testbenches and the top-level testbench on fixed seeds, assertions on, against the
+       transaction model in ``dv/tlm``. Traffic comes from ``dv/scripts`` (scapy) into
+       ``dv/tests/cases``. In CI.
+   * - ``make elab``
+     - Yosys (``read_slang``)
+     - Reads the whole design and reports latches, loops and undriven or multiply driven nets. In
+       CI.
+   * - ``make model``
+     - rumur
+     - Murphi model of the lookup and context pipeline in ``dv/model``. Outside CI.
+   * - formal, coverage, mutants
+     - SymbiYosys, Verilator
+     - Join CI once every unit runs at the top level. Mutants join unit by unit.
+   * - ``make synth``
+     - Yosys, OpenROAD
+     - Full-size synthesis and timing on ASAP7. Outside CI.
+   * - ``make pnr``
+     - OpenROAD flow
+     - Layout build to routed design, both corners. Outside CI, before a release.

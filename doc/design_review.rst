@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete
+cases through it. Rows 1 to 10 are the faults of that review and rows 11 to 15 those of a second
+review of the fixed plan. Each row gives the failing case, its severity, the fix now in the
+specification and the test or run that covers it. A cover marked "planned" names a test of the
+context path that is not yet written, so no row claims a check that does not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Flow B learns the location that timed-out flow A held, or any location after reset. The state
+       read returns A's full state or garbage and no older packet matches, so B's first packet is
+       packed in a small format against A's references.
+     - Data corruption
+     - A packet that learned its entry starts from a fresh start state and ignores both the RAM word
+       and the forwarding window.
+     - planned: ``top_learn_reuse``, planned: proof that nothing is compressed from the none state
+   * - 2
+     - The far end reuses CID c for flow B, sends an IR and a compressed packet two cycles later.
+       The
+       lookup hits A's word, nothing rewrites its static fields, and the compressed packet passes its
+       CRC but is rebuilt with A's addresses.
+     - Data corruption
+     - Every decompression IR rewrites its key word as an insert, tracked in flight, and younger
+       packets see the newest word. The IR's CRC is finished by S19.
+     - planned: ``top_cid_reuse``
+   * - 3
+     - A timeout wrote nothing, so after 65,536 epochs (1.87 s) an idle entry looks freshly touched.
+       A returning flow hits stale state, a key can match in two ways and the timeout is counted
+       twice.
+     - Data corruption
+     - The sweep sends a conditional invalidate through a maintenance slot, retries on later passes
+       and counts the timeout when the invalidate executes. The lookup treats the entry as free from
+       its timing-out visit on.
+     - planned: ``top_epoch_wrap`` in the proof build, planned: ``model ctx pipeline``
+   * - 4
+     - Flow A hits just before the sweep visits its entry and its expiry write lands later. Packet B
+       of the same flow, two cycles behind, reads the old expiry after the visit, finds the entry
+       free and learns it again over A's update.
+     - Data corruption, lost packet
+     - Every key-table write, the touch included, stays in the in-flight table until a read can see
+       it, and both the lookup and the sweep consult it.
+     - planned: ``top_timeout_race``, planned: ``model ctx pipeline``
+   * - 5
+     - Per-context CRC terms of the static fields were to be stored. After a new polynomial is
+       committed every stored term is stale.
+     - Data corruption
+     - No CRC value is stored. The static term is computed per packet with the constants of the
+       packet's own bank.
+     - ``top_commit_inflight`` (bank per packet), planned: ``top_crc_commit``
+   * - 6
+     - With strict alternation a 65-byte frame that may grow by 64 bytes reserves three beats and
+       waits four cycles for its next slot, 143.8 Mpps against 147.1 Mpps needed. At the bare byte
+       rate, 192.3 Mpps x 3 beats exceeds the 575 M beats per second of one port.
+     - Missed requirement
+     - A port lends its unused slot to the other port and the owner always wins its own. The
+       bare-rate
+       band of 65 to 69 bytes with 64-byte growth is listed as a known limit.
+     - ``test-ingress``, ``top_shaping_lending``, planned: ``top_throughput``
+   * - 7
+     - The decompressor's one-cycle update (forwarding, decode add, CRC tree, compare, pick,
+       reference mux) needs 1.9 to 2.8 ns at the slow corner against 1.739 ns.
+     - Timing failure
+     - The update spans S24 and S25 with one step of speculation on the same-context packet ahead:
+       twenty decodes at S24, twenty CRC compares selected by the predecessor's registered verdict
+       at S25.
+     - planned: ``top_decomp_back_to_back``, planned: forwarding proof, planned: ``make synth``
+       timing of the context engine
+   * - 8
+     - The sweep covers 16,384 locations but there are 16,416 contexts, so stash entries never time
+       out and a full stash stays full.
+     - Missed requirement
+     - Stash entry i is checked when the pointer passes i x 512, in the same pass.
+     - planned: ``top_stash_timeout``
+   * - 9
+     - A 1,175-byte compressed frame is admitted after three beats with its length unknown, so the
+       IPv4 total length, UDP length and checksum cannot be inferred in time.
+     - Data corruption
+     - Only a frame that ends inside the header window may use a format without a length field.
+     - ``top_passthrough_sizes`` and ``test-realigner`` (sizes across the window), planned:
+       ``top_length_formats``
+   * - 10
+     - The sweep copy holds no profile, so neither the sweep nor a packet of another profile can
+       apply
+       the right limit, and an RTP packet could treat a live UDP entry as free.
+     - Data corruption
+     - The key word and sweep copy hold the expiry epoch (touch epoch plus the profile's timeout).
+     - planned: ``top_two_timeouts``
+   * - 11
+     - The timestamp offset changes (start of a talk spurt) in a packet that is lost. The next
+       packet
+       carries only sequence bits, the CRC covers only the sequence number and carried fields, and
+       it passes while the timestamp is rebuilt with the old offset.
+     - Data corruption
+     - Every compressed format's CRC image includes ``TS_scaled - SN`` and ``IP_ID - SN``, carried
+       or
+       not, and the compressor sends a changed offset for the whole loss window.
+     - planned: ``top_offset_change``
+   * - 12
+     - The compressor picks the LSB width from the previous packet alone. After a loss burst the far
+       end's reference is older, the value decodes outside its interval, and a CRC-3 passes one such
+       packet in eight.
+     - Data corruption
+     - Widths come from a conservative minimum and maximum over at least the loss window, kept as
+       two
+       alternating blocks of loss-window length in the context.
+     - planned: ``top_loss_bursts``
+   * - 13
+     - A short frame whose IP or UDP length does not match its frame (trailing bytes, or a truncated
+       packet) is sent without a length field. The far end infers the lengths from the frame and
+       rebuilds a header that differs from the original.
+     - Data corruption
+     - A length-less format needs a frame that ends inside the header window and IP and UDP lengths
+       equal to what the far end will infer. Otherwise a length-carrying format is used.
+     - planned: ``top_length_formats``
+   * - 14
+     - Software writes a table during a commit, before the copy into the shadow bank. The copy
+       overwrites the write, or the write lands in a bank that packets still read.
+     - Data corruption
+     - The shadow bank is closed to writes from the commit until the copy has finished
+       (``STATUS.shadow_locked``, SLVERR).
+     - ``test-ctrl``, ``top_commit_inflight``
+   * - 15
+     - The touch epoch is stored and compared at any visit. A touch just after the pointer passed
+       the
+       entry times out after less than T sweeps, and a visit that misses the exact epoch never
+       retries.
+     - Missed requirement
+     - A touch stores the current epoch plus the timeout, plus one when the pointer has passed the
+       entry's location. The entry expires at the visit of that epoch and is retried while still
+       valid, so a timeout falls between T and T + 1 sweeps after the last touch.
+     - planned: ``top_timeout_bounds``, planned: ``model ctx pipeline``

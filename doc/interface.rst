@@ -1,0 +1,2270 @@
+Pirongia-MAP interface
+======================
+
+Pirongia-MAP is a programmable match-action header-compression pipeline. It has two 512-bit
+AXI4-Stream ingress ports (port 0 terrestrial, port 1 satellite), two egress ports of the same
+width and an AXI4-Lite control port. Every packet is parsed, classified and, where its flow asks
+for it, looked up in a table of per-flow compression contexts. It then leaves compressed,
+decompressed or unchanged. Egress port N carries the packets of ingress port N in the order they
+arrived, and every egress packet carries a metadata word that gives its context, format, CRC outcome
+and the reason for any pass-through.
+
+A packet's header is admitted into one shared pipeline at stage S0. Its first egress beat is
+released at stage S48, exactly 48 enabled cycles later, whether the packet was compressed,
+decompressed, repaired, passed through or dropped. The payload never enters the pipeline. It waits in
+a per-port payload buffer and is joined to the rebuilt header on the way out, so a gap between
+ingress beats reappears as a gap of the same length on egress. An egress stall freezes the whole
+block through one registered pipeline enable, and all timing in this document is counted in enabled
+cycles.
+
+Admission is shaped per port in whole egress beats, with a growth allowance per carrier, so the
+egress schedule can never be overrun. Excess traffic is held off with ``tready``. No error stalls the
+pipeline. A faulty packet is removed at its fixed time, its buffer space is freed at once and it is
+counted under one drop reason.
+
+The compressed formats are proprietary. They are written as table programs in a robust
+unidirectional style: the compressor repeats every change for a configurable loss window, encodes
+sequence fields as window-based least significant bits, and covers each compressed header with a
+CRC of 3, 7, 8 or 32 bits whose polynomial and initial value are registers. The decompressor tries
+up to three repair candidates when the CRC fails. The formats make no claim to interoperate with any
+RFC profile.
+
+Software writes a shadow bank of every table and commits it atomically. Context insert, delete and
+readout, counters and interrupts complete the control plane.
+
+Everything runs on one clock (575 MHz) with one asynchronous active-low reset.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 8 54
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 575 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset. Deassertion is synchronized inside (two flops).
+   * - ``s0_axis_tvalid``, ``s1_axis_tvalid``
+     - in
+     - 1
+     - Ingress valid, port 0 (terrestrial) and port 1 (satellite).
+   * - ``s0_axis_tready``, ``s1_axis_tready``
+     - out
+     - 1
+     - Ingress ready (see `Ingress ready`_).
+   * - ``s0_axis_tdata``, ``s1_axis_tdata``
+     - in
+     - 512
+     - Byte ``i`` of a beat is in bits ``8i+7:8i``. Byte 0 comes first in the frame.
+   * - ``s0_axis_tkeep``, ``s1_axis_tkeep``
+     - in
+     - 64
+     - Contiguous from bit 0. Only the last beat of a frame may be partial.
+   * - ``s0_axis_tlast``, ``s1_axis_tlast``
+     - in
+     - 1
+     - Last beat of a frame.
+   * - ``s0_axis_tuser``, ``s1_axis_tuser``
+     - in
+     - 73
+     - Ingress sideband (`Ingress tuser`_), sampled on the first beat of a frame.
+   * - ``m0_axis_tvalid``, ``m1_axis_tvalid``
+     - out
+     - 1
+     - Egress valid. Egress port N carries ingress port N's packets.
+   * - ``m0_axis_tready``, ``m1_axis_tready``
+     - in
+     - 1
+     - Egress ready.
+   * - ``m0_axis_tdata``, ``m1_axis_tdata``
+     - out
+     - 512
+     - As on ingress.
+   * - ``m0_axis_tkeep``, ``m1_axis_tkeep``
+     - out
+     - 64
+     - As on ingress.
+   * - ``m0_axis_tlast``, ``m1_axis_tlast``
+     - out
+     - 1
+     - Last beat of a frame.
+   * - ``m0_axis_tuser``, ``m1_axis_tuser``
+     - out
+     - 105
+     - Egress sideband (`Egress tuser`_).
+   * - ``tod``
+     - in
+     - 64
+     - Time of day from the modem's time unit, same clock domain, sampled at S0.
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - 
+     - 
+     - AXI4-Lite slave: ``awaddr`` and ``araddr`` 16 bits, data 32 bits, ``wstrb`` 4 bits,
+       ``awprot`` and ``arprot`` accepted and ignored (`Control port`_).
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, registered from ``|(IRQ_STATUS & IRQ_ENABLE)`` one cycle later.
+
+Frames are IP packets, optionally behind a fixed encapsulation that the parser program skips. The
+block is specified for frames of 64 bytes and longer and accepts shorter ones. A frame may be up to
+16,383 bytes long.
+
+Ingress tuser
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Description
+   * - 7:0
+     - ``carrier``
+     - Carrier ID, indexes the carrier table.
+   * - 8
+     - ``direction``
+     - Direction bit, used only in the classification key.
+   * - 72:9
+     - ``tod``
+     - Time-of-day stamp of the frame, passed to egress unchanged.
+
+Egress tuser
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Description
+   * - 72:0
+     - ``user``
+     - The ingress ``tuser`` of the packet, unchanged.
+   * - 104:73
+     - ``meta``
+     - Metadata word, below. It is the same on every beat of a packet, except
+       ``length_mismatch``, which is zero on every beat but the last.
+
+The metadata word (``meta_t``, ``tuser[104:73]``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Field
+     - Description
+   * - 14:0
+     - ``ctx_id``
+     - Context ID used by the packet (`Context ID`_). Zero when ``ctx_valid`` is clear.
+   * - 15
+     - ``ctx_valid``
+     - The packet was processed against a context.
+   * - 19:16
+     - ``format``
+     - Format table index sent (compression) or received (decompression). Zero for pass-through.
+   * - 22:20
+     - ``crc_outcome``
+     - CRC outcome, below.
+   * - 26:23
+     - ``reason``
+     - Reason code, below.
+   * - 28:27
+     - ``mode``
+     - What was done to the packet, below.
+   * - 29
+     - ``length_mismatch``
+     - On the last beat: the frame's length contradicts the length its IP header states
+       (`Length mismatch`_).
+   * - 31:30
+     - reserved
+     - Zero.
+
+.. list-table:: ``mode`` values
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``MODE_PASS``
+     - Left unchanged.
+   * - 1
+     - ``MODE_COMPRESS``
+     - Compressed (IR, IR-DYN or a compressed format).
+   * - 2
+     - ``MODE_DECOMPRESS``
+     - Decompressed.
+   * - 3
+     - ``MODE_RESERVED``
+     - Never sent. In a carrier entry or classifier result it acts as ``MODE_PASS``.
+
+.. list-table:: ``crc_outcome`` values
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``CRC_NOT_CHECKED``
+     - No CRC was checked (pass-through and compression).
+   * - 1
+     - ``CRC_PASS``
+     - Decompression: the primary decode passed.
+   * - 2
+     - ``CRC_REPAIR_WRAP``
+     - Passed on the sequence wraparound candidate.
+   * - 3
+     - ``CRC_REPAIR_PREV``
+     - Passed on the previous reference candidate.
+   * - 4
+     - ``CRC_REPAIR_STRIDE``
+     - Passed on the stride correction candidate.
+   * - 5
+     - ``CRC_FAIL``
+     - Every candidate failed. The packet is dropped, so this code is counted, never sent.
+
+.. list-table:: ``reason`` values and the per-port counter each bumps
+   :header-rows: 1
+   :widths: 7 25 26 42
+
+   * - Code
+     - Name
+     - Counter
+     - Meaning
+   * - 0
+     - ``REASON_NONE``
+     - ``CNT_TX_COMPRESS`` or ``CNT_TX_DECOMPRESS``
+     - Compressed or decompressed normally.
+   * - 1
+     - ``REASON_PASS_CONFIG``
+     - ``CNT_PASS_CONFIG``
+     - Carrier disabled, or carrier or flow configured for pass-through.
+   * - 2
+     - ``REASON_PASS_NO_ROOM``
+     - ``CNT_PASS_NO_ROOM``
+     - Learning found no free location for a new context.
+   * - 3
+     - ``REASON_PASS_GROWTH``
+     - ``CNT_PASS_GROWTH``
+     - The processed frame would need more egress beats than were reserved.
+   * - 4
+     - ``REASON_PASS_PROFILE``
+     - ``CNT_PASS_PROFILE``
+     - The packet does not fit its profile (`Outcome checks`_).
+   * - 5
+     - ``REASON_DROP_PARSE``
+     - ``CNT_DROP_PARSE``
+     - Parse status ``PARSE_UNMATCHED`` or ``PARSE_TOO_LONG``.
+   * - 6
+     - ``REASON_DROP_TRUNC``
+     - ``CNT_DROP_TRUNC``
+     - Parse status ``PARSE_TRUNCATED``.
+   * - 7
+     - ``REASON_DROP_LENGTH``
+     - ``CNT_DROP_LENGTH``
+     - Over its class's maximum header or packet length.
+   * - 8
+     - ``REASON_DROP_NO_CTX``
+     - ``CNT_DROP_NO_CTX``
+     - IR-DYN or compressed packet with no matching context.
+   * - 9
+     - ``REASON_DROP_CTX_STATE``
+     - ``CNT_DROP_CTX_STATE``
+     - The context cannot take this packet (state or kind).
+   * - 10
+     - ``REASON_DROP_FORMAT``
+     - ``CNT_DROP_FORMAT``
+     - Unknown or malformed compressed header.
+   * - 11
+     - ``REASON_DROP_CRC``
+     - ``CNT_DROP_CRC``
+     - CRC failed after every repair candidate.
+
+Codes 12 to 15 are never used. A pass also counts in ``CNT_TX_PASS`` and every packet sent in
+``CNT_TX_PACKETS`` (`Counters`_).
+
+Admission and shaping
+---------------------
+
+Slot frame
+~~~~~~~~~~
+
+A 6-bit frame count starts at zero after reset and advances in every enabled cycle. Even counts
+belong to port 0 and odd counts to port 1. Counts 30 and 63 are maintenance slots, one in every 32
+cycles, taken alternately from the two ports' turns. Each port therefore owns 31 slots in every 64
+cycles.
+
+In a packet slot the owner is admitted if it offers a header. Otherwise the other port is admitted if
+it offers one (the slot is lent), and otherwise the slot is empty. The owner always wins its own
+slot, so each port keeps its share whatever the other port does. A maintenance slot carries a
+pending control-plane context operation or a sweep invalidate, alternating between the two when both
+wait, and is never lent. The header or operation chosen in a slot enters S0 in the next enabled
+cycle.
+
+Header window
+~~~~~~~~~~~~~
+
+Each port holds at most the first three beats of its next packet. It offers the header when it holds
+three beats or the frame's last beat, whichever comes first, when its credit counter is zero and
+after the post-reset clear has finished. The header vector handed to the parser is the first 128
+bytes of the frame, with bytes past the frame end read as zero. A frame whose last beat is inside
+the window (192 bytes or less) has a known length at admission (``length_known``), and its length
+is the byte count given by ``tkeep``. A longer frame is admitted before its end has arrived.
+
+Every accepted beat, window beats included, is written to the port's payload buffer (64 beats) at
+once.
+
+Beat credits and growth
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port reserves egress beats as it admits, and the reservation is counted down one beat per
+enabled cycle. Carrier entry field ``growth_bytes`` sets the growth allowance ``g`` (values above 64
+are taken as 64). It must cover the largest growth the carrier's packets can see: 64 bytes where
+decompression is configured, and the IR overhead of 16 bytes where only compression is.
+
+* A frame whose last beat is inside the window reserves ``ceil((frame_length + g) / 64)`` beats.
+* A longer frame reserves 4 beats at admission and one more for every later beat as it is accepted.
+
+At admission the port's credit counter is loaded with the reservation minus one, plus one if a later
+beat of the packet is accepted in the same cycle. In every later enabled cycle it falls by one,
+except in a cycle that accepts a later beat of that packet, when it holds. The next header of the
+port is offered only when the counter is zero. The next header of a short frame is thus admitted no
+sooner than ``r`` enabled cycles after it (``r`` being its reservation), and that of a long frame no
+sooner than four enabled cycles after its last beat.
+
+A packet whose processed frame would need more egress beats than its reservation leaves unchanged
+with ``REASON_PASS_GROWTH``. Only a short frame can hit this, because a long frame always reserves
+one beat more than it arrived with and no processing grows a frame by more than 64 bytes.
+
+Ingress ready
+~~~~~~~~~~~~~
+
+``sN_axis_tready`` is high in a cycle exactly when all of the following hold:
+
+* ``pipe_en`` is high in that cycle (`Egress and backpressure`_).
+* The post-reset clear has finished (``STATUS.init_done``).
+* The port's payload buffer holds fewer than 63 beats that the realigner still needs.
+* The port is receiving the later beats of an admitted packet, or its window holds fewer than three
+  beats and no last beat, or the packet in its window is admitted in this cycle.
+
+There is no queue behind the splitter. Beats beyond the window are accepted at one per enabled cycle.
+``tready`` does not depend on ``tvalid``.
+
+Throughput
+~~~~~~~~~~
+
+When both ports are loaded each port is admitted in 31 of every 64 cycles, 278.5 M headers per
+second at 575 MHz, and a port whose partner is idle can take up to 62 of them. Its reservation
+limits it further to 575 M egress beats per second. The packet rate of a 100 Gb/s Ethernet link is
+148.8 Mpps for 64-byte frames. Frames of 65 to 69 bytes that may grow by 64 bytes need three egress
+beats each. At the bare byte rate of 100 Gb/s they arrive at 181 to 192 Mpps, which at three beats
+each comes close to or above the 575 M beats per second one port can send (577 M for 65-byte
+frames). That band is listed as a known limit of the specification. At every other frame size from
+64 bytes up the block is specified to carry 100 Gb/s per port with no drops.
+
+Latency and egress
+------------------
+
+Fixed latency
+~~~~~~~~~~~~~
+
+A packet's header is at S0 in the cycle after its admission slot and its first egress beat is at S48
+exactly 48 enabled cycles later. This holds for table hits and misses, learning, CRC repair,
+pass-through, back-to-back packets of one context and dropped packets, whose empty release slot is
+at S48 too. With ``pipe_en`` high throughout, S48 is 48 clock cycles (83.5 ns) after S0. The first
+beat of a packet that is not dropped is presented on ``mN_axis`` in its S48 cycle when the port's skid
+buffer is empty.
+
+A header reaches S0 no earlier than two cycles after the beat that completes its window, and later
+when its slot or its credit is not yet available. That wait is shaping, not latency.
+
+Later beats
+~~~~~~~~~~~
+
+The egress frame is the new header followed by the rest of the source frame from the payload buffer.
+A beat written to the payload buffer in enabled cycle ``w`` is present for the realigner from enabled
+cycle ``w + 48``. Each egress beat after the first leaves in the first enabled cycle after the
+previous beat in which every source byte it needs is present, or in which the source frame's last
+beat is present. A gap in the ingress stream therefore reappears as a gap of the same length on
+egress, and the block adds none of its own. A frame that grew by up to 64 bytes leaves with at most
+one more beat than it arrived with.
+
+A dropped packet sends nothing. Its source beats are skipped as they become present, which frees
+the payload buffer at once.
+
+Egress and backpressure
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each egress port has a skid buffer of four beats. A beat that arrives while the port's skid buffer is
+empty is presented on ``mN_axis`` in the same cycle. Beats that meet a low ``mN_axis_tready`` wait in
+the skid buffer and leave in order.
+
+``pipe_en`` is the global pipeline enable. It is high in a cycle exactly when both skid buffers held
+at most one beat in the previous cycle, so it is registered and never follows ``tready``
+combinationally. While it is low, every pipeline stage, both payload buffers, the slot frame, the
+credit counters, the post-reset clear, the sweep pointer, the epoch and the commit drain count stand
+still, and both ingress ports hold ``tready`` low. A stall on one egress port therefore freezes the
+whole block, and all relative timing, latency included, is kept in enabled cycles.
+
+Observation points
+~~~~~~~~~~~~~~~~~~
+
+A testbench may read these signals inside ``pmap_top`` by hierarchical name, and nothing else.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``pipe_en``
+     - 1
+     - Global pipeline enable, high in every enabled cycle.
+   * - ``admit_valid_s0``
+     - 1
+     - A packet header is at S0 (maintenance operations excluded).
+   * - ``admit_port_s0``
+     - 1
+     - Its ingress port.
+   * - ``admit_tag_s0``
+     - 6
+     - Its tag. The tag counts every entry into S0, packets and maintenance operations, modulo 64.
+   * - ``release_valid_s48``
+     - 1
+     - A packet's first beat, or its empty slot if it was dropped, is at S48.
+   * - ``release_port_s48``
+     - 1
+     - Its port.
+   * - ``release_tag_s48``
+     - 6
+     - Its tag.
+   * - ``release_drop_s48``
+     - 1
+     - The packet was dropped.
+
+The latency invariant is that the packet admitted with tag ``T`` is released with tag ``T`` in the
+48th enabled cycle after its S0 cycle.
+
+Parser
+------
+
+The parser walks the header vector with a program held in a 16-entry TCAM, one layer per lookup and
+at most six layers. Each layer starts at the offset where the previous one ended (the first at byte
+0). The lookup key of a layer is its parser state (4 bits) and a 16-bit lookahead. The first layer
+uses the carrier entry's ``parse_start`` state and bytes 0 and 1 of the frame as lookahead. Every
+later layer uses the state and lookahead chosen by the action of the layer before it. The lookahead
+is two bytes taken from the previous layer at its offset plus ``lookahead_offset``, the first byte in
+bits 15:8.
+
+An entry matches when it is valid and ``((key ^ entry.key) & entry.mask) == 0`` over the 20 key bits
+(a mask bit of one compares the key bit). The lowest matching entry wins. Its action says which
+layer sits at the current offset, how long the layer is and where the walk goes next.
+
+.. list-table:: Layer types (``action.layer``)
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Name
+     - Fields extracted into the packet header vector
+   * - 0
+     - ``LAYER_NONE``
+     - Nothing. Used to skip bytes or to dispatch on a lookahead.
+   * - 1
+     - ``LAYER_IPV4``
+     - IHL, TOS, total length, identification, flags, fragment offset, TTL, protocol, header
+       checksum, source and destination address (held in the low 32 bits of the 128-bit fields).
+   * - 2
+     - ``LAYER_IPV6``
+     - Traffic class, flow label, payload length, next header, hop limit, source and destination
+       address.
+   * - 3
+     - ``LAYER_UDP``
+     - Source and destination port, length, checksum.
+   * - 4
+     - ``LAYER_RTP``
+     - Version, padding, extension, CSRC count, marker, payload type, sequence number, timestamp,
+       SSRC.
+   * - 5
+     - ``LAYER_COMP``
+     - The 32 bytes at the layer offset, as a compressed header (`Compressed header layouts`_).
+   * - 6, 7
+     - 
+     - Nothing.
+
+Fields are read from the 64 bytes that start at the layer offset.
+
+.. list-table:: Length modes (``action.length_mode``)
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Name
+     - Layer length in bytes
+   * - 0
+     - ``LEN_FIXED``
+     - ``fixed_length``.
+   * - 1
+     - ``LEN_IHL``
+     - 4 x the low nibble of the byte at layer offset + ``length_offset``.
+   * - 2
+     - ``LEN_BYTE_X8``
+     - 8 x (1 + the byte at layer offset + ``length_offset``).
+   * - 3
+     - ``LEN_RESERVED``
+     - ``fixed_length``.
+
+The walk ends after a layer whose action has ``done`` set or whose ``next_state`` is 15. The parsed
+header length is the end offset of the last layer. A carrier whose ``parse_start`` is 15 parses no
+layer at all.
+
+.. list-table:: Parse status
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Code
+     - Name
+     - Raised when
+   * - 0
+     - ``PARSE_OK``
+     - The walk ended within six layers.
+   * - 1
+     - ``PARSE_UNMATCHED``
+     - No valid entry matches a layer's key.
+   * - 2
+     - ``PARSE_TRUNCATED``
+     - The frame's length is known and a layer ends past the frame end.
+   * - 3
+     - ``PARSE_TOO_LONG``
+     - A layer ends past byte 128 of the header vector, or the sixth layer does not end the walk.
+
+The first error in walk order is the status, and within one layer the checks are made in the order of
+the table. A layer that ends exactly at byte 128 or at the frame end is accepted.
+
+The program below parses IPv4 and IPv6 with UDP and RTP on destination port 5004, and compressed
+headers (first byte 0x80 and above) including IR packets. It uses 11 of the 16 entries. States are
+0 (start), 1 (after IPv4), 2 (after IPv6), 3 (after UDP) and 4 (after a compressed header's first
+two bytes). Every entry compares all four state bits, and "any" is a lookahead mask of zero.
+
+.. list-table:: Example parser program
+   :header-rows: 1
+   :widths: 6 8 16 16 20 16 18
+
+   * - Entry
+     - State
+     - Lookahead / mask
+     - Layer
+     - Length
+     - Next state
+     - Lookahead offset
+   * - 0
+     - 0
+     - 0x4000 / 0xF000
+     - IPv4
+     - IHL, offset 0
+     - 1
+     - 8 (TTL, protocol)
+   * - 1
+     - 0
+     - 0x6000 / 0xF000
+     - IPv6
+     - fixed 40
+     - 2
+     - 6 (next header, hop limit)
+   * - 2
+     - 0
+     - 0x8000 / 0x8000
+     - COMP
+     - fixed 0
+     - 4
+     - 2 (type byte)
+   * - 3
+     - 1
+     - 0x0011 / 0x00FF
+     - UDP
+     - fixed 8
+     - 3
+     - 2 (destination port)
+   * - 4
+     - 1
+     - any
+     - NONE
+     - fixed 0
+     - done
+     - 
+   * - 5
+     - 2
+     - 0x1100 / 0xFF00
+     - UDP
+     - fixed 8
+     - 3
+     - 2
+   * - 6
+     - 2
+     - any
+     - NONE
+     - fixed 0
+     - done
+     - 
+   * - 7
+     - 3
+     - 0x138C / 0xFFFF
+     - RTP
+     - fixed 12
+     - done
+     - 
+   * - 8
+     - 3
+     - any
+     - NONE
+     - fixed 0
+     - done
+     - 
+   * - 9
+     - 4
+     - 0x8000 / 0xC000
+     - NONE (IR prefix)
+     - fixed 16
+     - 0
+     - 16 (embedded IP header)
+   * - 10
+     - 4
+     - any
+     - NONE
+     - fixed 0
+     - done
+     - 
+
+Classifier
+----------
+
+The classifier builds a 115-bit key from the packet and matches it against a 16-entry TCAM. The key
+is held in the low 115 bits of the 128-bit key and mask words of an entry.
+
+.. list-table:: Classification key
+   :header-rows: 1
+   :widths: 16 20 64
+
+   * - Bits
+     - Field
+     - Source
+   * - 7:0
+     - ``carrier``
+     - Ingress ``tuser`` carrier.
+   * - 8
+     - ``port``
+     - Ingress port.
+   * - 9
+     - ``direction``
+     - Ingress ``tuser`` direction.
+   * - 10
+     - ``ip_version6``
+     - One for an IPv6 layer.
+   * - 18:11
+     - ``protocol``
+     - IPv4 protocol or IPv6 next header, zero with no IP layer.
+   * - 34:19
+     - ``src_port``
+     - UDP source port, zero with no UDP layer.
+   * - 50:35
+     - ``dst_port``
+     - UDP destination port, zero with no UDP layer.
+   * - 82:51
+     - ``src_addr_low``
+     - Last four bytes of the source address (all of an IPv4 address), zero with no IP layer.
+   * - 114:83
+     - ``dst_addr_low``
+     - Last four bytes of the destination address.
+
+The decision is made in this order:
+
+#. A disabled carrier, or a carrier whose mode is ``MODE_PASS`` or ``MODE_RESERVED``, passes the
+   packet with ``REASON_PASS_CONFIG`` whatever the parse result.
+#. Parse status ``PARSE_UNMATCHED`` or ``PARSE_TOO_LONG`` drops the packet with
+   ``REASON_DROP_PARSE``. ``PARSE_TRUNCATED`` drops it with ``REASON_DROP_TRUNC``.
+#. The lowest valid entry whose key matches under its mask (a mask bit of one compares) gives the
+   flow's mode and profile. With no hit, the carrier's mode and profile apply.
+#. A flow whose mode is ``MODE_PASS`` or ``MODE_RESERVED`` is passed with ``REASON_PASS_CONFIG``.
+
+A compressed packet has no IP or UDP layer, so its key holds only carrier, port and direction. A
+decompressing carrier therefore normally sets ``MODE_DECOMPRESS`` as its own mode.
+
+Outcome checks
+--------------
+
+A compression flow is checked in the order below after classification, and the first condition
+that holds decides.
+
+.. list-table:: Compression outcome checks
+   :header-rows: 1
+   :widths: 6 64 30
+
+   * - Order
+     - Condition
+     - Outcome
+   * - 1
+     - The profile is invalid (kind 3 or a loss window of zero), or its IR or IR-DYN format entry is
+       not a valid IR or IR-DYN format.
+     - Pass, ``REASON_PASS_PROFILE``
+   * - 2
+     - The packet does not fit the profile (`Profile fit`_).
+     - Pass, ``REASON_PASS_PROFILE``
+   * - 3
+     - The maximum length check of the profile fails.
+     - Drop, ``REASON_DROP_LENGTH``
+   * - 4
+     - Lookup and learning find no room for a new context.
+     - Pass, ``REASON_PASS_NO_ROOM``
+   * - 5
+     - The chosen compressed header makes the frame need more beats than reserved.
+     - Pass, ``REASON_PASS_GROWTH``
+   * -
+     - None of the above.
+     - Compressed, ``REASON_NONE``
+
+.. _Profile fit:
+
+A packet fits its profile when all of these hold:
+
+* the parser found an IP layer of the profile's version, a UDP layer for the UDP and UDP-RTP kinds,
+  and an RTP layer for UDP-RTP,
+* an IPv4 header has IHL 5, a correct header checksum, a clear reserved flag, a clear more-fragments
+  flag and a zero fragment offset,
+* the UDP length equals the IP payload length,
+* the RTP header has version 2, no extension and a CSRC count of zero.
+
+A decompression flow is checked in the order below.
+
+.. list-table:: Decompression outcome checks
+   :header-rows: 1
+   :widths: 6 64 30
+
+   * - Order
+     - Condition
+     - Outcome
+   * - 1
+     - The packet has no compressed-header layer. Plain IP traffic on a decompressing carrier takes
+       this path.
+     - Pass, ``REASON_PASS_PROFILE``
+   * - 2
+     - The compressed header is malformed. The packet type is 3, the format entry is not valid or
+       its type differs from the packet type, the header runs past 32 bytes or past a known frame
+       end, the format carries no length and the frame's length is not known at admission, or an
+       IR's embedded headers disagree with its kind and version byte, with its ``SN`` copy, or with
+       the fit rules of that kind (`Profile fit`_).
+     - Drop, ``REASON_DROP_FORMAT``
+   * - 3
+     - An IR fails its CRC.
+     - Drop, ``REASON_DROP_CRC``
+   * - 4
+     - The key of an IR-DYN or compressed packet misses.
+     - Drop, ``REASON_DROP_NO_CTX``
+   * - 5
+     - The maximum length check fails, against the profile the classifier chose for an IR and
+       against the context's profile otherwise.
+     - Drop, ``REASON_DROP_LENGTH``
+   * - 6
+     - The context cannot take an IR-DYN or compressed packet. That is a compressed format on a
+       context in the none or static-only state, or a format or IR-DYN whose kind, IP version or
+       carried fields do not suit the context's kind and IP version.
+     - Drop, ``REASON_DROP_CTX_STATE``
+   * - 7
+     - An IR-DYN or compressed packet fails its CRC on every candidate.
+     - Drop, ``REASON_DROP_CRC``
+   * - 8
+     - An IR must learn a new context and finds no room.
+     - Pass, ``REASON_PASS_NO_ROOM``
+   * - 9
+     - The rebuilt frame needs more beats than reserved.
+     - Pass, ``REASON_PASS_GROWTH``
+   * -
+     - None of the above.
+     - Decompressed, ``REASON_NONE``
+
+Maximum length check
+~~~~~~~~~~~~~~~~~~~~
+
+Before any context or key-table write, a packet is checked against the maximum header length and
+maximum packet length of its class, which is its profile. This follows the per-class maximum-length
+check of the reference thesis, a thesis on fault-tolerant interfaces for an embedded message-routing
+network (sections 4.4.9 and 5.1.3.1), where a message longer than its class allows is rejected
+before it is written. A packet that fails is dropped with no key, touch or state written.
+
+* Compression: the header length is the parsed header from the first byte of the IP header to the
+  parsed header end. The packet length is the IPv4 total length, or 40 plus the IPv6 payload length.
+* Decompression: the header length is that of the rebuilt IP, UDP and RTP headers. The packet length
+  is the rebuilt IP packet's length, from the carried or inferred IP length field.
+
+Both limits are inclusive. A limit of zero fails every packet.
+
+Removal of faulty packets
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A dropped packet is removed at its fixed time and its resources are freed at once, as the reference
+thesis does with faulty messages (section 4.4.4). Its egress slot at S48 stays empty, its payload
+beats are skipped, and it is counted once under its drop reason. Nothing is written for it except
+the touch of a context it hit and, for a CRC failure, that context's failure count. No drop delays
+any other packet.
+
+Length mismatch
+~~~~~~~~~~~~~~~
+
+``length_mismatch`` is set on the last egress beat of a compressed or decompressed packet whose frame
+length contradicts the length its IP header states. For compression that is the ingress frame against
+``ip_offset`` plus the IP packet length of the original header. For decompression it is the egress
+frame against ``comp_offset`` plus the IP packet length of the rebuilt header. The flag is needed
+because the first beats of a long frame have left before its last beat arrives. The packet is
+counted under ``CNT_LENGTH_MISMATCH`` and raises ``IRQ_LENGTH_MISMATCH``. Pass-through packets are
+never flagged.
+
+Metadata per outcome
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 16 16 16
+
+   * - Outcome
+     - ``mode``
+     - ``ctx_valid``
+     - ``format``
+     - ``crc_outcome``
+     - ``reason``
+   * - Compressed
+     - COMPRESS
+     - 1
+     - format sent
+     - NOT_CHECKED
+     - NONE
+   * - Decompressed
+     - DECOMPRESS
+     - 1
+     - format received
+     - PASS or REPAIR_*
+     - NONE
+   * - Pass, growth
+     - PASS
+     - 1
+     - 0
+     - NOT_CHECKED
+     - PASS_GROWTH
+   * - Pass, other reasons
+     - PASS
+     - 0
+     - 0
+     - NOT_CHECKED
+     - PASS_*
+
+The ``ctx_id`` of a decompressed packet is the decompressor's own context ID, never the CID on the
+wire.
+
+Compression scheme
+------------------
+
+Profiles and fields
+~~~~~~~~~~~~~~~~~~~
+
+A profile compresses one of three header stacks, its kind: IP-only (0), UDP (1) or UDP-RTP (2), over
+IPv4 or IPv6. The compressed region runs from the IP header to the end of the kind's last header
+(20 or 40 bytes of IP, then 8 of UDP, then 12 of RTP). Bytes before the IP header and everything
+after the region, further parsed layers included, travel unchanged.
+
+.. list-table:: Field classes
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Class
+     - Fields
+   * - Static
+     - IP version, protocol or next header, source and destination address, IPv6 flow label, UDP
+       ports, RTP SSRC. Sent in IR only, held in the key word.
+   * - Dynamic
+     - TOS or traffic class, TTL or hop limit, IPv4 DF flag, UDP checksum present (the checksum is
+       nonzero), RTP padding bit, RTP payload type, timestamp stride and residue. Sent in IR and
+       IR-DYN, held in the context state.
+   * - Sequence
+     - Sequence number, scaled timestamp, the timestamp and IP ID offsets. LSB-coded or implied.
+   * - Per packet
+     - RTP marker, IP length field, UDP checksum. Carried when needed.
+   * - Inferred
+     - IPv4 IHL (5), header checksum, reserved and MF flags and fragment offset (zero), UDP length,
+       RTP version (2), extension (0) and CSRC count (0). Rebuilt by the decompressor.
+
+The sequence number ``SN`` is the RTP sequence number for UDP-RTP. For IP-only and UDP it is a
+16-bit master sequence number that the compressor keeps per context: zero for a packet that starts
+from the start state (`Compressor`_) and one more than the previous packet's for every later one.
+
+For UDP-RTP the timestamp is held as ``TS = residue + stride' x TS_scaled (mod 2^32)``. The
+compressor takes ``stride`` from its profile. ``stride'`` is ``stride``, or 1 when ``stride`` is
+zero. ``TS_scaled = floor(TS / stride')`` and ``residue = TS - stride' x TS_scaled``. The decompressor
+never divides. It receives ``stride`` and ``TS_scaled`` in IR and IR-DYN, the residue in IR-DYN, and
+for an IR computes the residue from the embedded timestamp.
+
+The two offsets are 16-bit values:
+
+* ``DTS = (TS_scaled - SN) mod 2^16`` for UDP-RTP, zero otherwise.
+* ``DID = (IP_ID - SN) mod 2^16`` for IPv4, zero for IPv6.
+
+A regular voice flow keeps both offsets constant, so its compressed packets carry only sequence-number
+LSBs and a CRC.
+
+Interpretation intervals
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A field of width ``n`` sent as its ``k`` least significant bits is decoded against a reference
+``v_ref`` as the one value ``v`` in the interpretation interval
+``[v_ref - p, v_ref - p + 2^k - 1]`` (mod ``2^n``) whose low ``k`` bits equal the bits received.
+The offset ``p`` (sign-extended to ``n`` bits) and the width ``k`` of each field come from the
+format entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 22 50
+
+   * - Field
+     - ``n``
+     - ``k``
+     - ``p``
+   * - ``SN``
+     - 16
+     - 1 to 16 (16 is sent whole)
+     - Format word 1 bits 7:0, two's complement. -1 suits a sequence that only moves forward.
+   * - ``TS_scaled``
+     - 32
+     - 1 to 16, or 32 (sent whole)
+     - Format word 1 bits 15:8, two's complement. 0 allows a timestamp that repeats.
+   * - ``TS_scaled`` not sent
+     - 32
+     - 16, low bits ``(SN + DTS) mod 2^16``
+     - 32,768.
+
+The IP ID is sent whole (16 bits) or not at all. When it is not sent it is ``(SN + DID) mod 2^16``.
+
+Packet types
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Type
+     - Name
+     - Purpose
+   * - 2
+     - IR
+     - Carries every field. Establishes a context, or replaces one, at the decompressor.
+   * - 1
+     - IR-DYN
+     - Carries every dynamic and sequence field. Needs the static fields in the context.
+   * - 0
+     - compressed
+     - Carries what its format entry lists. Needs a context in the full state.
+   * - 3
+     - 
+     - Never sent. Dropped with ``REASON_DROP_FORMAT``.
+
+Compressed header layouts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every compressed header starts with three bytes. Multi-byte fields are sent most significant byte
+first. The CID on the wire is the compressor's own context ID.
+
+.. list-table:: Common bytes
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Byte
+     - Bits
+     - Field
+   * - 0
+     - 7
+     - One. A plain IPv4 or IPv6 header has zero here, so a parser can tell the two apart.
+   * - 0
+     - 6:0
+     - CID bits 14:8.
+   * - 1
+     - 7:0
+     - CID bits 7:0.
+   * - 2
+     - 7:6
+     - Packet type.
+   * - 2
+     - 5
+     - RTP marker (IR-DYN, and compressed formats that carry the marker), else zero.
+   * - 2
+     - 4
+     - Zero.
+   * - 2
+     - 3:0
+     - Format table index.
+
+An IR is a 16-byte prefix in front of the original headers, which follow unchanged: the IP header
+(IPv4 with IHL 5, or IPv6), then UDP and RTP as the kind requires. Its overhead is 16 bytes.
+
+.. list-table:: IR prefix
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bytes
+     - Field
+   * - 0 to 2
+     - Common bytes, type 2, marker bit zero.
+   * - 3
+     - Bits 7:6 kind, bit 5 IPv6, bits 4:0 zero.
+   * - 4, 5
+     - ``SN``. For UDP-RTP a copy of the RTP sequence number.
+   * - 6, 7
+     - Timestamp stride (UDP-RTP), else zero.
+   * - 8 to 11
+     - ``TS_scaled`` (UDP-RTP), else zero.
+   * - 12 to 15
+     - CRC-8 in byte 15 with bytes 12 to 14 zero, or CRC-32, as the format entry says.
+
+.. list-table:: IR-DYN
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bytes
+     - Field
+   * - 0 to 2
+     - Common bytes, type 1, marker bit set to the RTP marker.
+   * - 3
+     - Bit 7:6 kind, bit 5 IPv6, bit 4 UDP checksum present, bit 3 RTP padding, bit 2 DF, bits 1:0
+       zero.
+   * - 4
+     - TOS or traffic class.
+   * - 5
+     - TTL or hop limit.
+   * - 6
+     - Bit 7 zero, bits 6:0 RTP payload type.
+   * - 7
+     - Zero.
+   * - 8, 9
+     - ``SN``.
+   * - 10, 11
+     - IP ID (IPv4), else zero.
+   * - 12, 13
+     - Timestamp stride.
+   * - 14 to 17
+     - ``TS_scaled``.
+   * - 18 to 21
+     - Timestamp residue.
+   * - 22, 23
+     - IP length field (IPv4 total length or IPv6 payload length).
+   * - 24, 25
+     - UDP checksum, present only when byte 3 bit 4 is set.
+   * - next 1 or 4
+     - CRC-8 or CRC-32, as the format entry says.
+
+An IR-DYN is 25 to 30 bytes long. For IP-only and UDP kinds the timestamp bytes are zero.
+
+.. list-table:: Compressed format
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bytes
+     - Field
+   * - 0 to 2
+     - Common bytes, type 0.
+   * - 3 onwards
+     - A bit field, first bit in bit 7 of byte 3: ``k_sn`` bits of ``SN``, then ``k_ts`` bits of
+       ``TS_scaled`` if the format carries the timestamp, then the 16-bit IP ID if it carries the IP
+       ID, then the CRC (3, 7, 8 or 32 bits), then zeros to the next byte boundary.
+   * - next 2
+     - IP length field, if the format carries the length.
+   * - next 2
+     - UDP checksum, if the context's UDP checksum present flag is set.
+
+A compressed header is ``3 + ceil((k_sn + k_ts + 16 x ip_id + crc_width) / 8)`` bytes, plus two
+for the length and two for the checksum, at most 19 bytes.
+
+CRC image
+~~~~~~~~~
+
+Every packet type is covered by a CRC over one header image, a byte string built from the packet's
+own field values in this order. Multi-byte fields are most significant byte first.
+
+#. Kind and version byte: bits 7:6 kind, bit 5 IPv6, bits 4:0 zero.
+#. Protocol or next header (1 byte).
+#. Source address, then destination address (4 bytes each for IPv4, 16 for IPv6).
+#. IPv6 only: flow label (3 bytes, right-aligned).
+#. UDP and UDP-RTP: source port, then destination port (2 bytes each).
+#. UDP-RTP: SSRC (4 bytes).
+#. TOS or traffic class (1), TTL or hop limit (1).
+#. Flags byte: bit 0 DF, bit 1 UDP checksum present, bit 2 RTP padding, other bits zero.
+#. UDP-RTP: payload type (1), marker (1 byte, 0 or 1), timestamp stride (2), residue (4).
+#. ``SN`` (2), ``DTS`` (2), ``DID`` (2).
+#. ``TS_scaled`` (4), when the packet carries it (IR, IR-DYN, a format with ``k_ts > 0``).
+#. IP length field (2), when the packet carries it (IR, IR-DYN, a format that carries the length).
+#. UDP checksum (2), when the UDP checksum present flag is set.
+
+The image always includes ``DTS`` and ``DID``, whether or not the format carries the timestamp or the
+IP ID. A decompressor that missed a change of either offset therefore fails the CRC instead of
+rebuilding a wrong timestamp or IP ID. For an IR every field comes from the IR itself, so its CRC
+does not depend on any context. For IR-DYN and compressed packets the static fields come from the
+context's key word.
+
+The CRC uses the CRC registers of the width the format entry selects (`CRC registers`_). The image
+is processed byte by byte in order, each byte most significant bit first, or least significant bit
+first when reflect input is set. The register starts at the initial value. For each message bit
+``b`` the feedback is ``reg[w-1] ^ b``, the register shifts left by one, and the polynomial is
+XORed in when the feedback is one. At the end the register is bit-reversed when reflect output is
+set, then XORed with the final XOR value. With the polynomial 0x04C11DB7, initial value and final
+XOR 0xFFFFFFFF and both reflections, the 32-bit setting equals zlib's ``crc32``.
+
+.. list-table:: Example CRC settings (check value over the ASCII string "123456789")
+   :header-rows: 1
+   :widths: 12 16 16 14 14 14 14
+
+   * - Width
+     - Polynomial
+     - Initial value
+     - Final XOR
+     - Reflect in
+     - Reflect out
+     - Check
+   * - 3
+     - 0x3
+     - 0x7
+     - 0x0
+     - 1
+     - 1
+     - 0x6
+   * - 7
+     - 0x4F
+     - 0x7F
+     - 0x00
+     - 1
+     - 1
+     - 0x53
+   * - 8
+     - 0x07
+     - 0xFF
+     - 0x00
+     - 1
+     - 1
+     - 0xD0
+   * - 32
+     - 0x04C11DB7
+     - 0xFFFFFFFF
+     - 0xFFFFFFFF
+     - 1
+     - 1
+     - 0xCBF43926
+
+Compressed formats must use CRC-3, 7, 8 or 32. IR and IR-DYN must use CRC-8 or CRC-32.
+
+Compressor
+~~~~~~~~~~
+
+A compressor context is in one of three states, which stand for what the far end is assumed to hold:
+none (nothing, send IR), static-only (the static fields, send IR-DYN) and full (everything, send
+compressed formats). Let ``L`` be the profile's loss window. Every change is sent in ``L``
+consecutive packets, so a burst of up to ``L - 1`` lost packets cannot hide it.
+
+A packet that learns its context starts from the start state, and so does a packet that finds the
+none state with an update repeat of zero, which is how a control insert leaves an entry. The start
+state is state none, update repeat ``L``, offset repeat 0, refresh count 0, last refresh
+time the packet's own, both windows of both fields set to the packet's own value with the block
+count at zero, and the packet's own dynamic fields and offsets. Neither the RAM word nor any older
+packet's update is used. It then goes through the steps below like any other packet.
+
+For each packet, in the order the packets were admitted and as if one at a time:
+
+#. Compute ``SN``, ``TS_scaled``, residue, ``DTS`` and ``DID`` from the packet.
+#. A dynamic change is a difference between the packet's dynamic fields (residue included) and the
+   context's. It sets the update repeat to ``L`` and moves a full context to static-only.
+#. An offset change is a difference in ``DTS`` or ``DID``. It sets the offset repeat to ``L``.
+#. A refresh is due when the refresh count is zero and the packet interval ``N`` is not zero, or when
+   the time interval ``T`` is not zero and ``(tod_sample[31:16] - last_refresh_time) mod 2^16 >= T``.
+#. The packet is an IR when the state is none or a refresh is due. Otherwise it is an IR-DYN when
+   the state is static-only. Otherwise it takes the first compressed format that fits (below), or
+   is an IR-DYN when none fits.
+#. The context is updated. The windows take the packet's ``SN`` and low 16 bits of ``TS_scaled``.
+   The dynamic fields and offsets take the packet's. The refresh count becomes ``count + 1``, or zero
+   when that reaches ``N`` (it stays zero when ``N`` is zero). An IR sets the last refresh time to
+   ``tod_sample[31:16]``. An IR or IR-DYN lowers a nonzero update repeat by one, and when it reaches
+   zero the state becomes full. A packet that carries the offsets (IR, IR-DYN, or a compressed
+   format that carries the timestamp for UDP-RTP and the IP ID for IPv4) lowers a nonzero offset
+   repeat by one.
+
+Packet ``j`` after learning (the learning packet is ``j = 0``) is therefore an IR refresh exactly when
+``j`` is a multiple of ``N``, on exactly the configured packet. A new context sends ``L`` IRs and a
+dynamic change sends ``L`` IR-DYNs before compressed formats resume.
+
+A packet passed with ``REASON_PASS_GROWTH`` leaves the compressor state as it found it, because the
+far end never sees its compressed form. A packet that learned its entry still writes the start state.
+
+Width choice and windows. For each of ``SN`` and the low 16 bits of ``TS_scaled`` the context keeps
+two blocks, each holding the lowest and highest value of up to ``L`` packets. Lowest and highest are
+taken in 16-bit serial arithmetic: ``b`` is above ``a`` when ``(b - a) mod 2^16`` is below 32,768.
+A packet joins the current block (starting it afresh when the block count is zero), the block count
+rises by one, and when it reaches ``L`` the current block becomes the previous block and the count
+returns to zero. The conservative range of a field is the lowest and highest value over the previous
+block and, when its count is not zero, the current block. It always covers at least the last ``L``
+packets. A width ``k`` with offset ``p`` fits a value ``v`` when, with ``a = (v - high + p) mod 2^16``
+and ``b = (v - low + p) mod 2^16``, ``a <= b <= 2^k - 1``. The whole width (16 for ``SN``, 32 for
+``TS_scaled``) always fits. Widths are never chosen from the previous packet alone, so a decompressor
+holding the reference of any of the last ``L`` packets decodes the value correctly. The compressor
+never sends a field outside the interval its loss window allows.
+
+A compressed format fits when all of these hold:
+
+* it is valid (type 0, ``1 <= k_sn <= 16``, ``k_ts`` from 0 to 16 or 32) and its bit is set in the
+  profile's compressed format mask,
+* it carries the timestamp or the marker only for UDP-RTP and the IP ID only for IPv4,
+* ``k_sn`` is at least the profile's minimum SN width, and a nonzero ``k_ts`` below 32 is at least
+  the minimum timestamp width,
+* ``SN`` fits ``k_sn``, and a carried ``TS_scaled`` fits ``k_ts``, against the conservative ranges,
+* while the offset repeat is not zero, it carries the timestamp (UDP-RTP) and the IP ID (IPv4),
+* when the marker is one, it carries the marker,
+* it carries the length unless the frame's last beat was inside the header window and the packet's
+  IP length field and (UDP kinds) UDP length equal the values the far end will infer from the frame
+  length (`Inferred lengths`_).
+
+Formats are tried in increasing index order among those the mask allows.
+
+Inferred lengths
+~~~~~~~~~~~~~~~~
+
+A format without a length field is allowed only when the frame ends inside the header window, so its
+length is known at admission at both ends. The decompressor takes the payload length ``P`` as the
+frame length minus ``comp_offset`` minus the compressed header length, and ``H`` as the rebuilt header
+length (20 or 40, plus 8 for UDP kinds, plus 12 for UDP-RTP). It infers an IPv4 total length of
+``H + P``, an IPv6 payload length of ``H - 40 + P`` and a UDP length of the IP payload length. At the
+compressor the same values follow from its own frame, ``ip_offset`` and region, and the packet's own
+fields must equal them. Otherwise a length-carrying format is used. A decompressor that receives a
+format without a length on a frame whose length it does not know drops it with
+``REASON_DROP_FORMAT``.
+
+Decompressor
+~~~~~~~~~~~~
+
+A decompressor context is created or replaced by an IR that passes its CRC, which puts it in the full
+state with every reference taken from the IR. An IR that hits an existing context rewrites its key
+word (static fields and profile) as an insert. A context written by a control insert is in the none
+state. An IR-DYN that passes its CRC moves a context in any state to full.
+
+A compressed packet on a full context is decoded with up to four candidates, in this order. The first
+whose CRC passes wins, and its verdict becomes the packet's ``crc_outcome``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Candidate
+     - ``SN`` and carried ``TS_scaled``
+     - Offsets for fields not carried
+   * - Primary
+     - Decoded against ``SN_ref`` and ``TS_ref``.
+     - ``DTS``, ``DID``.
+   * - Sequence wraparound
+     - Primary ``SN`` plus ``2^k_sn`` (mod ``2^16``), primary ``TS_scaled``.
+     - ``DTS``, ``DID``.
+   * - Previous reference
+     - Decoded against ``SN_ref_prev`` and ``TS_ref_prev``.
+     - ``DTS``, ``DID``.
+   * - Stride correction
+     - As primary.
+     - ``DTS_prev``, ``DID_prev``.
+
+A field not carried is implied: ``TS_scaled`` from ``(SN + DTS) mod 2^16`` as its low bits with
+``p = 32,768`` against the candidate's timestamp reference, the IP ID as ``(SN + DID) mod 2^16``. A
+carried field defines the new offset: ``DTS = TS_scaled - SN`` and ``DID = IP_ID - SN``. Each
+candidate's CRC is computed over its own image.
+
+The references move only on a pass. On a pass ``SN_ref_prev`` and ``TS_ref_prev`` take the old
+references, ``SN_ref`` and ``TS_ref`` take the candidate's values, an offset that changed moves its
+old value into ``DTS_prev`` or ``DID_prev``, and the failure count returns to zero. On a failure of
+every candidate the packet is dropped with ``REASON_DROP_CRC``, the references stay, and the failure
+count rises by one (saturating at 15). When the profile's failure limit ``F`` is not zero and the
+count reaches ``F``, the context falls to static-only, and compressed packets are dropped with
+``REASON_DROP_CTX_STATE`` until an IR-DYN or IR restores it. An IR or IR-DYN is checked only as
+sent, with no repair.
+
+A packet passed with ``REASON_PASS_GROWTH`` updates the decompressor context as if it had been
+decompressed, because the context follows what the far end sent.
+
+The rebuilt header takes the IP ID as ``(SN + DID) mod 2^16``, the timestamp as
+``residue + stride' x TS_scaled (mod 2^32)``, the IPv4 header checksum freshly computed, the lengths
+from the carried field or `Inferred lengths`_, and everything else from the context. A decompressed
+header that passes its CRC equals the original whenever the context was intact.
+
+Build configurations
+--------------------
+
+The block is built in one of three configurations selected by a define. The values below appear in
+the context ID, the hash, the sweep and the reset time, so a testbench must know which one it runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Parameter
+     - Full (default)
+     - Layout (``PMAP_LAYOUT``)
+     - Proof (``PMAP_PROOF``)
+   * - Ways (``WAYS``)
+     - 4
+     - 4
+     - 2
+   * - Buckets per way (``BUCKETS``)
+     - 4,096
+     - 256
+     - 2
+   * - Table locations (``TABLE_LOCATIONS``)
+     - 16,384
+     - 1,024
+     - 4
+   * - Stash entries (``STASH_DEPTH``)
+     - 32
+     - 4
+     - 1
+   * - Contexts
+     - 16,416
+     - 1,028
+     - 5
+   * - Sweep position of stash entry i (``STASH_STRIDE``)
+     - i x 512
+     - i x 256
+     - i x 4
+   * - Epoch (one sweep pass, enabled cycles)
+     - 16,384 (28.5 us)
+     - 1,024
+     - 4
+
+Every other width and depth in this document is the same in all three.
+
+Contexts
+--------
+
+Context ID
+~~~~~~~~~~
+
+A context is identified by its location, and the ID never changes while the entry lives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Field
+   * - 14
+     - Stash flag.
+   * - 13:0
+     - Table entry (flag clear): the location ``way x BUCKETS + bucket`` in the low ``LOCATION_W``
+       bits (14 full, 10 layout, 2 proof). Stash entry (flag set): the stash index in the low bits.
+       Every other bit is zero.
+
+The sweep position of table location ``l`` is ``l``. That of stash entry ``i`` is
+``i x STASH_STRIDE``.
+
+Key word
+~~~~~~~~
+
+Each context has a key word of up to 16 32-bit words, as software writes it for an insert and reads
+it after a readout. Addresses are held with their first byte in the most significant bits of the
+first word. An IPv4 address is in the last word of its four, with the others zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - Expiry epoch (`Timeouts and the sweep`_). Ignored on insert.
+   * - 0
+     - 18:16
+     - Profile.
+   * - 0
+     - 20:19
+     - Mode: 1 compression, 2 decompression.
+   * - 0
+     - 22:21
+     - Kind.
+   * - 0
+     - 23
+     - IPv6.
+   * - 0
+     - 31
+     - Valid. Ignored on insert.
+   * - 1
+     - 7:0
+     - Carrier.
+   * - 1
+     - 15:8
+     - Protocol or next header.
+   * - 1
+     - 30:16
+     - CID (decompression).
+   * - 2
+     - 15:0
+     - UDP source port.
+   * - 2
+     - 31:16
+     - UDP destination port.
+   * - 3
+     - 31:0
+     - RTP SSRC.
+   * - 4 to 7
+     - 
+     - Source address.
+   * - 8 to 11
+     - 
+     - Destination address.
+   * - 12
+     - 19:0
+     - IPv6 flow label.
+   * - 13 to 15
+     - 
+     - Reserved, zero.
+
+Every bit not listed is zero. A compression key matches on profile, mode, kind, IPv6, carrier,
+protocol and both addresses, on the ports for UDP kinds, on the SSRC for UDP-RTP and on the flow
+label for IPv6. The ingress port and direction are not part of the key, so one context serves a flow
+on both ports. A decompression key matches on mode, carrier and CID only, and the rest of its word
+holds the flow's static fields, profile, kind and version as the last IR or insert wrote them.
+
+Lookup and learning
+~~~~~~~~~~~~~~~~~~~
+
+The key selects one bucket in each way. The hash image is words 0 to 12 of the key word with the
+expiry, the valid bit and every field outside the key's match set set to zero, 52 bytes, word 0
+first, each word most significant byte first. The bucket of way ``w`` is the low ``BUCKET_W`` bits of
+zlib's ``crc32`` over one byte of value ``w`` followed by the hash image.
+
+A packet's key hits when a valid, unexpired entry with the same match fields sits in one of its four
+bucket locations or in the stash. The newest word for a location is used, including writes by older
+packets and operations still in flight, so the newest entry for a key supersedes an older one, as in
+the CAM header store of the reference thesis (section 5.1.3.2). If a key is valid in more than one
+location, the lowest way wins, then the lowest stash index. Learning never relocates an entry. It
+writes the key into the first free location among way 0 to 3 of the key's buckets, then into the
+lowest free stash entry. A learning packet never uses the state RAM word or an older packet's
+update. It starts from the compressor's start state, or at the decompressor from the IR's own
+fields. A location is free when its entry
+is invalid or has timed out for this packet. With no free location the packet passes with
+``REASON_PASS_NO_ROOM`` and nothing is written.
+
+Every packet that hits or learns its entry and passes the maximum length check touches it, dropped
+packets of a hit included. A touch writes the expiry epoch.
+
+Context state word
+~~~~~~~~~~~~~~~~~~
+
+The state is 256 bits, returned by a readout in eight words. Its layout depends on the key's mode.
+
+.. list-table:: Compressor state
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 1:0
+     - State: 0 none, 1 static-only, 2 full.
+   * - 0
+     - 8:4
+     - Update repeat (IR or IR-DYN still to send).
+   * - 0
+     - 13:9
+     - Offset repeat.
+   * - 0
+     - 18:14
+     - Block count.
+   * - 0
+     - 22
+     - DF.
+   * - 0
+     - 23
+     - RTP padding.
+   * - 0
+     - 24
+     - UDP checksum present.
+   * - 0
+     - 31:25
+     - RTP payload type.
+   * - 1
+     - 15:0
+     - Refresh count.
+   * - 1
+     - 31:16
+     - Last refresh time (``tod[31:16]``).
+   * - 2
+     - 15:0, 31:16
+     - ``SN`` lowest and highest, current block.
+   * - 3
+     - 15:0, 31:16
+     - ``SN`` lowest and highest, previous block.
+   * - 4
+     - 15:0, 31:16
+     - ``TS_scaled`` low bits, lowest and highest, current block.
+   * - 5
+     - 15:0, 31:16
+     - ``TS_scaled`` low bits, lowest and highest, previous block.
+   * - 6
+     - 15:0, 31:16
+     - ``DTS``, ``DID``.
+   * - 7
+     - 15:0
+     - Residue (UDP-RTP), or the last ``SN`` (IP-only and UDP).
+   * - 7
+     - 23:16, 31:24
+     - TOS or traffic class, TTL or hop limit.
+
+.. list-table:: Decompressor state
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 1:0
+     - State: 0 none, 1 static-only, 2 full.
+   * - 0
+     - 7:4
+     - Failure count.
+   * - 0
+     - 22, 23, 24, 31:25
+     - DF, RTP padding, UDP checksum present, RTP payload type.
+   * - 1
+     - 15:0, 31:16
+     - ``SN_ref``, ``SN_ref_prev``.
+   * - 2
+     - 31:0
+     - ``TS_ref`` (scaled).
+   * - 3
+     - 31:0
+     - ``TS_ref_prev``.
+   * - 4
+     - 15:0, 31:16
+     - ``DTS``, ``DID``.
+   * - 5
+     - 15:0, 31:16
+     - ``DTS_prev``, ``DID_prev``.
+   * - 6
+     - 31:0
+     - Timestamp residue.
+   * - 7
+     - 15:0, 23:16, 31:24
+     - Timestamp stride, TOS or traffic class, TTL or hop limit.
+
+Bits not listed read as zero. Neither reset nor a timeout clears the state table, so the state of an
+entry whose valid bit is clear has no meaning.
+
+Timeouts and the sweep
+~~~~~~~~~~~~~~~~~~~~~~
+
+The sweep follows the heartbeat and check-pulse scheme of the reference thesis (sections 3.5 and
+5.1.2). Every touch is a heartbeat. The sweep pointer visits one sweep position per enabled cycle, from
+0 to ``TABLE_LOCATIONS - 1``, and the 16-bit epoch counter advances when the pointer wraps, so one
+pass is one epoch (28.5 us in the full build). Stash entry ``i`` is visited at position
+``i x STASH_STRIDE`` in the same pass. The ``EPOCH`` and ``SWEEP`` registers read the epoch and
+the pointer.
+
+A packet at its lookup decision (S19) sees the sweep as it stands in that cycle: with pointer ``P``
+and epoch ``E``, every position below ``P`` has been visited in epoch ``E`` and every other in epoch
+``E - 1``.
+
+* A touch stores ``expiry = E + T`` (mod ``2^16``), plus one if the entry's position is below
+  ``P``, where ``T`` is the profile's timeout in epochs (0 to 32,767).
+* An entry times out at the first visit whose epoch ``V`` satisfies
+  ``(V - expiry) mod 2^16 < 32,768`` with no touch or rewrite of it in flight. That is the visit in
+  epoch ``expiry``, or a later one if the entry is still valid then.
+
+A timeout therefore happens between ``T`` and ``T + 1`` sweeps after the last touch, so within one
+sweep of the configured time. The maximum timeout is 32,767 epochs (0.93 s in the full build). From
+its timing-out visit on, an entry counts as free to every packet and lookup, and the sweep sends a
+conditional invalidate through a maintenance slot. The invalidate clears the entry only if it still
+holds the key and expiry the visit saw. When it clears it, it counts one in ``GCNT_TIMEOUTS`` and
+raises ``IRQ_TIMEOUT``. An invalidate that finds the entry touched or replaced has no effect and is
+not counted. A visit that finds an entry still valid past its expiry sends the invalidate again, and
+a full table drains in 32 passes, far inside the 65,536-epoch wrap.
+
+Requests that meet
+------------------
+
+Every packet and maintenance operation is ordered by its entry into S0, and its effects on context
+state and the key table are those of sequential processing in that order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Packets of one context on consecutive cycles, from either port
+     - Processed in admission order. Each takes the state its predecessor left, exactly as if they
+       had arrived far apart.
+   * - Two packets of one new key in adjacent slots
+     - The first learns the entry. The second hits it and starts from the first's update.
+   * - Two learns of different keys to one bucket
+     - The younger sees the older's in-flight insert and takes the next free way, then the stash,
+       then passes with ``REASON_PASS_NO_ROOM``.
+   * - Learning and a control delete in adjacent slots
+     - A delete that is older frees its entry for the packet behind it, which may learn into it. A
+       delete that is younger removes the packet's freshly learned entry, and the flow's next packet
+       learns again and sends an IR.
+   * - An insertion while the stash is full, in the same cycle as a control delete
+     - As the previous row. If the delete's maintenance slot comes first and its entry is a
+       candidate for the packet's key, the packet learns into it. Otherwise the packet passes with
+       ``REASON_PASS_NO_ROOM`` and the delete then executes. Which slot comes first depends on the
+       frame count and is free as seen from the ports.
+   * - A control insert and learning of the same key
+     - The newer write supersedes. An older insert makes the packet hit the inserted entry in the
+       none state (it sends an IR). A younger insert rewrites the packet's entry and resets its state
+       to none.
+   * - A timeout and a packet of that context
+     - Decided by the sweep as the packet's S19 cycle sees it (`Timeouts and the sweep`_). If the
+       entry's last visit in that view timed it out, the packet misses and learns a new context,
+       starting with an IR, and the pending invalidate has no effect. Otherwise the packet hits, its
+       touch moves the expiry, and the coming visit finds the touch and does nothing.
+   * - A decompression IR and compressed packets of the same CID behind it
+     - Every younger packet, on either port and from the next cycle on, sees the IR's new key word
+       and state.
+   * - A commit and packets in flight
+     - Every packet uses, in every stage, the bank it sampled at S0. The bank changes between two
+       enabled cycles. Packets admitted before use the old bank to the end and packets admitted
+       after use the new one.
+   * - A readout and packets of that context
+     - The readout returns the key word and state as left by every packet admitted before it and by
+       none admitted after.
+   * - Two control operations
+     - One at a time. A second command while ``CTX_STATUS.busy`` is set gets SLVERR.
+   * - A counter clear and a counter event together
+     - Nothing is lost. The event is counted after the clear.
+   * - An interrupt clear and a new event of that bit together
+     - The bit stays set.
+   * - An AXI4-Lite read and write to one register accepted together
+     - The order is free: the read returns the old or the new value.
+
+Control port
+------------
+
+The AXI4-Lite slave takes one write and one read at a time and answers OKAY (0b00) or SLVERR
+(0b10). An address that is unmapped or not a multiple of four answers SLVERR on either channel, and
+such a read returns zero. Writes honour ``wstrb``: only bytes whose strobe is set are written. A
+command bit takes effect only when the strobe of its byte is set. A counter is cleared by any write
+with at least one strobe set. Reads of write-only registers return zero, and writes to read-only
+registers are ignored and answer OKAY. Table reads return the
+contents software last wrote (the shadow bank, or during a commit the bank being committed).
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 8 16 38
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x504D4150
+     - Block identifier ("PMAP").
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Version 1.0.
+   * - 0x0008
+     - ``CTRL``
+     - RW
+     - 0
+     - Scratch register, no effect on the datapath. Bit 0 is named ``enable`` for software use.
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0
+     - Status bits, below.
+   * - 0x0010
+     - ``COMMIT``
+     - WO
+     - 
+     - Write 1 to bit 0 to commit the shadow bank. SLVERR while a commit is busy.
+   * - 0x0014
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - Sticky interrupt status, below. Write one to clear.
+   * - 0x0018
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Interrupt enable, same bits.
+   * - 0x001C
+     - ``EPOCH``
+     - RO
+     - 0
+     - Bits 15:0 the epoch counter.
+   * - 0x0020
+     - ``SWEEP``
+     - RO
+     - 0
+     - Bits ``LOCATION_W-1``:0 the sweep pointer.
+   * - 0x0100 + 0x10 x i + 4 x w
+     - ``CRC``
+     - RW, banked
+     - 0
+     - CRC registers of width index ``i`` (0 CRC-3, 1 CRC-7, 2 CRC-8, 3 CRC-32), word ``w``.
+   * - 0x0200
+     - ``CTX_CMD``
+     - WO
+     - 
+     - Bits 1:0: 1 insert, 2 delete, 3 readout. A write of a nonzero op starts it.
+   * - 0x0204
+     - ``CTX_ID``
+     - RW
+     - 0
+     - Bits 14:0 the context ID for a readout.
+   * - 0x0208
+     - ``CTX_STATUS``
+     - RO
+     - 0
+     - Bit 0 busy, bit 1 done, bit 2 error.
+   * - 0x0240 + 4 x w
+     - ``CTX_KEY``
+     - RW
+     - 0
+     - Key word ``w`` (0 to 15): the key for an insert or delete, the key word after a readout.
+   * - 0x0280 + 4 x w
+     - ``CTX_STATE``
+     - RO
+     - 0
+     - State word ``w`` (0 to 7) after a readout.
+   * - 0x0400 + 0x80 x p + 4 x i
+     - ``PORT_COUNTER``
+     - RC
+     - 0
+     - Counter ``i`` (0 to 31) of port ``p``.
+   * - 0x0500 + 4 x i
+     - ``GLOBAL_COUNTER``
+     - RC
+     - 0
+     - Global counter ``i`` (0 to 15).
+   * - 0x1000 + 4 x c
+     - ``CARRIER``
+     - RW, banked
+     - 0
+     - Carrier entry ``c`` (0 to 255).
+   * - 0x2000 + 0x10 x e + 4 x w
+     - ``PARSER``
+     - RW, banked
+     - 0
+     - Parser TCAM entry ``e`` (0 to 15), word ``w`` (0 to 3).
+   * - 0x3000 + 0x40 x e + 4 x w
+     - ``CLASS``
+     - RW, banked
+     - 0
+     - Classifier entry ``e`` (0 to 15), word ``w`` (0 to 15).
+   * - 0x4000 + 0x20 x f + 4 x w
+     - ``PROFILE``
+     - RW, banked
+     - 0
+     - Profile ``f`` (0 to 7), word ``w`` (0 to 7).
+   * - 0x5000 + 0x10 x f + 4 x w
+     - ``FORMAT``
+     - RW, banked
+     - 0
+     - Format entry ``f`` (0 to 15), word ``w`` (0 to 3).
+
+RC marks a counter: it reads its value and any write clears it. Every address inside the ranges above
+is mapped, reserved counter indices included (they read zero). Banked registers answer SLVERR to
+writes while ``STATUS.shadow_locked`` is set.
+
+.. list-table:: ``STATUS``
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Bit
+     - Name
+     - Meaning
+   * - 0
+     - ``init_done``
+     - The post-reset clear of the key table and sweep copy has finished.
+   * - 1
+     - ``active_bank``
+     - Bank that packets admitted now use.
+   * - 2
+     - ``commit_busy``
+     - A commit is in progress.
+   * - 3
+     - ``shadow_locked``
+     - Table and CRC register writes are refused (same span as ``commit_busy``).
+   * - 4
+     - ``ctx_busy``
+     - A context operation is in progress.
+
+.. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE``
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``timeout``
+     - A timeout invalidate executes.
+   * - 1
+     - ``crc_fail``
+     - A packet is dropped with ``REASON_DROP_CRC``.
+   * - 2
+     - ``drop``
+     - Any packet is dropped.
+   * - 3
+     - ``commit_done``
+     - A commit finishes.
+   * - 4
+     - ``no_room``
+     - Learning or a control insert finds no free location.
+   * - 5
+     - ``length_mismatch``
+     - A packet is flagged with ``length_mismatch``.
+   * - 6
+     - ``ctx_done``
+     - A context operation finishes.
+
+Commit
+~~~~~~
+
+Every table that packets read (carrier, parser, classifier, profile, format and CRC registers) has
+an active and a shadow bank, both zero after reset. Software writes the shadow bank and then writes
+one to ``COMMIT`` bit 0. The commit proceeds as follows:
+
+#. ``STATUS.commit_busy`` and ``STATUS.shadow_locked`` are set. From here until the copy has
+   finished, every write to a banked register gets SLVERR, so no write can be lost to the copy or
+   land in a bank that packets still read.
+#. The CRC constant generator derives its constants from the shadow CRC registers.
+#. In the first enabled cycle after the generator reports ready, the active bank flips
+   (``STATUS.active_bank``). Every packet admitted after the flip uses the new bank.
+#. After 49 enabled cycles every packet that sampled the old bank has left S48. The new active bank
+   is then copied into the shadow bank in one cycle, so software always edits a copy of what is live.
+#. ``commit_busy`` and ``shadow_locked`` clear, ``IRQ_COMMIT_DONE`` is set and ``GCNT_COMMITS``
+   counts one.
+
+A commit does not wait for the post-reset clear. Context state written under one profile is read
+under the new one after a commit, so a profile's kind, IP version and timestamp stride should not be
+changed while contexts use it. Such contexts should be deleted or left to time out first.
+
+Context operations
+~~~~~~~~~~~~~~~~~~
+
+Software writes ``CTX_KEY`` (insert and delete) or ``CTX_ID`` (readout) and then the operation code
+to ``CTX_CMD``. ``CTX_STATUS.busy`` is set until the operation has finished, and writes to
+``CTX_CMD``, ``CTX_ID`` and ``CTX_KEY`` get SLVERR meanwhile. An operation waits for the post-reset
+clear, then for a maintenance slot, and rides the pipeline through the same stages as a packet.
+Finishing sets ``CTX_STATUS.done`` (cleared by the next command), raises ``IRQ_CTX_DONE`` and counts
+one in ``GCNT_CTX_OPS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Operation
+     - Effect
+   * - Insert (1)
+     - Places the key from ``CTX_KEY`` as learning would. Where the key is present that entry is
+       rewritten in place, otherwise the key goes to the first free location of its buckets, then
+       to the stash. The state word is written as all zeros (the none state) and the expiry as for a
+       touch. With no free location nothing is written and ``IRQ_NO_ROOM`` is raised. The insert
+       finishes when a maintenance slot takes it, and every packet admitted after it sees the
+       entry.
+   * - Delete (2)
+     - Clears the entry whose key matches ``CTX_KEY``, if any. It finishes when a maintenance slot
+       takes it, and every packet admitted after it finds the entry free.
+   * - Readout (3)
+     - Copies the key word at ``CTX_ID`` into ``CTX_KEY`` and its state into ``CTX_STATE``, as of
+       its position in the packet order. It finishes when the data are back. A context ID with a
+       nonzero bit outside its fields, or a stash index of ``STASH_DEPTH`` or more, sets
+       ``CTX_STATUS.error`` and returns nothing.
+
+Table words
+~~~~~~~~~~~
+
+Word ``w`` of an entry is bits ``32w + 31 : 32w`` of the entry. Reserved bits must be written as
+zero. In carrier, parser, classifier and CRC control words they are not held and read as zero.
+Profile and format words are held in full.
+
+.. list-table:: Carrier entry (one word)
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``enable``
+     - Carrier enabled. A disabled carrier passes everything with ``REASON_PASS_CONFIG``.
+   * - 2:1
+     - ``mode``
+     - Default mode of the carrier.
+   * - 5:3
+     - ``profile``
+     - Default profile.
+   * - 9:6
+     - ``parse_start``
+     - Parser start state.
+   * - 16:10
+     - ``growth_bytes``
+     - Growth allowance in bytes, values above 64 taken as 64.
+
+.. list-table:: Parser entry
+   :header-rows: 1
+   :widths: 10 12 22 56
+
+   * - Word
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - 15:0
+     - ``key.lookahead``
+     - Lookahead value.
+   * - 0
+     - 19:16
+     - ``key.state``
+     - State value.
+   * - 0
+     - 31
+     - ``valid``
+     - Entry valid.
+   * - 1
+     - 15:0
+     - ``mask.lookahead``
+     - One compares the lookahead bit.
+   * - 1
+     - 19:16
+     - ``mask.state``
+     - One compares the state bit.
+   * - 2
+     - 2:0
+     - ``layer``
+     - Layer type.
+   * - 2
+     - 10:3
+     - ``fixed_length``
+     - Layer length for ``LEN_FIXED``.
+   * - 2
+     - 12:11
+     - ``length_mode``
+     - Length mode.
+   * - 2
+     - 18:13
+     - ``length_offset``
+     - Offset of the length byte in the layer.
+   * - 2
+     - 22:19
+     - ``next_state``
+     - State of the next layer's lookup, 15 ends the walk.
+   * - 2
+     - 28:23
+     - ``lookahead_offset``
+     - Offset in this layer of the next layer's lookahead.
+   * - 2
+     - 29
+     - ``done``
+     - End the walk after this layer.
+   * - 3
+     - 
+     - reserved
+     - 
+
+.. list-table:: Classifier entry
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Words
+     - Content
+   * - 0 to 3
+     - Key. Bits 114:0 of the 128-bit vector hold the classification key, so word 0 holds
+       ``carrier``, ``port``, ``direction``, ``ip_version6``, ``protocol`` and ``src_port[12:0]``
+       (bits 31:19), word 1 ``src_port[15:13]`` (bits 2:0), ``dst_port`` (bits 18:3) and
+       ``src_addr_low[12:0]`` (bits 31:19), word 2 ``src_addr_low[31:13]`` (bits 18:0) and
+       ``dst_addr_low[12:0]`` (bits 31:19), and word 3 ``dst_addr_low[31:13]`` (bits 18:0).
+   * - 4 to 7
+     - Mask, same layout. One compares the key bit.
+   * - 8
+     - Result: bit 0 ``valid``, bits 2:1 ``mode``, bits 5:3 ``profile``.
+   * - 9 to 15
+     - Reserved.
+
+.. list-table:: Profile entry
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 1:0
+     - Kind: 0 IP-only, 1 UDP, 2 UDP-RTP, 3 invalid.
+   * - 0
+     - 2
+     - IP version: 0 IPv4, 1 IPv6.
+   * - 0
+     - 12:8
+     - Loss window ``L``, 1 to 31. Zero makes the profile invalid.
+   * - 0
+     - 19:16
+     - Failure limit ``F`` of the decompressor, 0 never falls back.
+   * - 1
+     - 15:0
+     - Refresh interval in packets ``N``, 0 off.
+   * - 1
+     - 31:16
+     - Refresh interval in time ``T``, in units of 65,536 ``tod`` counts, 0 off.
+   * - 2
+     - 14:0
+     - Timeout in epochs, 0 to 32,767.
+   * - 2
+     - 31:16
+     - Timestamp stride (compressor), 0 leaves the timestamp unscaled.
+   * - 3
+     - 7:0
+     - Maximum header length in bytes.
+   * - 3
+     - 31:16
+     - Maximum packet length in bytes.
+   * - 4
+     - 3:0
+     - IR format index.
+   * - 4
+     - 7:4
+     - IR-DYN format index.
+   * - 4
+     - 31:16
+     - Compressed format mask: bit ``f`` allows format ``f``.
+   * - 5
+     - 4:0
+     - LSB window width of ``SN``: the smallest ``k_sn`` the compressor may use.
+   * - 5
+     - 12:8
+     - LSB window width of ``TS_scaled``: the smallest ``k_ts`` below 32 the compressor may use.
+   * - 6, 7
+     - 
+     - Reserved.
+
+.. list-table:: Format entry
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 1:0
+     - Type: 0 compressed, 1 IR-DYN, 2 IR, 3 unused.
+   * - 0
+     - 3:2
+     - CRC width index (as the CRC registers).
+   * - 0
+     - 4
+     - Carries the IP length field.
+   * - 0
+     - 5
+     - Carries the RTP marker.
+   * - 0
+     - 6
+     - Carries the IP ID (16 bits).
+   * - 0
+     - 12:8
+     - ``k_sn``, 1 to 16.
+   * - 0
+     - 21:16
+     - ``k_ts``: 0 not carried, 1 to 16, or 32.
+   * - 1
+     - 7:0
+     - ``p`` of ``SN``, two's complement.
+   * - 1
+     - 15:8
+     - ``p`` of ``TS_scaled``, two's complement.
+   * - 2, 3
+     - 
+     - Reserved.
+
+A compressed entry is valid when ``k_sn`` is 1 to 16 and ``k_ts`` is 0 to 16 or 32. An IR or IR-DYN
+entry is valid when its CRC width index is 2 or 3, and only its type and CRC fields are used. Both
+ends of a link must hold the same format table.
+
+CRC registers
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Word
+     - Content
+   * - 0
+     - Polynomial, without its top term, right-aligned. Bits at and above the width are ignored.
+   * - 1
+     - Initial value, right-aligned.
+   * - 2
+     - Final XOR value, right-aligned.
+   * - 3
+     - Bit 0 reflect input, bit 1 reflect output. Other bits read as zero.
+
+Counters
+~~~~~~~~
+
+All counters are 32 bits and wrap.
+
+.. list-table:: Per-port counters (index ``i``)
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - i
+     - Name
+     - Counts
+   * - 0
+     - ``CNT_RX_PACKETS``
+     - Packets admitted at S0.
+   * - 1
+     - ``CNT_TX_PACKETS``
+     - Packets sent, of every mode.
+   * - 2
+     - ``CNT_TX_PASS``
+     - Packets sent with ``MODE_PASS``.
+   * - 3
+     - ``CNT_TX_COMPRESS``
+     - Packets sent compressed.
+   * - 4
+     - ``CNT_TX_DECOMPRESS``
+     - Packets sent decompressed.
+   * - 5
+     - ``CNT_DROP_PARSE``
+     - Drops, ``REASON_DROP_PARSE``.
+   * - 6
+     - ``CNT_DROP_TRUNC``
+     - Drops, ``REASON_DROP_TRUNC``.
+   * - 7
+     - ``CNT_DROP_LENGTH``
+     - Drops, ``REASON_DROP_LENGTH``.
+   * - 8
+     - ``CNT_DROP_NO_CTX``
+     - Drops, ``REASON_DROP_NO_CTX``.
+   * - 9
+     - ``CNT_DROP_CTX_STATE``
+     - Drops, ``REASON_DROP_CTX_STATE``.
+   * - 10
+     - ``CNT_DROP_FORMAT``
+     - Drops, ``REASON_DROP_FORMAT``.
+   * - 11
+     - ``CNT_DROP_CRC``
+     - Drops, ``REASON_DROP_CRC`` (CRC failures after repair).
+   * - 12
+     - ``CNT_PASS_NO_ROOM``
+     - Passes, ``REASON_PASS_NO_ROOM`` (learning failures of packets).
+   * - 13
+     - ``CNT_PASS_GROWTH``
+     - Passes, ``REASON_PASS_GROWTH``.
+   * - 14
+     - ``CNT_PASS_PROFILE``
+     - Passes, ``REASON_PASS_PROFILE``.
+   * - 15
+     - ``CNT_PASS_CONFIG``
+     - Passes, ``REASON_PASS_CONFIG``.
+   * - 16
+     - ``CNT_LENGTH_MISMATCH``
+     - Packets flagged with ``length_mismatch``.
+   * - 17
+     - ``CNT_REPAIR_WRAP``
+     - Repairs on the sequence wraparound candidate.
+   * - 18
+     - ``CNT_REPAIR_PREV``
+     - Repairs on the previous reference candidate.
+   * - 19
+     - ``CNT_REPAIR_STRIDE``
+     - Repairs on the stride correction candidate.
+   * - 20
+     - ``CNT_LEARN``
+     - Contexts learned by packets of the port.
+   * - 21 to 31
+     - 
+     - Reserved, read zero.
+
+.. list-table:: Global counters (index ``i``)
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - i
+     - Name
+     - Counts
+   * - 0
+     - ``GCNT_TIMEOUTS``
+     - Timeout invalidates executed.
+   * - 1
+     - ``GCNT_CTX_OPS``
+     - Context operations finished.
+   * - 2
+     - ``GCNT_COMMITS``
+     - Commits finished.
+   * - 3 to 15
+     - 
+     - Reserved, read zero.
+
+Packets are counted at S48, once each. Once the pipeline has drained, ``CNT_RX_PACKETS`` equals
+``CNT_TX_PACKETS`` plus the seven drop counters, ``CNT_TX_PACKETS`` equals the sum of the three
+``CNT_TX_*`` mode counters, and ``CNT_TX_PASS`` equals the sum of the four pass counters.
+
+Reset
+-----
+
+The block has one reset domain. Asserting ``rst_n`` resets every control flop at once. The internal
+reset ends on the second rising edge of ``clk`` after ``rst_n`` is deasserted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Part
+     - After reset
+   * - Ingress ports
+     - ``tready`` is low during reset and until the post-reset clear has finished. A frame cut by
+       reset is discarded, and the first beat accepted afterwards starts a new frame, so a source
+       must restart at a frame boundary.
+   * - Egress ports
+     - ``tvalid`` falls with reset. A frame cut by reset ends without ``tlast`` and must be
+       discarded
+       downstream. Packets inside the block are lost and not counted.
+   * - AXI4-Lite port
+     - ``awready``, ``wready`` and ``arready`` are low during reset and high from the first cycle
+       after the internal reset ends, so a request presented then is accepted at once. Reads return
+       the reset values in the register map, with ``STATUS.init_done`` clear.
+   * - Tables
+     - Both banks are zero, bank 0 is active. Every carrier is disabled, so every packet would pass
+       with ``REASON_PASS_CONFIG``. Table and CRC writes and commits are accepted at once.
+   * - Key table and sweep copy
+     - Cleared by one pass, one bucket of every way per enabled cycle (4,096 cycles full, 256
+       layout,
+       2 proof), after which ``STATUS.init_done`` rises.
+   * - Context operations
+     - Accepted at once, held with ``CTX_STATUS.busy`` set, and executed after the clear.
+   * - Context state, header and payload buffers
+     - Not cleared. A learned entry never reads its old state.
+   * - Slot frame, credits, tags, sweep pointer, epoch, counters, interrupts
+     - Zero. The sweep pointer and epoch start counting when the clear has finished.
