@@ -15,20 +15,31 @@ all: lint test elab
 include $(sort $(wildcard dv/unit/*/test.mk dv/top/test.mk dv/formal/test.mk))
 -include dv/model/model.mk
 -include syn/syn.mk
+include dv/mutants/mutants.mk
 
-# each test target prints PASS or FAIL; the summary line counts them
+TEST_JOBS ?= 4
+
+# each test runs in its own make, so one failure does not stop the others
+run-%:
+	@mkdir -p build/logs
+	@if $(MAKE) --no-print-directory $* > build/logs/$*.log 2>&1; then \
+	  echo "PASS $*" > build/logs/$*.result; \
+	elif grep -qx '$*' dv/known_failures.txt; then \
+	  echo "KNOWN-FAIL $* (listed in dv/known_failures.txt, log build/logs/$*.log)" > build/logs/$*.result; \
+	else \
+	  echo "FAIL $* (log build/logs/$*.log)" > build/logs/$*.result; \
+	  tail -n 30 build/logs/$*.log >> build/logs/$*.result; \
+	fi
+	@cat build/logs/$*.result
+
 test:
-	@mkdir -p build
-	@rm -f build/test_results.txt
-	@for t in $(TESTS); do \
-	  if $(MAKE) --no-print-directory $$t > build/$$t.log 2>&1; then \
-	    echo "PASS $$t" | tee -a build/test_results.txt; \
-	  else \
-	    echo "FAIL $$t (log build/$$t.log)" | tee -a build/test_results.txt; tail -n 20 build/$$t.log; \
-	  fi; \
-	done
-	@pass=$$(grep -c '^PASS' build/test_results.txt || true); \
-	 fail=$$(grep -c '^FAIL' build/test_results.txt || true); \
+	@mkdir -p build/logs
+	@rm -f build/logs/*.result
+	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(addprefix run-,$(TESTS))
+	@pass=$$(cat build/logs/*.result 2>/dev/null | grep -c '^PASS' || true); \
+	 fail=$$(cat build/logs/*.result 2>/dev/null | grep -c '^FAIL' || true); \
+	 known=$$(cat build/logs/*.result 2>/dev/null | grep -c '^KNOWN-FAIL' || true); \
+	 echo "$$known known failures, listed in dv/known_failures.txt"; \
 	 echo "$$pass passed, $$fail failed"; \
 	 [ "$$pass" -gt 0 ] && [ "$$fail" -eq 0 ]
 

@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+"""Deliberate one-line RTL faults: draw rows into the table, or run them.
+
+draw: picks lines of a unit's RTL with shuf (fixed random source), picks the fault from the fixed
+operator list, and appends rows to mutants.tsv. Rows are never rewritten; a row leaves the table
+only by hand, when it does not build or its line is gone.
+run: applies each row to a copy of the tree and runs the row's test there. A failing test (the
+testbench's checks or its cycle watchdog) kills the mutant; a build error or a wall-clock time-out
+does not.
+"""
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+COLUMNS = ["id", "unit", "class", "file", "line", "test", "old", "new", "waiver"]
+
+# fixed operator list: name, pattern, replacement
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("add-to-sub", r"(?<=\w|\)|\]) \+ (?=\w|\()", " - "),
+    ("sub-to-add", r"(?<=\w|\)|\]) - (?=\w|\()", " + "),
+    ("lt-to-le", r"(?<=\w|\)|\]) < (?=\w|\()", " <= "),
+    ("gt-to-ge", r"(?<=\w|\)|\]) > (?=\w|\()", " >= "),
+    ("ge-to-gt", r"(?<=\w|\)|\]) >= (?=\w|\()", " > "),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[\w(])", ""),
+    ("drop-invert", r"~(?=[\w(])", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|else)\b|valid|ready|state|_en\b|enable|done|busy|lock|last|drop|grant|credit|full|empty|count"
+)
+SKIP = re.compile(r"^\s*(//|input|output|inout|logic|localparam|parameter|typedef|import|module|endmodule|`)")
+
+
+def read_table():
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                fields = line.rstrip("\n").split("\t")
+                fields += [""] * (len(COLUMNS) - len(fields))
+                rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_rows(rows):
+    new_file = not os.path.exists(TABLE)
+    with open(TABLE, "a") as handle:
+        if new_file:
+            handle.write("# deliberate test bugs: each row is a one-line fault applied to a copy, never to the product\n")
+            handle.write("#" + "\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+
+
+def random_source(seed):
+    path = os.path.join(ROOT, "build", "mutants", f"random-{seed}")
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "wb") as handle:
+        handle.write((seed * 8192).encode()[: 1 << 20])
+    return path
+
+
+def shuf(items, seed):
+    result = subprocess.run(
+        ["shuf", f"--random-source={random_source(seed)}"],
+        input="\n".join(items) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def unit_files(unit):
+    listing = os.path.join(ROOT, "rtl", f"unit_{unit}.f")
+    files = []
+    with open(listing) as handle:
+        for entry in handle:
+            entry = entry.strip()
+            if entry.endswith(".sv") and "checker" not in entry and "pkg" not in entry and "bind" not in entry:
+                path = os.path.basename(entry)
+                if path.startswith(f"pmap_{unit}") or unit in ("ram_1r1w",):
+                    files.append(os.path.join("rtl", path))
+    return files
+
+
+def candidates(unit):
+    found = []
+    for path in unit_files(unit):
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, start=1):
+                code = text.split("//")[0]
+                if SKIP.match(code) or not code.strip():
+                    continue
+                if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                    kind = "control" if CONTROL_WORDS.search(code) else "data"
+                    found.append((kind, path, number, text.rstrip("\n")))
+    return found
+
+
+def mutate_line(text, seed):
+    code = text.split("//")[0]
+    usable = [op for op in OPERATORS if re.search(op[1], code)]
+    name = shuf([op[0] for op in usable], seed)[0]
+    _, pattern, replacement = next(op for op in OPERATORS if op[0] == name)
+    return re.sub(pattern, replacement, code, count=1) + text[len(code):]
+
+
+def draw(unit, test, count, seed):
+    rows = read_table()
+    existing = {(row["file"], row["line"]) for row in rows}
+    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    pool = candidates(unit)
+    added = []
+    for kind, share in (("control", (count + 1) // 2), ("data", count // 2)):
+        keyed = {f"{path}:{number}": (path, number, text) for k, path, number, text in pool if k == kind}
+        for key in shuf(sorted(keyed), f"{seed}-{unit}-{kind}"):
+            if share == 0:
+                break
+            path, number, text = keyed[key]
+            if (path, str(number)) in existing:
+                continue
+            new = mutate_line(text, f"{seed}-{key}")
+            if new == text:
+                continue
+            added.append(dict(id=str(next_id), unit=unit, **{"class": kind}, file=path, line=str(number),
+                              test=test, old=text.strip(), new=new.strip(), waiver=""))
+            existing.add((path, str(number)))
+            next_id += 1
+            share -= 1
+    write_rows(added)
+    for row in added:
+        print(f"drew {row['id']} {row['unit']} {row['class']} {row['file']}:{row['line']}")
+
+
+def run_one(row, timeout):
+    work = os.path.join(ROOT, "build", "mutants", f"m{row['id']}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ("rtl", "dv", "Makefile", "syn", "sw"):
+        source = os.path.join(ROOT, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(work, item), ignore=shutil.ignore_patterns("build"))
+        elif os.path.exists(source):
+            shutil.copy(source, work)
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "line-gone", ""
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    try:
+        result = subprocess.run(["make", "-C", work, "--no-print-directory", row["test"]],
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", ""
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        handle.write(log)
+    if result.returncode == 0:
+        return row, "survived", ""
+    if re.search(r"^%Error", log, re.M) and not re.search(r"^(PASS|FAIL)\b", log, re.M):
+        return row, "no-build", ""
+    return row, "killed", ""
+
+
+def run(jobs, timeout, ids):
+    rows = [row for row in read_table() if not ids or row["id"] in ids]
+    if not rows:
+        print("mutants: the table is empty")
+        return 1
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, outcome, _ in pool.map(lambda r: run_one(r, timeout), rows):
+            outcomes[row["id"]] = outcome
+            waived = " (waived: " + row["waiver"] + ")" if row["waiver"] and outcome == "survived" else ""
+            print(f"mutant {row['id']} {row['unit']} {row['class']} {row['file']}:{row['line']} {outcome}{waived}")
+    killed = sum(1 for o in outcomes.values() if o == "killed")
+    waived = sum(1 for row in rows if row["waiver"] and outcomes[row["id"]] == "survived")
+    failed = len(rows) - killed - waived
+    print(f"mutants: {killed} killed, {waived} waived, {failed} not killed")
+    return 0 if failed == 0 and waived <= 2 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--seed", default="pirongia")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.unit, args.test, args.count, args.seed)
+        return 0
+    return run(args.jobs, args.timeout, args.ids)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
