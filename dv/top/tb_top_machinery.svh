@@ -1,0 +1,668 @@
+  import pmap_top_tb_pkg::*;
+
+  // the testbench keeps its own state in blocking assignments on the clock
+  /* verilator lint_off BLKSEQ */
+
+  // run state
+  pmap_model  model;
+  pmap_random rng;
+  string      test_name;
+  string      case_folder;
+  string      egress_path;
+  int         egress_file;
+  int         egress_frames;
+  int unsigned seed;
+  int         errors;
+  int         message_limit;
+  int         checks;
+  int         gap_checks;
+  longint     cycle;
+  longint     enabled_cycle;
+  longint     watchdog_limit;
+  bit         finished;
+
+  // ingress drivers
+  pmap_frame   tx_queue[PORTS][$];
+  pmap_frame   tx_frame[PORTS];
+  int          tx_beat[PORTS];
+  int          tx_idle[PORTS];
+  bit          tx_enable[PORTS];
+  int unsigned tx_gap_percent[PORTS];
+  int unsigned tx_gap_max[PORTS];
+  pmap_frame   admit_pending[PORTS][$];
+  int          frames_accepted[PORTS];
+  int          serial;
+
+  // egress sinks
+  int unsigned sink_ready_percent[PORTS];
+  int unsigned sink_burst[PORTS];
+  int          sink_hold[PORTS];
+  bit          sink_strict[PORTS];
+  pmap_flight  egress_queue[PORTS][$];
+  int          frames_received[PORTS];
+
+  // scoreboard
+  pmap_flight  in_flight[int];
+  pmap_flight  admitted[PORTS][$];
+  pmap_flight  ambiguous_log[$];
+  int          frames_admitted[PORTS];
+  int          frames_dropped[PORTS];
+  bit          commit_window;
+  bit          commit_new_seen;
+  longint      commit_write_cycle;
+  longint      irq_rise_cycle;
+  bit          irq_previous;
+
+  // control port master
+  typedef struct {
+    bit          write;
+    logic [AXIL_ADDR_W-1:0] address;
+    logic [31:0] data;
+    logic [3:0]  strobe;
+  } axil_request_t;
+
+  typedef enum int {
+    AXIL_IDLE,
+    AXIL_WRITE,
+    AXIL_WRITE_RESPONSE,
+    AXIL_READ,
+    AXIL_READ_RESPONSE
+  } axil_state_e;
+
+  axil_request_t axil_queue[$];
+  axil_request_t axil_current;
+  axil_state_e   axil_state;
+  bit            axil_address_done;
+  bit            axil_data_done;
+  int            axil_completed;
+  logic [1:0]    axil_result_resp;
+  logic [31:0]   axil_result_data;
+  longint        axil_result_cycle;
+  longint        axil_accept_cycle;
+  longint        axil_started;
+
+  // outcome each case file is built for, on the parsing carriers
+  reason_e     case_reason[string];
+
+  // reporting
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= message_limit)
+      $display("ERROR %s cycle %0d enabled %0d: %s", test_name, cycle, enabled_cycle, message);
+    else if (errors == message_limit + 1)
+      $display("ERROR %s: further errors are counted only", test_name);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endfunction
+
+  function automatic void report_and_finish();
+    string summary;
+    if (finished) return;
+    finished = 1'b1;
+    if (egress_file != 0) begin
+      $fwrite(egress_file, "# frames %0d\n", egress_frames);
+      $fclose(egress_file);
+      egress_file = 0;
+    end
+    checks += gap_checks;
+    summary = $sformatf("frames in %0d/%0d out %0d/%0d dropped %0d/%0d", frames_admitted[0],
+                        frames_admitted[1], frames_received[0], frames_received[1],
+                        frames_dropped[0], frames_dropped[1]);
+    if (errors == 0 && checks > 0)
+      $display("PASS %s seed %0d: %0d checks (%0d egress gaps), %0d cycles, %s", test_name, seed,
+               checks, gap_checks, cycle, summary);
+    else
+      $display("FAIL %s seed %0d: %0d errors in %0d checks, %0d cycles", test_name, seed, errors,
+               checks, cycle);
+    $finish;
+  endfunction
+
+  // run state reset, with the block
+  function automatic void clear_run_state();
+    for (int p = 0; p < PORTS; p++) begin
+      tx_queue[p].delete();
+      tx_frame[p] = null;
+      tx_beat[p] = 0;
+      tx_idle[p] = 0;
+      admit_pending[p].delete();
+      admitted[p].delete();
+      egress_queue[p].delete();
+      sink_hold[p] = 0;
+    end
+    in_flight.delete();
+    ambiguous_log.delete();
+    commit_window = 1'b0;
+    commit_new_seen = 1'b0;
+    axil_queue.delete();
+    axil_state = AXIL_IDLE;
+  endfunction
+
+  // ingress: accepted beats and the header window
+  task automatic observe_ingress(int port);
+    pmap_frame frame;
+    if (!(ingress_tvalid[port] && ingress_tready[port])) return;
+    frame = tx_frame[port];
+    if (!probe_pipe_en) fail($sformatf("port %0d accepted a beat with pipe_en low", port));
+    if (frame == null) begin
+      fail($sformatf("port %0d handshake without a frame", port));
+      return;
+    end
+    if (tx_beat[port] == 0) begin
+      check(admit_pending[port].size() <= 1,
+            $sformatf("port %0d took the first beat of %s with two headers waiting", port,
+                      frame.name()));
+      admit_pending[port].push_back(frame);
+    end
+    frame.beat_cycle.push_back(enabled_cycle);
+    tx_beat[port]++;
+    if (tx_beat[port] == frame.beats()) begin
+      tx_frame[port] = null;
+      frames_accepted[port]++;
+    end
+  endtask
+
+  task automatic drive_ingress(int port, bit accepted);
+    beat_t beat;
+    if (ingress_tvalid[port] && !accepted) return;
+
+    if (tx_frame[port] == null || (accepted && tx_beat[port] == 0)) begin
+      if (tx_frame[port] == null) begin
+        if (!tx_enable[port] || tx_queue[port].size() == 0) begin
+          ingress_tvalid[port] <= 1'b0;
+          return;
+        end
+        tx_frame[port] = tx_queue[port].pop_front();
+        tx_frame[port].serial = serial++;
+        tx_frame[port].tod_stamp = {rng.next(), rng.next()};
+        tx_beat[port] = 0;
+        tx_idle[port] = int'(tx_frame[port].gap);
+      end
+    end
+
+    if (tx_idle[port] > 0) begin
+      tx_idle[port]--;
+      ingress_tvalid[port] <= 1'b0;
+      return;
+    end
+    if (tx_beat[port] > 0 && tx_gap_percent[port] > 0 && rng.chance(tx_gap_percent[port])) begin
+      tx_idle[port] = int'(rng.below(tx_gap_max[port]));
+      ingress_tvalid[port] <= 1'b0;
+      return;
+    end
+
+    beat = tx_frame[port].beat(tx_beat[port]);
+    ingress_tvalid[port] <= 1'b1;
+    ingress_tdata[port] <= beat.data;
+    ingress_tkeep[port] <= beat.keep;
+    ingress_tlast[port] <= beat.last;
+    ingress_tuser[port] <= tx_frame[port].user();
+  endtask
+
+  // admission at S0
+  task automatic observe_admission();
+    int port;
+    pmap_frame frame;
+    pmap_flight flight;
+    int window;
+    int held;
+    if (!(probe_pipe_en && probe_admit_valid)) return;
+    port = int'(probe_admit_port);
+    if (admit_pending[port].size() == 0) begin
+      fail($sformatf("admission on port %0d tag %0d with no frame in its header window", port,
+                     probe_admit_tag));
+      return;
+    end
+    frame = admit_pending[port].pop_front();
+    frame.admit_cycle = enabled_cycle;
+    frame.tag = probe_admit_tag;
+
+    // the window completes at least two cycles before S0 and never holds a fourth beat
+    window = frame.beats() < WINDOW_BEATS ? frame.beats() : WINDOW_BEATS;
+    held = 0;
+    foreach (frame.beat_cycle[i]) if (frame.beat_cycle[i] <= enabled_cycle - 2) held++;
+    check(held >= window && held <= WINDOW_BEATS,
+          $sformatf("%s at S0 with %0d beats accepted two cycles before, expected %0d", frame.name(),
+                    held, window));
+    if (admit_pending[port].size() != 0)
+      check(admit_pending[port][0].beat_cycle[0] >= enabled_cycle - 1,
+            $sformatf("%s took its first beat before the slot of %s", admit_pending[port][0].name(),
+                      frame.name()));
+
+    flight = new(frame);
+    flight.admit_cycle = enabled_cycle;
+    flight.tag = probe_admit_tag;
+
+    // the other port's header complete two cycles ago and still waiting
+    if (admit_pending[1-port].size() != 0) begin
+      pmap_frame waiting;
+      int needed;
+      waiting = admit_pending[1-port][0];
+      needed = waiting.beats() < WINDOW_BEATS ? waiting.beats() : WINDOW_BEATS;
+      flight.other_waiting = waiting.beat_cycle.size() >= needed &&
+          waiting.beat_cycle[needed-1] < enabled_cycle - 2;
+    end
+    flight.old_bank = model.bank_active;
+    flight.candidates.push_back(model.predict(frame, model.bank_active));
+    if (commit_window) begin
+      pmap_expect other;
+      other = model.predict(frame, 1 - model.bank_active);
+      if (!other.same_outcome(flight.candidates[0])) begin
+        flight.candidates.push_back(other);
+        flight.ambiguous = 1'b1;
+      end
+    end
+    model.count_admission(frame);
+    frames_admitted[port]++;
+    if (case_reason.exists(frame.case_name) && case_carrier_parses(frame.carrier))
+      check(flight.candidates[0].meta.reason == case_reason[frame.case_name],
+            $sformatf("model gives %s reason %s, the case is built for %s", frame.name(),
+                      flight.candidates[0].meta.reason.name(), case_reason[frame.case_name].name()));
+
+    if (in_flight.exists(int'(probe_admit_tag)))
+      fail($sformatf("tag %0d admitted again while in flight", probe_admit_tag));
+    in_flight[int'(probe_admit_tag)] = flight;
+    admitted[port].push_back(flight);
+  endtask
+
+  // release at S48: latency, drop and the outcome
+  task automatic observe_release();
+    pmap_flight flight;
+    pmap_expect matching[$];
+    if (!(probe_pipe_en && probe_release_valid)) return;
+    if (!in_flight.exists(int'(probe_release_tag))) begin
+      fail($sformatf("release of tag %0d that is not in flight", probe_release_tag));
+      return;
+    end
+    flight = in_flight[int'(probe_release_tag)];
+    in_flight.delete(int'(probe_release_tag));
+    flight.release_cycle = enabled_cycle;
+
+    check(int'(probe_release_port) == int'(flight.frame.port),
+          $sformatf("%s released on port %0d", flight.frame.name(), probe_release_port));
+    check(enabled_cycle - flight.admit_cycle == longint'(PIPE_DEPTH),
+          $sformatf("%s released %0d enabled cycles after admission", flight.frame.name(),
+                    enabled_cycle - flight.admit_cycle));
+
+    foreach (flight.candidates[i])
+      if (flight.candidates[i].drop == probe_release_drop) matching.push_back(flight.candidates[i]);
+    if (matching.size() == 0) begin
+      fail($sformatf("%s release drop %0b, expected %s", flight.frame.name(), probe_release_drop,
+                     flight.candidates[0].describe()));
+      matching.push_back(flight.candidates[0]);
+      flight.unchecked = 1'b1;
+    end
+    if (matching.size() == 1 || matching[0].same_outcome(matching[1])) begin
+      settle(flight, matching[0]);
+    end else begin
+      flight.candidates = matching;
+    end
+
+    if (probe_release_drop) begin
+      frames_dropped[flight.frame.port]++;
+    end else begin
+      flight.expected_cycle = enabled_cycle;
+      egress_queue[flight.frame.port].push_back(flight);
+    end
+  endtask
+
+  // an outcome is settled once the release or the first beat tells the bank apart
+  function automatic void settle(pmap_flight flight, pmap_expect outcome);
+    flight.chosen = outcome;
+    if (!outcome.supported)
+      fail($sformatf("%s is a flow the model does not predict (%s)", flight.frame.name(),
+                     outcome.unsupported_reason));
+    model.count_release(outcome);
+    if (flight.ambiguous) begin
+      ambiguous_log.push_back(flight);
+      if (outcome.bank != flight.old_bank) commit_new_seen = 1'b1;
+      else if (commit_new_seen)
+        fail($sformatf("%s used the old bank after a younger frame used the new one",
+                       flight.frame.name()));
+    end
+  endfunction
+
+  // egress beats against the model
+  task automatic observe_egress(int port);
+    pmap_flight flight;
+    pmap_expect outcome;
+    meta_t meta;
+    bit last_expected;
+    int source;
+    longint ready;
+    if (!(egress_tvalid[port] && egress_tready[port])) return;
+    if (egress_queue[port].size() == 0) begin
+      fail($sformatf("port %0d egress beat with no frame expected", port));
+      return;
+    end
+    flight = egress_queue[port][0];
+    meta = egress_tuser[port].meta;
+
+    if (flight.chosen == null) begin
+      foreach (flight.candidates[i]) begin
+        meta_t want;
+        want = flight.candidates[i].meta;
+        if ({want[31:30], want[28:0]} == {meta[31:30], meta[28:0]}) begin
+          settle(flight, flight.candidates[i]);
+          break;
+        end
+      end
+      if (flight.chosen == null) settle(flight, flight.candidates[0]);
+    end
+    outcome = flight.chosen;
+    last_expected = (flight.out_beats == outcome.beats() - 1);
+
+    // a frame already reported at its release is only drained
+    if (flight.unchecked) begin
+      flight.out_beats++;
+      if (egress_tlast[port]) begin
+        void'(egress_queue[port].pop_front());
+        frames_received[port]++;
+      end
+      return;
+    end
+
+    // data, keep, last and sideband
+    if (!flight.data_reported) begin
+      string problem;
+      problem = "";
+      for (int b = 0; b < BEAT_BYTES; b++) begin
+        int position;
+        bit keep;
+        position = flight.out_beats * BEAT_BYTES + b;
+        keep = position < outcome.data.size();
+        if (egress_tkeep[port][b] != keep) begin
+          problem = $sformatf("tkeep %h", egress_tkeep[port]);
+          break;
+        end
+        if (keep && egress_tdata[port][8*b+:8] != outcome.data[position]) begin
+          problem = $sformatf("byte %0d is %02h, expected %02h", position,
+                              egress_tdata[port][8*b+:8], outcome.data[position]);
+          break;
+        end
+      end
+      if (problem == "" && egress_tlast[port] != last_expected)
+        problem = $sformatf("tlast %0b on beat %0d of %0d", egress_tlast[port], flight.out_beats,
+                            outcome.beats());
+      if (problem == "" && egress_tuser[port].user != flight.frame.user())
+        problem = $sformatf("tuser %h, expected %h", egress_tuser[port].user, flight.frame.user());
+      if (problem == "" && {meta[31:30], meta[28:0]} !=
+          {outcome.meta[31:30], outcome.meta[28:0]})
+        problem = $sformatf("meta %08h, expected %08h (%s)", meta, outcome.meta,
+                            outcome.describe());
+      if (problem == "" && meta.length_mismatch != (last_expected && outcome.meta.length_mismatch))
+        problem = $sformatf("length_mismatch %0b on beat %0d", meta.length_mismatch,
+                            flight.out_beats);
+      checks++;
+      if (problem != "") begin
+        flight.data_reported = 1'b1;
+        fail($sformatf("%s egress beat %0d: %s", flight.frame.name(), flight.out_beats, problem));
+      end
+    end
+
+    // timing, where the sink never held the port off
+    if (sink_strict[port] && !flight.timing_reported) begin
+      if (flight.out_beats > 0) begin
+        source = outcome.source_beat(flight.out_beats);
+        ready = source < 0 ? 0 : flight.frame.beat_cycle[source] + longint'(PRESENT_DELAY);
+        flight.expected_cycle = flight.expected_cycle + 1 > ready ? flight.expected_cycle + 1 : ready;
+      end
+      checks++;
+      if (!probe_pipe_en || enabled_cycle != flight.expected_cycle) begin
+        flight.timing_reported = 1'b1;
+        fail($sformatf("%s egress beat %0d in enabled cycle %0d (pipe_en %0b), expected %0d",
+                       flight.frame.name(), flight.out_beats, enabled_cycle, probe_pipe_en,
+                       flight.expected_cycle));
+      end
+    end
+
+    for (int b = 0; b < BEAT_BYTES; b++)
+      if (egress_tkeep[port][b]) flight.seen.push_back(egress_tdata[port][8*b+:8]);
+    flight.last_meta = meta;
+    flight.out_cycle.push_back(enabled_cycle);
+    flight.out_beats++;
+
+    if (egress_tlast[port] || flight.out_beats > outcome.beats()) begin
+      if (flight.out_beats != outcome.beats() && !flight.data_reported)
+        fail($sformatf("%s left in %0d beats, expected %0d", flight.frame.name(),
+                       flight.out_beats, outcome.beats()));
+      void'(egress_queue[port].pop_front());
+      frames_received[port]++;
+      if (sink_strict[port]) check_gaps(flight);
+      write_egress(flight);
+    end
+  endtask
+
+  // beyond the header window an ingress gap reappears on egress wherever the egress beat before
+  // it left as soon as its source was present
+  function automatic void check_gaps(pmap_flight flight);
+    longint ingress_gap;
+    longint egress_gap;
+    if (flight.chosen == null || flight.chosen.drop) return;
+    for (int k = WINDOW_BEATS + 1; k < flight.out_cycle.size(); k++) begin
+      if (k >= flight.frame.beat_cycle.size()) break;
+      if (flight.chosen.source_beat(k - 1) != k - 1 || flight.chosen.source_beat(k) != k) break;
+      if (flight.out_cycle[k-1] != flight.frame.beat_cycle[k-1] + longint'(PRESENT_DELAY)) continue;
+      ingress_gap = flight.frame.beat_cycle[k] - flight.frame.beat_cycle[k-1];
+      egress_gap = flight.out_cycle[k] - flight.out_cycle[k-1];
+      gap_checks++;
+      if (egress_gap != ingress_gap) begin
+        fail($sformatf("%s egress beats %0d and %0d are %0d enabled cycles apart, ingress %0d",
+                       flight.frame.name(), k - 1, k, egress_gap, ingress_gap));
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void write_egress(pmap_flight flight);
+    if (egress_file == 0) return;
+    $fwrite(egress_file, "%s %0d %0d %08h %0d ", flight.frame.case_name, flight.frame.case_index,
+            flight.frame.port, flight.last_meta, flight.seen.size());
+    foreach (flight.seen[i]) $fwrite(egress_file, "%02h", flight.seen[i]);
+    $fwrite(egress_file, "\n");
+    egress_frames++;
+  endfunction
+
+  task automatic drive_sink(int port);
+    if (sink_ready_percent[port] >= 100) begin
+      egress_tready[port] <= 1'b1;
+      return;
+    end
+    if (sink_hold[port] > 0) begin
+      sink_hold[port]--;
+      return;
+    end
+    egress_tready[port] <= rng.chance(sink_ready_percent[port]);
+    sink_hold[port] = int'(rng.below(sink_burst[port] + 1));
+  endtask
+
+  // control port master, one access at a time
+  task automatic step_axil();
+    case (axil_state)
+      AXIL_IDLE: begin
+        if (axil_queue.size() != 0) begin
+          axil_current = axil_queue.pop_front();
+          axil_started = cycle;
+          if (axil_current.write) begin
+            axil_awvalid <= 1'b1;
+            axil_awaddr <= axil_current.address;
+            axil_wvalid <= 1'b1;
+            axil_wdata <= axil_current.data;
+            axil_wstrb <= axil_current.strobe;
+            axil_address_done = 1'b0;
+            axil_data_done = 1'b0;
+            axil_state = AXIL_WRITE;
+          end else begin
+            axil_arvalid <= 1'b1;
+            axil_araddr <= axil_current.address;
+            axil_state = AXIL_READ;
+          end
+        end
+      end
+      AXIL_WRITE: begin
+        if (axil_awvalid && axil_awready) begin
+          axil_address_done = 1'b1;
+          axil_awvalid <= 1'b0;
+        end
+        if (axil_wvalid && axil_wready) begin
+          axil_data_done = 1'b1;
+          axil_wvalid <= 1'b0;
+        end
+        if (axil_address_done && axil_data_done) begin
+          axil_accept_cycle = cycle;
+          if (axil_current.address == REG_COMMIT && axil_current.data[0] &&
+              axil_current.strobe[0] && !model.shadow_locked) begin
+            commit_window = 1'b1;
+            commit_new_seen = 1'b0;
+            commit_write_cycle = enabled_cycle;
+          end
+          axil_bready <= 1'b1;
+          axil_state = AXIL_WRITE_RESPONSE;
+        end
+      end
+      AXIL_WRITE_RESPONSE: begin
+        if (axil_bvalid && axil_bready) begin
+          axil_bready <= 1'b0;
+          axil_result_resp = axil_bresp;
+          axil_result_data = '0;
+          axil_result_cycle = cycle;
+          axil_completed++;
+          axil_state = AXIL_IDLE;
+        end
+      end
+      AXIL_READ: begin
+        if (axil_arvalid && axil_arready) begin
+          axil_accept_cycle = cycle;
+          axil_arvalid <= 1'b0;
+          axil_rready <= 1'b1;
+          axil_state = AXIL_READ_RESPONSE;
+        end
+      end
+      AXIL_READ_RESPONSE: begin
+        if (axil_rvalid && axil_rready) begin
+          axil_rready <= 1'b0;
+          axil_result_resp = axil_rresp;
+          axil_result_data = axil_rdata;
+          axil_result_cycle = cycle;
+          axil_completed++;
+          axil_state = AXIL_IDLE;
+        end
+      end
+      default: axil_state = AXIL_IDLE;
+    endcase
+    if (axil_state != AXIL_IDLE && cycle - axil_started > longint'(AXIL_TIMEOUT)) begin
+      fail($sformatf("control access to %04h got no response in %0d cycles",
+                     axil_current.address, AXIL_TIMEOUT));
+      report_and_finish();
+    end
+  endtask
+
+  // no port takes a transfer while the block is in reset
+  task automatic observe_reset();
+    for (int p = 0; p < PORTS; p++) begin
+      check(ingress_tready[p] !== 1'b1, $sformatf("s%0d_axis_tready high in reset", p));
+      check(egress_tvalid[p] !== 1'b1, $sformatf("m%0d_axis_tvalid high in reset", p));
+    end
+    check(axil_awready !== 1'b1 && axil_wready !== 1'b1 && axil_arready !== 1'b1,
+          "control port ready in reset");
+    check(axil_bvalid !== 1'b1 && axil_rvalid !== 1'b1, "control port response in reset");
+  endtask
+
+  // every clock edge, in pipeline order
+  always @(posedge clk) begin : tick
+    bit accepted[PORTS];
+    cycle++;
+    if (watchdog_limit > 0 && cycle > watchdog_limit) begin
+      fail($sformatf("watchdog: no end after %0d cycles", watchdog_limit));
+      report_and_finish();
+    end
+
+    if (!rst_n) begin
+      // before the first edge the outputs hold their random power-on values
+      if (cycle > 1) observe_reset();
+      ingress_tvalid <= '0;
+      axil_awvalid <= 1'b0;
+      axil_wvalid <= 1'b0;
+      axil_arvalid <= 1'b0;
+      axil_bready <= 1'b0;
+      axil_rready <= 1'b0;
+      irq_previous = 1'b0;
+    end else begin
+      for (int p = 0; p < PORTS; p++)
+        if (ingress_tready[p] && !probe_pipe_en)
+          fail($sformatf("s%0d_axis_tready high with pipe_en low", p));
+
+      observe_admission();
+      for (int p = 0; p < PORTS; p++) begin
+        accepted[p] = ingress_tvalid[p] && ingress_tready[p];
+        observe_ingress(p);
+      end
+      observe_release();
+      for (int p = 0; p < PORTS; p++) observe_egress(p);
+      if (irq && !irq_previous) irq_rise_cycle = enabled_cycle;
+      irq_previous = irq;
+      if (probe_pipe_en) enabled_cycle++;
+
+      for (int p = 0; p < PORTS; p++) begin
+        drive_ingress(p, accepted[p]);
+        drive_sink(p);
+      end
+      step_axil();
+    end
+  end
+
+  // control accesses, checked against the model
+
+  task automatic axil_access(input bit write, input logic [AXIL_ADDR_W-1:0] address,
+                             input logic [31:0] data, input logic [3:0] strobe,
+                             output logic [1:0] resp, output logic [31:0] read_data);
+    axil_request_t request;
+    int done;
+    request.write = write;
+    request.address = address;
+    request.data = data;
+    request.strobe = strobe;
+    done = axil_completed;
+    axil_queue.push_back(request);
+    while (axil_completed == done && !finished) @(posedge clk);
+    resp = axil_result_resp;
+    read_data = axil_result_data;
+  endtask
+
+  task automatic axil_write(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
+                            input logic [3:0] strobe = 4'hF);
+    reg_expect_t want;
+    logic [1:0] resp;
+    logic [31:0] unused;
+    want = model.write_register(address, data, strobe);
+    axil_access(1'b1, address, data, strobe, resp, unused);
+    check(resp == want.resp, $sformatf("write %04h = %08h strobe %h answered %02b, expected %02b",
+                                       address, data, strobe, resp, want.resp));
+  endtask
+
+  task automatic axil_write_expect(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
+                                   input logic [1:0] resp_expected);
+    logic [1:0] resp;
+    logic [31:0] unused;
+    axil_access(1'b1, address, data, 4'hF, resp, unused);
+    check(resp == resp_expected, $sformatf("write %04h = %08h answered %02b, expected %02b",
+                                           address, data, resp, resp_expected));
+  endtask
+
+  task automatic axil_read(input logic [AXIL_ADDR_W-1:0] address, output logic [31:0] data);
+    reg_expect_t want;
+    logic [1:0] resp;
+    want = model.read_register(address);
+    axil_access(1'b0, address, '0, 4'h0, resp, data);
+    check(resp == want.resp, $sformatf("read %04h answered %02b, expected %02b", address, resp,
+                                       want.resp));
+    if (want.known)
+      check(data == want.data, $sformatf("read %04h returned %08h, expected %08h", address, data,
+                                         want.data));
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask

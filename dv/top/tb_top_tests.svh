@@ -1,0 +1,500 @@
+  // carriers of the default programme
+  localparam int unsigned CARRIER_PASS_PORT0 = 1;
+  localparam int unsigned CARRIER_PASS_PORT1 = 2;
+  localparam int unsigned CARRIER_DISABLED = 3;
+  localparam int unsigned CARRIER_STRICT = 4;
+  localparam int unsigned CARRIER_IP_ONLY = 5;
+  localparam int unsigned CARRIER_COMMIT = 6;
+  localparam int unsigned CARRIER_GROWTH_64 = 7;
+  localparam int unsigned CARRIER_GROWTH_32 = 8;
+  localparam int unsigned CARRIER_VOICE_FIRST = 12;
+  localparam int unsigned CARRIER_VOICE_COUNT = 4;
+
+  // classifier entries of the default programme
+  localparam int unsigned CLASS_STRICT_IPV6 = 0;
+  localparam int unsigned CLASS_STRICT = 1;
+  localparam int unsigned CLASS_IP_ONLY = 2;
+  localparam int unsigned CLASS_VOICE = 3;
+  localparam int unsigned CLASS_INVALID = 4;
+  localparam int unsigned CLASS_COMMIT = 5;
+  localparam int unsigned CLASS_CATCH_ALL = CLASS_ENTRIES - 1;
+
+  function automatic logic [31:0] carrier_word(bit enable, mode_e mode, int unsigned profile,
+                                               int unsigned parse_start, int unsigned growth);
+    carrier_entry_t entry;
+    entry = '0;
+    entry.enable = enable;
+    entry.mode = mode;
+    entry.profile = PROFILE_W'(profile);
+    entry.parse_start = PARSER_STATE_W'(parse_start);
+    entry.growth_bytes = 7'(growth);
+    return 32'(entry);
+  endfunction
+
+  function automatic bit case_carrier_parses(int unsigned carrier);
+    return carrier == CARRIER_STRICT || carrier == CARRIER_IP_ONLY;
+  endfunction
+
+  task automatic write_class_entry(int index, class_key_t key, class_key_t mask, bit valid,
+                                   mode_e mode, int unsigned profile);
+    class_entry_t entry;
+    class_result_t result;
+    logic [CLASS_ENTRY_WORDS*32-1:0] raw;
+    result = '0;
+    result.valid = valid;
+    result.mode = mode;
+    result.profile = PROFILE_W'(profile);
+    entry = '0;
+    entry.key = (CLASS_KEY_WORDS * 32)'(key);
+    entry.mask = (CLASS_KEY_WORDS * 32)'(mask);
+    entry.result = 32'(result);
+    raw = entry;
+    for (int w = 0; w < CLASS_ENTRY_WORDS; w++)
+      axil_write(REG_CLASS_BASE + AXIL_ADDR_W'(index * CLASS_STRIDE + 4 * w), raw[32*w+:32]);
+  endtask
+
+  task automatic write_parser_entry(int index, parser_entry_t entry);
+    logic [PARSER_ENTRY_WORDS*32-1:0] raw;
+    raw = entry;
+    for (int w = 0; w < PARSER_ENTRY_WORDS; w++)
+      axil_write(REG_PARSER_BASE + AXIL_ADDR_W'(index * PARSER_STRIDE + 4 * w), raw[32*w+:32]);
+  endtask
+
+  task automatic write_carrier(int unsigned carrier, logic [31:0] word);
+    axil_write(REG_CARRIER_BASE + AXIL_ADDR_W'(4 * carrier), word);
+  endtask
+
+  // classifier: pass for every parsed flow of the parsing carriers; the last entry and the
+  // invalid entry would compress or decompress everything if order or valid were ignored
+  task automatic program_classifier();
+    class_key_t key;
+    class_key_t mask;
+
+    key = '0;
+    mask = '0;
+    key.carrier = CARRIER_W'(CARRIER_STRICT);
+    mask.carrier = '1;
+    key.ip_version6 = 1'b1;
+    mask.ip_version6 = 1'b1;
+    write_class_entry(CLASS_STRICT_IPV6, key, mask, 1'b1, MODE_PASS, 2);
+
+    mask.ip_version6 = 1'b0;
+    key.ip_version6 = 1'b0;
+    write_class_entry(CLASS_STRICT, key, mask, 1'b1, MODE_PASS, 1);
+
+    key.carrier = CARRIER_W'(CARRIER_IP_ONLY);
+    write_class_entry(CLASS_IP_ONLY, key, mask, 1'b1, MODE_PASS, 3);
+
+    key.carrier = CARRIER_W'(CARRIER_VOICE_FIRST);
+    mask.carrier = ~CARRIER_W'(CARRIER_VOICE_COUNT - 1);
+    write_class_entry(CLASS_VOICE, key, mask, 1'b1, MODE_PASS, 4);
+
+    write_class_entry(CLASS_INVALID, '0, '0, 1'b0, MODE_DECOMPRESS, 5);
+
+    key = '0;
+    mask = '0;
+    key.carrier = CARRIER_W'(CARRIER_COMMIT);
+    mask.carrier = '1;
+    write_class_entry(CLASS_COMMIT, key, mask, 1'b1, MODE_PASS, 6);
+
+    write_class_entry(CLASS_CATCH_ALL, '0, '0, 1'b1, MODE_COMPRESS, 7);
+  endtask
+
+  task automatic program_carriers();
+    write_carrier(CARRIER_PASS_PORT0, carrier_word(1'b1, MODE_PASS, 0, PARSE_START_STRICT, 0));
+    write_carrier(CARRIER_PASS_PORT1, carrier_word(1'b1, MODE_PASS, 0, PARSE_START_STRICT, 0));
+    write_carrier(CARRIER_DISABLED, carrier_word(1'b0, MODE_COMPRESS, 1, PARSE_START_STRICT, 0));
+    write_carrier(CARRIER_STRICT, carrier_word(1'b1, MODE_COMPRESS, 1, PARSE_START_STRICT, 16));
+    write_carrier(CARRIER_IP_ONLY, carrier_word(1'b1, MODE_COMPRESS, 3, PARSE_START_IP_ONLY, 8));
+    write_carrier(CARRIER_COMMIT, carrier_word(1'b1, MODE_PASS, 0, PARSE_START_STRICT, 0));
+    write_carrier(CARRIER_GROWTH_64, carrier_word(1'b1, MODE_PASS, 0, PARSE_START_STRICT, 64));
+    write_carrier(CARRIER_GROWTH_32, carrier_word(1'b1, MODE_PASS, 0, PARSE_START_STRICT, 32));
+    for (int unsigned c = 0; c < CARRIER_VOICE_COUNT; c++)
+      write_carrier(CARRIER_VOICE_FIRST + c,
+                    carrier_word(1'b1, MODE_COMPRESS, 4, PARSE_START_STRICT, 64));
+  endtask
+
+  task automatic program_defaults();
+    axil_write(REG_IRQ_ENABLE, 32'(1) << IRQ_COMMIT_DONE_BIT);
+    program_parser();
+    program_classifier();
+    program_carriers();
+    commit_tables();
+  endtask
+
+  // reset and start-up
+
+  task automatic apply_reset(int cycles);
+    #0.3;
+    rst_n = 1'b0;
+    model.reset();
+    clear_run_state();
+    repeat (cycles) @(posedge clk);
+    #0.6;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init_done();
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    do begin
+      axil_read(REG_STATUS, status);
+      if (cycle - start > longint'(4 * CLEAR_CYCLES + 1000)) begin
+        fail("STATUS.init_done never rose");
+        return;
+      end
+    end while (!status[STATUS_INIT_DONE_BIT] && !finished);
+  endtask
+
+  task automatic start_block();
+    apply_reset(8);
+    wait_init_done();
+    program_defaults();
+  endtask
+
+  // commit with no traffic in its window: lock, flip, copy, unlock, interrupt
+  task automatic commit_tables();
+    logic [31:0] status;
+    longint start;
+    axil_write_expect(REG_COMMIT, 32'h1, RESP_OKAY);
+    model.commit_request();
+    start = cycle;
+    while (!irq && !finished) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        fail("commit_done interrupt never rose");
+        break;
+      end
+    end
+    model.commit_flip();
+    model.commit_done();
+    commit_window = 1'b0;
+    axil_read(REG_STATUS, status);
+    check(status[STATUS_ACTIVE_BANK_BIT] == model.bank_active[0],
+          $sformatf("STATUS.active_bank %0b after commit, expected %0d",
+                    status[STATUS_ACTIVE_BANK_BIT], model.bank_active));
+    check(status[STATUS_SHADOW_LOCKED_BIT] == 1'b0 && status[STATUS_COMMIT_BUSY_BIT] == 1'b0,
+          $sformatf("STATUS %08h after commit_done: shadow still locked or commit busy", status));
+    axil_read(REG_IRQ_STATUS, status);
+    axil_write(REG_IRQ_STATUS, 32'(1) << IRQ_COMMIT_DONE_BIT);
+  endtask
+
+  // traffic
+
+  task automatic load_case(string name, ref pmap_frame frames[$]);
+    int count;
+    count = read_case(case_folder, name, frames);
+    if (count <= 0) begin
+      fail($sformatf("cannot read case %s from %s", name, case_folder));
+      report_and_finish();
+    end
+  endtask
+
+  task automatic queue_frames(pmap_frame frames[$]);
+    foreach (frames[i]) tx_queue[frames[i].port].push_back(frames[i]);
+  endtask
+
+  function automatic pmap_frame clone_frame(pmap_frame source, int unsigned port,
+                                            int unsigned carrier, int unsigned gap);
+    pmap_frame frame;
+    frame = new(port, carrier, port[0], gap, source.data, source.case_name, source.case_index);
+    return frame;
+  endfunction
+
+  function automatic bit quiet();
+    for (int p = 0; p < PORTS; p++) begin
+      if (tx_queue[p].size() != 0 || tx_frame[p] != null || admit_pending[p].size() != 0 ||
+          egress_queue[p].size() != 0)
+        return 1'b0;
+    end
+    return in_flight.size() == 0;
+  endfunction
+
+  task automatic drain(longint limit);
+    longint start;
+    int still;
+    start = cycle;
+    still = 0;
+    while (still < 2 * PIPE_DEPTH && !finished) begin
+      @(posedge clk);
+      still = quiet() ? still + 1 : 0;
+      if (cycle - start > limit) begin
+        fail($sformatf("traffic did not drain in %0d cycles: queued %0d/%0d, window %0d/%0d, in flight %0d, egress %0d/%0d",
+                       limit, tx_queue[0].size(), tx_queue[1].size(), admit_pending[0].size(),
+                       admit_pending[1].size(), in_flight.size(), egress_queue[0].size(),
+                       egress_queue[1].size()));
+        return;
+      end
+    end
+  endtask
+
+  function automatic void set_port_traffic(int port, int unsigned gap_percent, int unsigned gap_max,
+                                           int unsigned ready_percent, int unsigned burst);
+    tx_gap_percent[port] = gap_percent;
+    tx_gap_max[port] = gap_max;
+    sink_ready_percent[port] = ready_percent;
+    sink_burst[port] = burst;
+    sink_strict[port] = ready_percent >= 100;
+  endfunction
+
+  // counters and interrupt status against the model
+  task automatic check_counters();
+    logic [31:0] value;
+    for (int p = 0; p < PORTS; p++) check_credit_bounds(p);
+    for (int p = 0; p < PORTS; p++)
+      for (int i = 0; i < PORT_COUNTERS; i++)
+        axil_read(REG_PORT_COUNTER_BASE + AXIL_ADDR_W'(p * PORT_COUNTER_STRIDE + 4 * i), value);
+    for (int i = 0; i < GLOBAL_COUNTERS; i++)
+      axil_read(REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * i), value);
+    axil_read(REG_IRQ_STATUS, value);
+  endtask
+
+  // tests
+
+  task automatic test_passthrough_sizes();
+    pmap_frame frames[$];
+    start_block();
+    load_case("passthrough_sizes", frames);
+    for (int p = 0; p < PORTS; p++) set_port_traffic(p, 0, 0, 100, 0);
+    queue_frames(frames);
+    tx_enable = '{1'b1, 1'b1};
+    drain(400000);
+    check(frames_received[0] == 1455 && frames_received[1] == 1455,
+          $sformatf("received %0d and %0d frames, expected 1455 on each port", frames_received[0],
+                    frames_received[1]));
+    check_counters();
+  endtask
+
+  task automatic test_backpressure();
+    pmap_frame frames[$];
+    pmap_frame more[$];
+    start_block();
+    load_case("rtp_voice", frames);
+    load_case("ipv6_flows", more);
+    frames = {frames, more};
+    more.delete();
+    load_case("ipv4_options", more);
+    frames = {frames, more};
+    set_port_traffic(0, 10, 4, 25, 24);
+    set_port_traffic(1, 10, 4, 100, 0);
+    queue_frames(frames);
+    tx_enable = '{1'b1, 1'b1};
+    drain(800000);
+    check(frames_received[1] == frames_admitted[1] - frames_dropped[1],
+          "port 1 did not deliver every admitted frame");
+    check_counters();
+  endtask
+
+  function automatic void set_case_reasons();
+    case_reason["parse_errors"] = REASON_DROP_PARSE;
+    case_reason["truncated"] = REASON_DROP_TRUNC;
+    case_reason["cut_payload"] = REASON_PASS_CONFIG;
+    case_reason["truncated_long"] = REASON_PASS_CONFIG;
+    case_reason["short_padded"] = REASON_PASS_CONFIG;
+    case_reason["ipv6_flows"] = REASON_PASS_CONFIG;
+  endfunction
+
+  task automatic test_parse_error();
+    pmap_frame frames[$];
+    pmap_frame errors_case[$];
+    pmap_frame truncated_case[$];
+    pmap_frame more[$];
+    start_block();
+    set_case_reasons();
+    load_case("parse_errors", errors_case);
+    load_case("truncated", truncated_case);
+    frames = {errors_case, truncated_case};
+    foreach (errors_case[i]) begin
+      if (i % 4 == 0)
+        frames.push_back(clone_frame(errors_case[i], errors_case[i].port, CARRIER_DISABLED, 0));
+      if (i % 4 == 1)
+        frames.push_back(clone_frame(errors_case[i], errors_case[i].port,
+                                     CARRIER_PASS_PORT0 + errors_case[i].port, 0));
+    end
+    foreach (truncated_case[i])
+      if (i % 5 == 0)
+        frames.push_back(clone_frame(truncated_case[i], truncated_case[i].port, CARRIER_DISABLED, 0));
+    load_case("short_padded", more);
+    frames = {frames, more};
+    more.delete();
+    load_case("cut_payload", more);
+    frames = {frames, more};
+    more.delete();
+    load_case("truncated_long", more);
+    frames = {frames, more};
+    more.delete();
+    load_case("ipv4_options", more);
+    frames = {frames, more};
+    for (int p = 0; p < PORTS; p++) set_port_traffic(p, 5, 3, 100, 0);
+    queue_frames(frames);
+    tx_enable = '{1'b1, 1'b1};
+    drain(400000);
+
+    check(frames_dropped[0] + frames_dropped[1] >= errors_case.size() + truncated_case.size(),
+          $sformatf("%0d frames dropped, the parse error and truncated cases hold %0d",
+                    frames_dropped[0] + frames_dropped[1],
+                    errors_case.size() + truncated_case.size()));
+    check_counters();
+  endtask
+
+  task automatic test_random();
+    pmap_frame frames[$];
+    int rotate;
+    start_block();
+    set_case_reasons();
+    load_case("mixed", frames);
+    rotate = int'(rng.below(frames.size()));
+    for (int i = 0; i < rotate; i++) frames.push_back(frames.pop_front());
+    // one seed in three keeps each port's sink ready, so its egress timing is checked too
+    for (int p = 0; p < PORTS; p++)
+      set_port_traffic(p, 15 + rng.below(20), 6, seed % 3 == p ? 100 : 60 + rng.below(40), 12);
+    queue_frames(frames);
+    tx_enable = '{1'b1, 1'b1};
+    drain(800000);
+    check_counters();
+  endtask
+
+  `include "tb_top_shaping.svh"
+  `include "tb_top_control.svh"
+
+  // test selection
+  initial begin : main
+    // a falling edge before the first clock, so the asynchronous reset acts at once
+    rst_n = 1'b1;
+    #0.1;
+    rst_n = 1'b0;
+    ingress_tvalid = '0;
+    ingress_tlast = '0;
+    egress_tready = '0;
+    axil_awvalid = 1'b0;
+    axil_wvalid = 1'b0;
+    axil_arvalid = 1'b0;
+    axil_bready = 1'b0;
+    axil_rready = 1'b0;
+    axil_awaddr = '0;
+    axil_araddr = '0;
+    axil_awprot = '0;
+    axil_arprot = '0;
+    axil_wdata = '0;
+    axil_wstrb = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      ingress_tdata[p] = '0;
+      ingress_tkeep[p] = '0;
+      ingress_tuser[p] = '0;
+      tx_enable[p] = 1'b0;
+      frames_accepted[p] = 0;
+      frames_admitted[p] = 0;
+      frames_dropped[p] = 0;
+      frames_received[p] = 0;
+      set_port_traffic(p, 0, 0, 100, 0);
+    end
+    cycle = 0;
+    enabled_cycle = 0;
+    errors = 0;
+    checks = 0;
+    gap_checks = 0;
+    serial = 0;
+    finished = 1'b0;
+    egress_file = 0;
+    egress_frames = 0;
+    axil_completed = 0;
+    axil_state = AXIL_IDLE;
+    irq_previous = 1'b0;
+    irq_rise_cycle = -1;
+    commit_write_cycle = -1;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "top_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cases=%s", case_folder)) case_folder = "dv/tests/cases";
+    if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 3_000_000;
+    if (!$value$plusargs("messages=%d", message_limit)) message_limit = 40;
+    if ($value$plusargs("egress=%s", egress_path)) begin
+      egress_file = $fopen(egress_path, "w");
+      if (egress_file == 0) fail($sformatf("cannot write %s", egress_path));
+      else $fwrite(egress_file, "# egress frames of %s seed %0d\n", test_name, seed);
+    end
+    model = new();
+    rng = new(longint'(seed));
+    clear_run_state();
+
+    case (test_name)
+      "top_passthrough_sizes": test_passthrough_sizes();
+      "top_shaping_lending": test_shaping_lending();
+      "top_backpressure": test_backpressure();
+      "top_parse_error": test_parse_error();
+      "top_reset_midpacket": test_reset_midpacket();
+      "top_commit_inflight": test_commit_inflight();
+      "top_random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    report_and_finish();
+  end
+
+  // time of day runs on
+  assign tod = 64'h0123_4567_0000_0000 + 64'(cycle);
+
+  // parser programme: a strict IP and UDP walk from state 0, an IP walk with optional UDP from
+  // state 5; RTP is recognised by its version bits behind UDP
+  localparam int unsigned PARSE_START_STRICT = 0;
+  localparam int unsigned PARSE_STATE_STRICT_IPV4 = 1;
+  localparam int unsigned PARSE_STATE_STRICT_IPV6 = 2;
+  localparam int unsigned PARSE_STATE_STRICT_UDP = 3;
+  localparam int unsigned PARSE_START_IP_ONLY = 5;
+  localparam int unsigned PARSE_STATE_IP_ONLY_IPV4 = 6;
+  localparam int unsigned PARSE_STATE_IP_ONLY_IPV6 = 7;
+  localparam int unsigned PARSE_END = 32'(PARSER_STATE_DONE);
+
+  function automatic parser_entry_t parser_rule(bit valid, int unsigned state, logic [15:0] lookahead,
+                                                logic [15:0] lookahead_mask, layer_e layer,
+                                                len_mode_e length_mode, int unsigned fixed_length,
+                                                int unsigned next_state,
+                                                int unsigned lookahead_offset);
+    parser_entry_t entry;
+    entry = '0;
+    entry.valid = valid;
+    entry.key.state = PARSER_STATE_W'(state);
+    entry.key.lookahead = lookahead;
+    entry.mask.state = '1;
+    entry.mask.lookahead = lookahead_mask;
+    entry.action.layer = layer;
+    entry.action.length_mode = length_mode;
+    entry.action.fixed_length = 8'(fixed_length);
+    entry.action.length_offset = '0;
+    entry.action.next_state = PARSER_STATE_W'(next_state);
+    entry.action.lookahead_offset = 6'(lookahead_offset);
+    entry.action.done = next_state == PARSE_END;
+    return entry;
+  endfunction
+
+  task automatic program_parser();
+    parser_entry_t rules[$];
+    rules.push_back(parser_rule(1'b1, PARSE_START_STRICT, 16'h4000, 16'hF000, LAYER_IPV4, LEN_IHL,
+                                  0, PARSE_STATE_STRICT_IPV4, 8));
+    rules.push_back(parser_rule(1'b1, PARSE_START_STRICT, 16'h6000, 16'hF000, LAYER_IPV6,
+                                  LEN_FIXED, 40, PARSE_STATE_STRICT_IPV6, 6));
+    rules.push_back(parser_rule(1'b1, PARSE_STATE_STRICT_IPV4, 16'h0011, 16'h00FF, LAYER_UDP,
+                                  LEN_FIXED, 8, PARSE_STATE_STRICT_UDP, 8));
+    rules.push_back(parser_rule(1'b1, PARSE_STATE_STRICT_IPV6, 16'h1100, 16'hFF00, LAYER_UDP,
+                                  LEN_FIXED, 8, PARSE_STATE_STRICT_UDP, 8));
+    rules.push_back(parser_rule(1'b1, PARSE_STATE_STRICT_UDP, 16'h8000, 16'hC000, LAYER_RTP,
+                                  LEN_FIXED, 12, PARSE_END, 0));
+    rules.push_back(parser_rule(1'b1, PARSE_STATE_STRICT_UDP, 16'h0000, 16'h0000, LAYER_NONE,
+                                  LEN_FIXED, 0, PARSE_END, 0));
+    rules.push_back(parser_rule(1'b1, PARSE_START_IP_ONLY, 16'h4000, 16'hF000, LAYER_IPV4,
+                                  LEN_IHL, 0, PARSE_STATE_IP_ONLY_IPV4, 8));
+    rules.push_back(parser_rule(1'b1, PARSE_START_IP_ONLY, 16'h6000, 16'hF000, LAYER_IPV6,
+                                  LEN_FIXED, 40, PARSE_STATE_IP_ONLY_IPV6, 6));
+    rules.push_back(parser_rule(1'b1, PARSE_STATE_IP_ONLY_IPV4, 16'h0011, 16'h00FF, LAYER_UDP,
+                                  LEN_FIXED, 8, PARSE_END, 0));
+    rules.push_back(parser_rule(1'b1, PARSE_STATE_IP_ONLY_IPV4, 16'h0000, 16'h0000, LAYER_NONE,
+                                  LEN_FIXED, 0, PARSE_END, 0));
+    rules.push_back(parser_rule(1'b1, PARSE_STATE_IP_ONLY_IPV6, 16'h1100, 16'hFF00, LAYER_UDP,
+                                  LEN_FIXED, 8, PARSE_END, 0));
+    rules.push_back(parser_rule(1'b1, PARSE_STATE_IP_ONLY_IPV6, 16'h0000, 16'h0000, LAYER_NONE,
+                                  LEN_FIXED, 0, PARSE_END, 0));
+    // an invalid entry that would accept anything in the strict start state
+    rules.push_back(parser_rule(1'b0, PARSE_START_STRICT, 16'h0000, 16'h0000, LAYER_NONE,
+                                  LEN_FIXED, 0, PARSE_END, 0));
+    foreach (rules[i]) write_parser_entry(i, rules[i]);
+  endtask

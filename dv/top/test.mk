@@ -1,0 +1,34 @@
+TESTS += test-top
+
+TOP_TB_DIR := dv/top
+TOP_TB_BUILD := build/verif/top
+TOP_TB_BINARY := $(TOP_TB_BUILD)/Vtb_top
+TOP_TB_SOURCES := dv/tlm/pmap_model_pkg.sv $(TOP_TB_DIR)/pmap_top_tb_pkg.sv $(TOP_TB_DIR)/tb_top.sv
+TOP_TB_INCLUDES := $(wildcard $(TOP_TB_DIR)/*.svh)
+TOP_TB_JOBS ?= 4
+
+# test and seed pairs
+TOP_TB_RUNS := \
+  top_passthrough_sizes:1 \
+  top_shaping_lending:1 \
+  top_backpressure:1 \
+  top_backpressure:2 \
+  top_parse_error:1 \
+  top_reset_midpacket:1 \
+  top_commit_inflight:1 \
+  top_random:1 \
+  top_random:2 \
+  top_random:3
+
+$(TOP_TB_BINARY): rtl/pmap_full.f $(wildcard rtl/*.sv) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) \
+  $(TOP_TB_DIR)/test.mk
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS_TEST) --top-module tb_top --Mdir $(@D) -I$(TOP_TB_DIR) \
+	  -f rtl/pmap_full.f $(TOP_TB_SOURCES) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+
+# every run is independent, so they share the machine
+.PHONY: test-top
+test-top: $(TOP_TB_BINARY)
+	@printf '%s\n' $(TOP_TB_RUNS) | tr ':' ' ' | \
+	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) \
+	  $(TOP_TB_BUILD)
