@@ -192,8 +192,6 @@ module pmap_top
   logic lookup_ctrl_no_room_valid;
 
   // observation points, read by the testbench only
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   /* verilator lint_off UNUSEDSIGNAL */
   logic admit_valid_s0;
   logic admit_port_s0;
@@ -203,7 +201,6 @@ module pmap_top
   tag_t release_tag_s48;
   logic release_drop_s48;
   /* verilator lint_on UNUSEDSIGNAL */
-`pragma diagnostic pop
 
   // port mapping
   assign s_axis_tvalid = {s1_axis_tvalid, s0_axis_tvalid};
