@@ -1,0 +1,61 @@
+module pmap_crc_columns
+  import pmap_crc_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       pipe_en,
+    input  crc_constants_t       [1:0] constgen_columns_constants,
+    input  crc_columns_request_t       requester_columns_request,
+    output crc_columns_result_t        columns_requester_result
+);
+
+  localparam int unsigned INDEX_W = CRC_DISTANCE_W + 1;
+
+  crc_column_row_t    [           CRC_MAX_W-1:0]      rows;
+  crc_value_t         [CRC_COLUMN_REACH_BYTES:0][7:0] window;
+  crc_field_columns_t [   CRC_COLUMN_FIELDS-1:0]      columns;
+
+  logic                                               valid_d1;
+  crc_field_columns_t [   CRC_COLUMN_FIELDS-1:0]      columns_d1;
+
+  assign rows = constgen_columns_constants[requester_columns_request.bank]
+      .columns[requester_columns_request.select];
+
+  // columns of the last bytes of the aligned image by distance, zero past the reach
+  for (genvar distance = 0; distance < CRC_COLUMN_REACH_BYTES; distance++) begin : g_distance
+    for (genvar bit_index = 0; bit_index < 8; bit_index++) begin : g_bit
+      for (genvar row = 0; row < CRC_MAX_W; row++) begin : g_row
+        assign window[distance][bit_index][row] =
+            rows[row][8*(CRC_IMAGE_BYTES-1-distance)+bit_index];
+      end
+    end
+  end
+
+  assign window[CRC_COLUMN_REACH_BYTES] = '0;
+
+  // field bits 7:0 lie at the requested distance, bits 15:8 one byte further back
+  for (genvar field = 0; field < CRC_COLUMN_FIELDS; field++) begin : g_field
+    logic [INDEX_W-1:0] low_byte;
+
+    assign low_byte = INDEX_W'(requester_columns_request.distance[field]);
+    assign columns[field] = crc_field_columns_t'({window[low_byte+1'b1], window[low_byte]});
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d1 <= 1'b0;
+    end else if (pipe_en) begin
+      valid_d1 <= requester_columns_request.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      columns_d1 <= columns;
+    end
+  end
+
+  assign columns_requester_result.valid   = valid_d1;
+  assign columns_requester_result.columns = columns_d1;
+
+endmodule

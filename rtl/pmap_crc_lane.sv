@@ -1,0 +1,114 @@
+module pmap_crc_lane
+  import pmap_crc_pkg::*;
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 pipe_en,
+    input  crc_constants_t [1:0] constgen_lane_constants,
+    input  crc_request_t         requester_lane_request,
+    output crc_result_t          lane_requester_result
+);
+
+  // stage 1: fold the initial value in and align the image end to byte 71
+  logic        [ CRC_SEED_W-1:0] seed;
+  logic        [CRC_IMAGE_W-1:0] folded_image;
+  logic        [CRC_SHIFT_W-1:0] shift_bytes;
+  logic        [CRC_IMAGE_W-1:0] aligned_image;
+  logic        [ CRC_TAIL_W-1:0] tail_index;
+
+  logic                          valid_d1;
+  logic                          bank_d1;
+  crc_select_e                   select_d1;
+  logic        [ CRC_TAIL_W-1:0] tail_index_d1;
+  logic        [CRC_IMAGE_W-1:0] image_d1;
+
+  assign seed = constgen_lane_constants[requester_lane_request.bank]
+      .seed[requester_lane_request.select];
+  assign folded_image = requester_lane_request.image ^ CRC_IMAGE_W'(seed);
+  assign shift_bytes = CRC_SHIFT_W'(CRC_IMAGE_BYTES) - requester_lane_request.length;
+  assign aligned_image = folded_image << {shift_bytes, 3'b000};
+  assign tail_index = (requester_lane_request.length < CRC_LENGTH_W'(CRC_TAILS - 1)) ?
+      CRC_TAIL_W'(requester_lane_request.length) : CRC_TAIL_W'(CRC_TAILS - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d1 <= 1'b0;
+    end else if (pipe_en) begin
+      valid_d1 <= requester_lane_request.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      bank_d1       <= requester_lane_request.bank;
+      select_d1     <= requester_lane_request.select;
+      tail_index_d1 <= tail_index;
+      image_d1      <= aligned_image;
+    end
+  end
+
+  // stage 2: select the bank's columns, and-xor in partial sums of 64 bits
+  crc_column_row_t [CRC_MAX_W-1:0]                   columns;
+  logic            [CRC_MAX_W-1:0][CRC_PARTIALS-1:0] partial;
+  crc_value_t                                        tail;
+
+  logic                                              valid_d2;
+  logic            [CRC_MAX_W-1:0][CRC_PARTIALS-1:0] partial_d2;
+  crc_value_t                                        tail_d2;
+
+  assign columns = constgen_lane_constants[bank_d1].columns[select_d1];
+  assign tail = constgen_lane_constants[bank_d1].tail[select_d1][tail_index_d1];
+
+  always_comb begin
+    for (int unsigned row = 0; row < CRC_MAX_W; row++) begin
+      for (int unsigned part = 0; part < CRC_PARTIALS; part++) begin
+        partial[row][part] = ^(image_d1[part*CRC_PARTIAL_BITS+:CRC_PARTIAL_BITS] &
+                               columns[row][part*CRC_PARTIAL_BITS+:CRC_PARTIAL_BITS]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d2 <= 1'b0;
+    end else if (pipe_en) begin
+      valid_d2 <= valid_d1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      partial_d2 <= partial;
+      tail_d2    <= tail;
+    end
+  end
+
+  // stage 3: finish the sums
+  crc_value_t value;
+  logic       valid_d3;
+  crc_value_t value_d3;
+
+  always_comb begin
+    for (int unsigned row = 0; row < CRC_MAX_W; row++) begin
+      value[row] = (^partial_d2[row]) ^ tail_d2[row];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d3 <= 1'b0;
+    end else if (pipe_en) begin
+      valid_d3 <= valid_d2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      value_d3 <= value;
+    end
+  end
+
+  assign lane_requester_result.valid = valid_d3;
+  assign lane_requester_result.value = value_d3;
+
+endmodule
