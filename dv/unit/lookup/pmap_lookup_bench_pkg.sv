@@ -1,0 +1,1306 @@
+// reference and bench functions take whole words and read single fields
+/* verilator lint_off UNUSEDSIGNAL */
+package pmap_lookup_bench_pkg;
+
+  import pmap_pkg::*;
+  import pmap_lookup_pkg::*;
+  import pmap_lookup_ref_pkg::*;
+
+`ifdef PMAP_PROOF
+  localparam string BUILD = "proof";
+  localparam int unsigned CYCLES = 60_000;
+  localparam int unsigned RESET_AT = 30_000;
+  localparam int unsigned GROUPS = 1;
+  localparam int unsigned GROUP_FLOWS = 8;
+  localparam int unsigned LOOSE_FLOWS = 4;
+  localparam int unsigned CIDS = 6;
+  localparam int unsigned TIMEOUT_CHOICES[4] = '{0, 1, 3, 12};
+  localparam int unsigned TOGGLE_PERIOD = 20;
+  localparam bit RACE_BOTH_SIDES = 1'b1;
+  localparam int unsigned RACE_TIMEOUT = 5;
+  localparam bit NEEDS_TWO_PROFILES = 1'b1;
+`elsif PMAP_LAYOUT
+  localparam string BUILD = "layout";
+  localparam int unsigned CYCLES = 60_000;
+  localparam int unsigned RESET_AT = 45_000;
+  localparam int unsigned GROUPS = 2;
+  localparam int unsigned GROUP_FLOWS = 9;
+  localparam int unsigned LOOSE_FLOWS = 24;
+  localparam int unsigned CIDS = 12;
+  localparam int unsigned TIMEOUT_CHOICES[4] = '{0, 1, 1, 3};
+  localparam int unsigned TOGGLE_PERIOD = 60;
+  localparam bit RACE_BOTH_SIDES = 1'b1;
+  localparam int unsigned RACE_TIMEOUT = 0;
+  localparam bit NEEDS_TWO_PROFILES = 1'b1;
+`else
+  localparam string BUILD = "full";
+  localparam int unsigned CYCLES = 70_000;
+  localparam int unsigned RESET_AT = 60_000;
+  localparam int unsigned GROUPS = 3;
+  localparam int unsigned GROUP_FLOWS = 20;
+  localparam int unsigned LOOSE_FLOWS = 24;
+  localparam int unsigned CIDS = 12;
+  localparam int unsigned TIMEOUT_CHOICES[4] = '{0, 0, 1, 3};
+  localparam int unsigned TOGGLE_PERIOD = 300;
+  localparam bit RACE_BOTH_SIDES = 1'b0;
+  localparam int unsigned RACE_TIMEOUT = 0;
+  // a full-size epoch is too long for the two-profile case, the small builds carry it
+  localparam bit NEEDS_TWO_PROFILES = 1'b0;
+`endif
+
+  localparam int unsigned S12 = 12;
+  localparam int unsigned S15 = 15;
+  localparam int unsigned S19 = 19;
+  localparam int unsigned LOOKUP_STAGES = S19 - S12;
+  localparam int unsigned INVALIDATE_SLOT = 4;
+  localparam int unsigned MAX_ERRORS = 20;
+  localparam int unsigned RACE_FLOW = 0;
+
+  // known zlib.crc32 values
+  localparam bit [31:0] CRC_CHECK = 32'hCBF4_3926;
+  localparam bit [31:0] CRC_ZERO_IMAGE[4] = '{
+      32'h19AF_770E,
+      32'h6777_C74F,
+      32'hE41E_178C,
+      32'h9AC6_A7CD
+  };
+  localparam bit [31:0] CRC_COUNT_IMAGE[4] = '{
+      32'h44A2_C3A5,
+      32'h3A7A_73E4,
+      32'hB913_A327,
+      32'hC7CB_1366
+  };
+
+  typedef struct {
+    bit          decomp;
+    int unsigned profile;
+    int unsigned carrier;
+    int unsigned kind;
+    bit          ipv6;
+    int unsigned protocol;
+    bit [127:0]  src;
+    bit [127:0]  dst;
+    bit [15:0]   src_port;
+    bit [15:0]   dst_port;
+    bit [31:0]   ssrc;
+    bit [19:0]   flow_label;
+    int unsigned cid;
+    bit          hot;
+  } flow_t;
+  typedef struct {
+    bit                    valid;
+    pkt_ctrl_t             ctrl_s12;
+    pkt_ctrl_t             ctrl_s15;
+    phv_t                  phv;
+    maint_t                maint;
+    lookup_decomp_length_t decomp_length;
+    bit                    ir_fail;
+    ref_request_t          request;
+    int unsigned flow;
+    int unsigned           serial;
+    bit                    race_first;
+  } slot_t;
+  typedef struct {
+    bit          valid;
+    int unsigned ctx_id;
+    int unsigned expiry;
+  } expected_invalidate_t;
+
+  // signals the bench reads in each cycle
+  typedef struct {
+    logic                  rst_n;
+    logic                  pipe_en;
+    logic                  init_done;
+    epoch_t                epoch;
+    logic [LOCATION_W-1:0] pointer;
+    pkt_ctrl_t             ctrl;
+    phv_t                  phv;
+    maint_t                maint;
+    lookup_result_t        result;
+    lookup_write_t         write;
+    logic [WAYS-1:0]       ram_wr_en;
+    bucket_t               ram_wr_addr;
+    lookup_word_t          ram_wr_data;
+    logic                  clear_valid;
+    logic                  copy_wr_en;
+    logic [LOCATION_W-1:0] copy_wr_addr;
+    logic [EPOCH_W:0]      copy_wr_data;
+    logic                  learn_valid;
+    logic                  learn_port;
+    logic                  no_room_valid;
+    logic                  timeout_valid;
+    logic                  invalidate_valid;
+    maint_t                invalidate;
+    logic                  invalidate_ready;
+    logic                  maint_ready;
+    maint_t                queued;
+  } sample_t;
+
+  // stimulus, reference model and checks of the lookup testbench
+  /* verilator lint_off DECLFILENAME */
+  class lookup_bench;
+
+    // random numbers from the seed
+    longint unsigned random_state;
+    longint unsigned seed_value;
+    sample_t         sample;
+    bit              was_in_reset;
+    // the testbench module reads these after each step
+    /* verilator lint_off UNUSEDSIGNAL */
+    profile_raw_t    table_raw            [2][PROFILES];
+    logic            next_pipe_en;
+    logic            next_invalidate_turn;
+    /* verilator lint_on UNUSEDSIGNAL */
+    int unsigned     enable_percent                      = 78;
+    int unsigned     wraps_needed                        = 0;
+    int unsigned     epoch_wraps;
+    int unsigned     last_epoch;
+
+    function int unsigned random32();
+      random_state ^= random_state << 13;
+      random_state ^= random_state >> 7;
+      random_state ^= random_state << 17;
+      return random_state[31:0];
+    endfunction
+
+    function int unsigned below(input int unsigned limit);
+      return (limit == 0) ? 0 : random32() % limit;
+    endfunction
+
+    function bit chance(input int unsigned percent);
+      return below(100) < percent;
+    endfunction
+
+    function bit [127:0] random128();
+      return {random32(), random32(), random32(), random32()};
+    endfunction
+
+    // flows
+
+
+    flow_t       flows   [$];
+    profile_t    profiles[2] [PROFILES];
+    lookup_model model;
+
+    // lookup key of a flow (key word table of the interface document)
+    function key_t flow_key(input flow_t flow, input bit ir_word);
+      /* verilator no_inline_task */
+      key_t key;
+      key = '0;
+      set_field(key, 1, 0, 8, 128'(flow.carrier));
+      if (flow.decomp) begin
+        set_field(key, 0, 19, 2, 128'(MODE_DECOMPRESS));
+        set_field(key, 1, 16, 15, 128'(flow.cid));
+        if (!ir_word) begin
+          return key;
+        end
+      end else begin
+        set_field(key, 0, 19, 2, 128'(MODE_COMPRESS));
+      end
+      set_field(key, 0, 16, 3, 128'(flow.profile));
+      set_field(key, 0, 21, 2, 128'(flow.kind));
+      set_field(key, 0, 23, 1, 128'(flow.ipv6));
+      set_field(key, 1, 8, 8, 128'(flow.protocol));
+      if ((flow.kind == 1) || (flow.kind == 2)) begin
+        set_field(key, 2, 0, 16, 128'(flow.src_port));
+        set_field(key, 2, 16, 16, 128'(flow.dst_port));
+      end
+      if (flow.kind == 2) begin
+        set_field(key, 3, 0, 32, 128'(flow.ssrc));
+      end
+      for (int unsigned word = 0; word < 4; word++) begin
+        set_field(key, 4 + word, 0, 32, 128'(flow.src[(3-word)*32+:32]));
+        set_field(key, 8 + word, 0, 32, 128'(flow.dst[(3-word)*32+:32]));
+      end
+      if (flow.ipv6) begin
+        set_field(key, 12, 0, 20, 128'(flow.flow_label));
+      end
+      return key;
+    endfunction
+
+    function flow_t random_flow(input bit decomp);
+      flow_t flow;
+      flow.decomp     = decomp;
+      flow.profile    = below(PROFILES);
+      flow.carrier    = below(4);
+      flow.protocol   = chance(80) ? 17 : below(256);
+      flow.src_port   = 16'(random32());
+      flow.dst_port   = 16'(random32());
+      flow.ssrc       = random32();
+      flow.flow_label = 20'(random32());
+      flow.cid        = below(1 << 15);
+      flow.hot        = 1'b0;
+      if (decomp) begin
+        flow.kind = below(3);
+        flow.ipv6 = chance(50);
+      end else begin
+        flow.kind = profiles[0][flow.profile].kind;
+        flow.ipv6 = profiles[0][flow.profile].ipv6;
+      end
+      flow.src = flow.ipv6 ? random128() : 128'(random32());
+      flow.dst = flow.ipv6 ? random128() : 128'(random32());
+      if (!flow.ipv6) begin
+        flow.flow_label = '0;
+      end
+      return flow;
+    endfunction
+
+    function void make_flows();
+      flow_t       flow;
+      int unsigned target;
+      flows.delete();
+      // the race flow takes a profile of its own with a short timeout
+      flow = random_flow(1'b0);
+      flow.profile = PROFILES - 1;
+      flow.kind = profiles[0][flow.profile].kind;
+      flow.ipv6 = profiles[0][flow.profile].ipv6;
+      if (!flow.ipv6) begin
+        flow.src = 128'(flow.src[31:0]);
+        flow.dst = 128'(flow.dst[31:0]);
+        flow.flow_label = '0;
+      end
+      flows.push_back(flow);
+      for (int unsigned group = 0; group < GROUPS; group++) begin
+        target = below(BUCKETS);
+        for (int unsigned member = 0; member < GROUP_FLOWS; member++) begin
+          do begin
+            flow = random_flow(1'b0);
+            flow.profile = below(PROFILES - 1);
+            flow.kind = profiles[0][flow.profile].kind;
+            flow.ipv6 = profiles[0][flow.profile].ipv6;
+            if (!flow.ipv6) begin
+              flow.src = 128'(flow.src[31:0]);
+              flow.dst = 128'(flow.dst[31:0]);
+              flow.flow_label = '0;
+            end
+          end while (bucket_of(
+              flow_key(flow, 1'b0), 0
+          ) != target);
+          flow.hot = 1'b1;
+          flows.push_back(flow);
+        end
+      end
+      for (int unsigned loose = 0; loose < LOOSE_FLOWS; loose++) begin
+        flow = random_flow(1'b0);
+        flow.profile = below(PROFILES - 1);
+        flow.kind = profiles[0][flow.profile].kind;
+        flow.ipv6 = profiles[0][flow.profile].ipv6;
+        if (!flow.ipv6) begin
+          flow.src = 128'(flow.src[31:0]);
+          flow.dst = 128'(flow.dst[31:0]);
+          flow.flow_label = '0;
+        end
+        flows.push_back(flow);
+      end
+      // decompression contexts, half of them in one bucket
+      target = below(BUCKETS);
+      for (int unsigned cid = 0; cid < CIDS; cid++) begin
+        do begin
+          flow = random_flow(1'b1);
+          flow.profile = below(PROFILES - 1);
+        end while ((cid < CIDS / 2) && (bucket_of(
+            flow_key(flow, 1'b0), 0
+        ) != target));
+        flows.push_back(flow);
+      end
+    endfunction
+
+    function void make_profiles();
+      for (int unsigned profile = 0; profile < PROFILES; profile++) begin
+        profiles[0][profile].kind = below(3);
+        profiles[0][profile].ipv6 = chance(40);
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          profiles[bank][profile].kind = profiles[0][profile].kind;
+          profiles[bank][profile].ipv6 = profiles[0][profile].ipv6;
+          profiles[bank][profile].timeout = TIMEOUT_CHOICES[below(4)];
+          profiles[bank][profile].max_header = chance(85) ? 255 : 24 + below(40);
+          profiles[bank][profile].max_packet = chance(85) ?
+              65_535 : (chance(20) ? 0 : 100 + below(400));
+        end
+      end
+      // the race profile has a short timeout, a different one per bank, and no limits
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        profiles[bank][PROFILES-1].timeout = RACE_TIMEOUT + bank;
+        profiles[bank][PROFILES-1].max_header = 255;
+        profiles[bank][PROFILES-1].max_packet = 65_535;
+      end
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        for (int unsigned profile = 0; profile < PROFILES; profile++) begin
+          table_raw[bank][profile] = profile_raw(profiles[bank][profile], 4);
+          model.set_profile(bank, profile, profiles[bank][profile]);
+        end
+      end
+    endfunction
+
+    // pipeline slots from S12 to S19
+
+
+    slot_t stage[S12:S19];
+
+
+    function slot_t empty_slot();
+      /* verilator no_inline_task */
+      slot_t slot;
+      slot.valid = 1'b0;
+      slot.ctrl_s12 = '0;
+      slot.ctrl_s15 = '0;
+      slot.phv = '0;
+      slot.maint = '0;
+      slot.decomp_length = '0;
+      slot.ir_fail = 1'b0;
+      slot.request = empty_request();
+      slot.flow = 32'hFFFF_FFFF;
+      slot.serial = 0;
+      slot.race_first = 1'b0;
+      return slot;
+    endfunction
+
+    int unsigned serial_count;
+
+    function pkt_ctrl_t base_ctrl(input int unsigned carrier);
+      pkt_ctrl_t ctrl;
+      ctrl = '0;
+      ctrl.valid = 1'b1;
+      ctrl.port = chance(50);
+      ctrl.tag = 6'(serial_count);
+      ctrl.bank = chance(50);
+      ctrl.user.carrier = 8'(carrier);
+      ctrl.user.direction = chance(50);
+      ctrl.maint_op = MAINT_NONE;
+      // the parser hands no classification, so S12 carries noise there
+      ctrl.mode = mode_e'(below(4));
+      ctrl.profile = 3'(below(PROFILES));
+      return ctrl;
+    endfunction
+
+    // a packet of a flow
+    function slot_t packet_slot(input int unsigned index);
+      slot_t               slot;
+      flow_t               flow;
+      int unsigned         type_code;
+      int unsigned         ip_offset;
+      int unsigned         ip_length;
+      bit          [127:0] noise;
+
+      flow = flows[index];
+      slot = empty_slot();
+      slot.valid = 1'b1;
+      slot.flow = index;
+      slot.ctrl_s12 = base_ctrl(flow.carrier);
+      slot.ctrl_s15 = slot.ctrl_s12;
+      slot.ctrl_s15.mode = flow.decomp ? MODE_DECOMPRESS : MODE_COMPRESS;
+      slot.ctrl_s15.profile = 3'(flow.profile);
+      slot.ctrl_s15.reason = REASON_NONE;
+
+      ip_offset = below(3) * 4;
+      ip_length = chance(90) ? 60 + below(1400) : 60 + below(65_000);
+      slot.phv.ip_valid = 1'b1;
+      slot.phv.ip.version6 = flow.ipv6;
+      slot.phv.ip.protocol = 8'(flow.protocol);
+      slot.phv.ip.length = 16'(ip_length);
+      slot.phv.ip.flow_label = flow.flow_label;
+      slot.phv.ip.src_addr = flow.src;
+      slot.phv.ip.dst_addr = flow.dst;
+      // bits above an ipv4 address are not part of the key
+      if (!flow.ipv6) begin
+        noise = random128();
+        slot.phv.ip.src_addr[127:32] = noise[95:0];
+        noise = random128();
+        slot.phv.ip.dst_addr[127:32] = noise[95:0];
+        slot.phv.ip.flow_label = chance(50) ? 20'(random32()) : '0;
+      end
+      slot.phv.udp_valid = (flow.kind != 0);
+      slot.phv.udp.src_port = flow.src_port;
+      slot.phv.udp.dst_port = flow.dst_port;
+      slot.phv.rtp_valid = (flow.kind == 2);
+      slot.phv.rtp.ssrc = flow.ssrc;
+      slot.phv.ip_offset = hdr_offset_t'(ip_offset);
+      slot.phv.header_length = hdr_offset_t
+          '(ip_offset + header_bytes(flow.kind, flow.ipv6) + (chance(10) ? below(60) : 0));
+
+      slot.request.bank = 32'(slot.ctrl_s15.bank);
+      slot.request.port = 32'(slot.ctrl_s15.port);
+      slot.request.profile = flow.profile;
+      slot.request.packet_length = flow.ipv6 ? 40 + ip_length : ip_length;
+
+      if (!flow.decomp) begin
+        slot.request.op = REF_COMPRESS;
+        slot.request.key = flow_key(flow, 1'b0);
+        slot.request.header_length = 32'(slot.phv.header_length) - 32'(slot.phv.ip_offset);
+        return slot;
+      end
+
+      // compressed header: one, cid, type, then the ir kind byte
+      type_code = chance(35) ? 2 : below(2);
+      slot.phv.comp_valid = 1'b1;
+      slot.phv.comp = {random128(), random128()};
+      slot.phv.comp[7:0] = {1'b1, 7'(flow.cid >> 8)};
+      slot.phv.comp[15:8] = 8'(flow.cid);
+      slot.phv.comp[23:16] = {2'(type_code), slot.phv.comp[21:16]};
+      slot.phv.comp[31:24] = {2'(flow.kind), flow.ipv6, 5'd0};
+      if (type_code == 2) begin
+        slot.request.op = REF_DECOMP_IR;
+        slot.request.key = flow_key(flow, 1'b1);
+        slot.request.header_length = header_bytes(flow.kind, flow.ipv6);
+        slot.ir_fail = chance(8);
+        slot.request.ir_fail = slot.ir_fail;
+      end else begin
+        slot.request.op = REF_DECOMP_OTHER;
+        slot.request.key = flow_key(flow, 1'b0);
+        slot.phv.ip_valid = chance(50);
+        slot.phv.udp_valid = 1'b0;
+        slot.phv.rtp_valid = 1'b0;
+        slot.decomp_length.carried = chance(60);
+        slot.decomp_length.ip_length = 16'(chance(90) ? below(1500) : random32());
+        slot.decomp_length.payload_length = frame_len_t'(chance(90) ? below(1400) : random32());
+        slot.request.length_carried = slot.decomp_length.carried;
+        slot.request.ip_length = 32'(slot.decomp_length.ip_length);
+        slot.request.payload_length = 32'(slot.decomp_length.payload_length);
+      end
+      return slot;
+    endfunction
+
+    // packets the lookup must leave alone
+    function slot_t bypass_slot();
+      slot_t slot;
+      slot = packet_slot(below(flows.size()));
+      slot.request.op = REF_NONE;
+      slot.ir_fail = 1'b0;
+      case (below(
+          4
+      ))
+        0: begin
+          slot.ctrl_s15.mode   = MODE_PASS;
+          slot.ctrl_s15.reason = REASON_PASS_CONFIG;
+        end
+        1: begin
+          slot.ctrl_s15.drop   = 1'b1;
+          slot.ctrl_s15.reason = chance(50) ? REASON_DROP_PARSE : REASON_DROP_TRUNC;
+        end
+        2: begin
+          // decompression without a compressed header, or the unused type
+          slot.ctrl_s15.mode = MODE_DECOMPRESS;
+          if (chance(50)) begin
+            slot.phv.comp_valid = 1'b0;
+          end else begin
+            slot.phv.comp_valid  = 1'b1;
+            slot.phv.comp[23:22] = 2'd3;
+          end
+        end
+        default: begin
+          slot.ctrl_s15.mode = MODE_RESERVED;
+        end
+      endcase
+      return slot;
+    endfunction
+
+    function slot_t maint_slot(input maint_op_e op, input key_t key, input int unsigned ctx_id);
+      slot_t slot;
+      slot = empty_slot();
+      slot.valid = 1'b1;
+      slot.ctrl_s12 = base_ctrl(0);
+      slot.ctrl_s12.maint_op = op;
+      slot.ctrl_s15 = slot.ctrl_s12;
+      slot.maint.op = op;
+      slot.maint.ctx_id = ctx_id_t'(ctx_id);
+      slot.maint.key = key;
+      slot.request.bank = 32'(slot.ctrl_s15.bank);
+      slot.request.key = key;
+      slot.request.ctx_id = ctx_id;
+      case (op)
+        MAINT_INSERT:     slot.request.op = REF_INSERT;
+        MAINT_DELETE:     slot.request.op = REF_DELETE;
+        MAINT_READOUT:    slot.request.op = REF_READOUT;
+        MAINT_INVALIDATE: slot.request.op = REF_INVALIDATE;
+        default:          slot.request.op = REF_NONE;
+      endcase
+      slot.request.expiry = key_expiry(key);
+      return slot;
+    endfunction
+
+    // software key of an insert or delete, noise in fields outside the key
+    function key_t control_key(input int unsigned index);
+      key_t  key;
+      flow_t flow;
+      flow = flows[index];
+      key  = flow_key(flow, 1'b1);
+      if (chance(50)) begin
+        set_field(key, 0, 0, 16, 128'(random32()));
+        set_field(key, 0, 31, 1, 128'(random32()));
+      end
+      if (!flow.decomp && (flow.kind == 0) && chance(50)) begin
+        set_field(key, 2, 0, 32, 128'(random32()));
+      end
+      if (chance(30)) begin
+        set_field(key, 14, 0, 32, 128'(random32()));
+      end
+      return key;
+    endfunction
+
+    function int unsigned random_ctx_id();
+      int unsigned entry_index;
+      if (chance(30)) begin
+        entry_index = below(STASH_DEPTH + 1);
+        if (chance(10)) begin
+          entry_index |= 32'h100;
+        end
+        return 32'h4000 | entry_index;
+      end
+      return chance(95) ? below(TABLE_LOCATIONS) : below(1 << 14);
+    endfunction
+
+    // stimulus
+    slot_t       planned            [$];
+    int unsigned enabled_after_init;
+    int unsigned race_phase;
+    int unsigned race_wait;
+    int unsigned race_location;
+    int unsigned race_expiry;
+    int unsigned race_target;
+    int unsigned race_gap;
+    int          race_offset;
+    bit          flow_active        [$];
+
+    // flows go quiet and come back, so their entries time out and are learned again
+    function void toggle_flows();
+      int unsigned index;
+      if ((enabled_after_init % TOGGLE_PERIOD) == 0) begin
+        index = 1 + below(flows.size() - 1);
+        flow_active[index] = !flow_active[index];
+      end
+    endfunction
+
+    function int unsigned random_flow_index();
+      int unsigned index;
+      for (int attempt = 0; attempt < 8; attempt++) begin
+        index = 1 + below(flows.size() - 1);
+        if (flow_active[index]) begin
+          return index;
+        end
+      end
+      return index;
+    endfunction
+
+    function void plan_traffic();
+      int unsigned index;
+      int unsigned choice;
+      key_t        key;
+      choice = below(100);
+      index  = random_flow_index();
+      if (choice < 62) begin
+        planned.push_back(packet_slot(index));
+      end else if (choice < 70) begin
+        planned.push_back(bypass_slot());
+      end else if (choice < 78) begin
+        planned.push_back(empty_slot());
+      end else if (choice < 84) begin
+        // packet, control operation and packet of one key in adjacent slots
+        key = control_key(index);
+        planned.push_back(packet_slot(index));
+        planned.push_back(maint_slot(chance(50) ? MAINT_DELETE : MAINT_INSERT, key, 0));
+        planned[$].flow = index;
+        planned.push_back(packet_slot(index));
+        if (chance(50)) begin
+          planned.push_back(packet_slot(index));
+        end
+      end else if (choice < 90) begin
+        key = chance(80) ? control_key(index) : key_t'(random128());
+        planned.push_back(maint_slot(chance(50) ? MAINT_DELETE : MAINT_INSERT, key, 0));
+      end else if (choice < 94) begin
+        planned.push_back(maint_slot(MAINT_READOUT, '0, random_ctx_id()));
+      end else begin
+        // the same new key learned by adjacent packets
+        planned.push_back(packet_slot(index));
+        planned.push_back(packet_slot(index));
+      end
+    endfunction
+
+    // A packet of the race flow is placed so that its decision meets the visit
+    // that times its entry out, followed by a second packet a few cycles behind.
+    int unsigned race_trials[4][4];
+    int unsigned race_timed_out;
+    int unsigned race_hit;
+
+    function bit race_slot(output slot_t slot);
+      int unsigned s19_cycle;
+      int unsigned visit_cycle;
+      key_t        word;
+      // the slot chosen now is at S12 in the next enabled cycle
+      s19_cycle = enabled_after_init + 1 + LOOKUP_STAGES;
+      case (race_phase)
+        0: begin
+          slot = packet_slot(RACE_FLOW);
+          race_phase = 1;
+          race_wait = LOOKUP_STAGES + 2;
+          return 1'b1;
+        end
+        1: begin
+          if (race_wait > 0) begin
+            race_wait--;
+            return 1'b0;
+          end
+          race_location = 32'hFFFF_FFFF;
+          for (
+              int unsigned location = 0; location < TABLE_LOCATIONS + STASH_DEPTH; location++
+          ) begin
+            word = model.entry(location);
+            if (key_valid(word) && same_key(word, flow_key(flows[RACE_FLOW], 1'b0))) begin
+              race_location = location;
+              race_expiry   = key_expiry(word);
+            end
+          end
+          if (race_location == 32'hFFFF_FFFF) begin
+            race_phase = 0;
+            return 1'b0;
+          end
+          race_offset = int'(below(4)) - 1;
+          race_gap = 1 + below(3);
+          visit_cycle = race_expiry * TABLE_LOCATIONS + position_of(race_location);
+          race_target = unsigned'(int'(visit_cycle) + race_offset);
+          if (race_target <= s19_cycle + 1) begin
+            race_phase = 0;
+            return 1'b0;
+          end
+          race_phase = 2;
+          return 1'b0;
+        end
+        2: begin
+          if (s19_cycle > race_target) begin
+            race_phase = 1;
+            return 1'b0;
+          end
+          if (s19_cycle == race_target) begin
+            slot = packet_slot(RACE_FLOW);
+            slot.race_first = 1'b1;
+            race_phase = 3;
+            race_wait = race_gap - 1;
+            race_trials[race_offset+1][race_gap] += 1;
+            return 1'b1;
+          end
+          return 1'b0;
+        end
+        3: begin
+          if (race_wait > 0) begin
+            race_wait--;
+            return 1'b0;
+          end
+          slot = packet_slot(RACE_FLOW);
+          race_phase = 4;
+          race_wait = 24;
+          return 1'b1;
+        end
+        default: begin
+          if (race_wait > 0) begin
+            race_wait--;
+            return 1'b0;
+          end
+          race_phase = 1;
+          return 1'b0;
+        end
+      endcase
+    endfunction
+
+    // checks
+    int unsigned error_count;
+    int unsigned enabled_count;
+    int unsigned cycle_count;
+    int unsigned decisions;
+    int unsigned count_hit;
+    int unsigned count_learn;
+    int unsigned count_no_room;
+    int unsigned count_insert_no_room;
+    int unsigned count_stale;
+    int unsigned count_reused;
+    int unsigned count_stash_learn;
+    int unsigned count_stash_reused;
+    int unsigned count_ahead;
+    int unsigned count_delete;
+    int unsigned count_insert;
+    int unsigned count_readout;
+    int unsigned count_readout_error;
+    int unsigned count_timeout;
+    int unsigned count_invalidate_missed;
+    int unsigned count_stash_invalidate;
+    int unsigned count_drop_length;
+    int unsigned count_drop_no_ctx;
+    int unsigned count_drop_crc;
+    int unsigned count_ir_rewrite;
+    int unsigned count_bypass;
+    int unsigned count_adjacent_control;
+    int unsigned count_resets;
+    int unsigned timeouts_by_bucket[int unsigned][int unsigned];
+
+    function void report_error(input string message);
+      error_count++;
+      if (error_count <= MAX_ERRORS) begin
+        $display("ERROR cycle %0d: %s", cycle_count, message);
+      end
+    endfunction
+
+    // key word of the ram as software would read it
+    function key_t ram_word_key(input lookup_word_t word);
+      /* verilator no_inline_task */
+      key_t key;
+      key = '0;
+      set_field(key, 0, 0, 16, 128'(word.expiry));
+      set_field(key, 0, 16, 3, 128'(word.profile));
+      set_field(key, 0, 19, 2, 128'(word.mode));
+      set_field(key, 0, 21, 2, 128'(word.kind));
+      set_field(key, 0, 23, 1, 128'(word.ipv6));
+      set_field(key, 0, 31, 1, 128'(word.valid));
+      set_field(key, 1, 0, 8, 128'(word.carrier));
+      set_field(key, 1, 8, 8, 128'(word.protocol));
+      set_field(key, 1, 16, 15, 128'(word.cid));
+      set_field(key, 2, 0, 16, 128'(word.src_port));
+      set_field(key, 2, 16, 16, 128'(word.dst_port));
+      set_field(key, 3, 0, 32, 128'(word.ssrc));
+      for (int unsigned index = 0; index < 4; index++) begin
+        set_field(key, 4 + index, 0, 32, 128'(word.src_addr[(3-index)*32+:32]));
+        set_field(key, 8 + index, 0, 32, 128'(word.dst_addr[(3-index)*32+:32]));
+      end
+      set_field(key, 12, 0, 20, 128'(word.flow_label));
+      return key;
+    endfunction
+
+    // expected results of the decision one enabled cycle back
+    ref_outcome_t         previous_outcome;
+    bit                   previous_valid;
+    bit                   previous_port;
+
+
+
+    expected_invalidate_t table_visit       [2];
+    expected_invalidate_t stash_visit       [2];
+    expected_invalidate_t pending;
+    int unsigned          last_decided_flow;
+
+    function void check_decision(input slot_t slot, input int unsigned pointer,
+                                 input int unsigned epoch);
+      ref_outcome_t   outcome;
+      pkt_ctrl_t      expected_ctrl;
+      lookup_result_t result;
+      string          where;
+
+      result = sample.result;
+      where = $sformatf(
+          "slot %0d op %s flow %0d pointer %0d epoch %0d",
+          slot.serial,
+          slot.request.op.name(),
+          slot.flow,
+          pointer,
+          epoch
+      );
+
+      expected_ctrl = slot.ctrl_s15;
+      if (!slot.valid) begin
+        expected_ctrl = '0;
+      end
+      outcome = model.decide(slot.request, pointer, epoch);
+      previous_outcome = outcome;
+      previous_valid = (slot.request.op != REF_NONE);
+      previous_port = slot.ctrl_s15.port;
+
+      if (slot.request.op == REF_NONE) begin
+        if (sample.ctrl != expected_ctrl) begin
+          report_error($sformatf("%s: untouched control changed", where));
+        end
+        if (result.valid || result.ctx_valid || result.hit || result.learned) begin
+          report_error($sformatf("%s: result for an operation that does not look up", where));
+        end
+        count_bypass += slot.valid;
+        return;
+      end
+      decisions++;
+
+      // packet control
+      if ((slot.request.op == REF_COMPRESS) || (slot.request.op == REF_DECOMP_IR) ||
+          (slot.request.op == REF_DECOMP_OTHER)) begin
+        expected_ctrl.ctx_valid = outcome.ctx_valid;
+        expected_ctrl.ctx_id = outcome.ctx_valid ? ctx_id_t'(outcome.ctx_id) : '0;
+        if (outcome.drop) begin
+          expected_ctrl.drop   = 1'b1;
+          expected_ctrl.reason = outcome.reason;
+        end else if (outcome.pass_no_room) begin
+          expected_ctrl.mode   = MODE_PASS;
+          expected_ctrl.reason = REASON_PASS_NO_ROOM;
+        end
+      end
+      if (sample.ctrl != expected_ctrl) begin
+        report_error($sformatf(
+                     "%s: control drop %0d reason %s mode %s ctx %0d/%h, expected %0d %s %s %0d/%h",
+                     where,
+                     sample.ctrl.drop,
+                     sample.ctrl.reason.name(),
+                     sample.ctrl.mode.name(),
+                     sample.ctrl.ctx_valid,
+                     sample.ctrl.ctx_id,
+                     expected_ctrl.drop,
+                     expected_ctrl.reason.name(),
+                     expected_ctrl.mode.name(),
+                     expected_ctrl.ctx_valid,
+                     expected_ctrl.ctx_id
+                     ));
+      end
+
+      // result
+      if (!result.valid || (result.hit != outcome.hit) || (result.learned != outcome.learned) ||
+          (result.no_room != outcome.no_room) || (result.timed_out != outcome.stale) ||
+          (result.ctx_valid != outcome.ctx_valid)) begin
+        report_error($sformatf(
+                     "%s: hit %0d learned %0d no_room %0d timed_out %0d ctx_valid %0d, expected %0d %0d %0d %0d %0d",
+                     where,
+                     result.hit,
+                     result.learned,
+                     result.no_room,
+                     result.timed_out,
+                     result.ctx_valid,
+                     outcome.hit,
+                     outcome.learned,
+                     outcome.no_room,
+                     outcome.stale,
+                     outcome.ctx_valid
+                     ));
+      end
+      if ((outcome.ctx_valid || (slot.request.op == REF_DELETE && outcome.hit) ||
+           (slot.request.op == REF_INVALIDATE) ||
+           ((slot.request.op == REF_READOUT) && !outcome.readout_error)) &&
+          (32'(result.ctx_id) != outcome.ctx_id)) begin
+        report_error($sformatf("%s: ctx_id %h, expected %h", where, result.ctx_id, outcome.ctx_id));
+      end
+      if (result.readout_error != outcome.readout_error) begin
+        report_error($sformatf("%s: readout error %0d", where, result.readout_error));
+      end
+      if ((outcome.ctx_valid || (slot.request.op == REF_READOUT)) &&
+          (key_t'(result.key) != outcome.key)) begin
+        report_error($sformatf("%s: key word %h, expected %h", where, result.key, outcome.key));
+      end
+
+      // coverage
+      count_hit += outcome.hit && (slot.request.op != REF_INVALIDATE);
+      count_learn += outcome.learned;
+      count_no_room += outcome.pass_no_room;
+      count_insert_no_room += outcome.no_room && (slot.request.op == REF_INSERT);
+      count_stale += outcome.stale;
+      count_reused += outcome.learned && outcome.reused_location;
+      count_stash_learn += outcome.learned && (outcome.write_location >= STASH_BASE);
+      count_stash_reused += outcome.learned && outcome.reused_location &&
+          (outcome.write_location >= STASH_BASE);
+      count_ahead += outcome.ahead_location;
+      count_delete += (slot.request.op == REF_DELETE) && outcome.hit;
+      count_insert += (slot.request.op == REF_INSERT) && outcome.write;
+      count_readout += (slot.request.op == REF_READOUT);
+      count_readout_error += outcome.readout_error && (slot.request.op == REF_READOUT);
+      count_drop_length += outcome.drop && (outcome.reason == REASON_DROP_LENGTH);
+      count_drop_no_ctx += outcome.drop && (outcome.reason == REASON_DROP_NO_CTX);
+      count_drop_crc += outcome.drop && (outcome.reason == REASON_DROP_CRC);
+      count_ir_rewrite += (slot.request.op == REF_DECOMP_IR) && outcome.hit && outcome.write;
+      if (((slot.request.op == REF_DELETE) || (slot.request.op == REF_INSERT)) &&
+          (slot.flow < flows.size()) &&
+          ((stage[S19-1].flow == slot.flow) || (last_decided_flow == slot.flow))) begin
+        count_adjacent_control++;
+      end
+      last_decided_flow = slot.flow;
+      if (slot.request.op == REF_INVALIDATE) begin
+        if (outcome.timeout_event) begin
+          count_timeout++;
+          count_stash_invalidate += (slot.request.ctx_id >= 32'h4000);
+        end else begin
+          count_invalidate_missed++;
+        end
+      end
+      if (slot.race_first) begin
+        race_timed_out += outcome.stale || outcome.learned;
+        race_hit += outcome.hit;
+      end
+    endfunction
+
+    // timeouts seen per bucket, for the two-profile case
+    function void note_timeout(input int unsigned location, input key_t word);
+      int unsigned bucket;
+      if (location < STASH_BASE) begin
+        bucket = location % BUCKETS;
+        timeouts_by_bucket[bucket][profiles[0][key_profile(word)].timeout] = 1;
+      end
+    endfunction
+
+    // writes issued one enabled cycle after their decision
+    function void check_writes();
+      lookup_write_t write;
+      bit            table_write;
+      int unsigned   location;
+      write = sample.write;
+      if (sample.clear_valid) begin
+        if (write.valid) begin
+          report_error("decided write during the clear pass");
+        end
+        return;
+      end
+      table_write = previous_valid && previous_outcome.write &&
+          (previous_outcome.write_location < STASH_BASE);
+      if (write.valid != (previous_valid && previous_outcome.write)) begin
+        report_error(
+            $sformatf(
+            "write valid %0d, expected %0d", write.valid, previous_valid && previous_outcome.write
+            ));
+        return;
+      end
+      if (!write.valid) begin
+        if (sample.ram_wr_en != '0) begin
+          report_error("key-table write with no decision");
+        end
+        if (sample.copy_wr_en) begin
+          report_error("sweep copy write with no decision");
+        end
+        return;
+      end
+      location = write.location.stash ? STASH_BASE + 32'(write.location.index) :
+          32'(write.location.way) * BUCKETS + 32'(write.location.bucket);
+      if (location != previous_outcome.write_location) begin
+        report_error(
+            $sformatf(
+            "write to location %0d, expected %0d", location, previous_outcome.write_location));
+      end
+      if (ram_word_key(write.word) != previous_outcome.write_word) begin
+        report_error(
+            $sformatf(
+            "write word %h, expected %h", ram_word_key(write.word), previous_outcome.write_word));
+      end
+      if (table_write) begin
+        if ((sample.ram_wr_en != (WAYS'(1) << (location / BUCKETS))) ||
+            (32'(sample.ram_wr_addr) != location % BUCKETS) ||
+            (ram_word_key(
+                sample.ram_wr_data
+            ) != previous_outcome.write_word)) begin
+          report_error("key-table ram port differs from the decided write");
+        end
+        if (!sample.copy_wr_en || (32'(sample.copy_wr_addr) != location) ||
+            (sample.copy_wr_data != {key_valid(
+                previous_outcome.write_word
+            ), 16'(key_expiry(
+                previous_outcome.write_word
+            ))})) begin
+          report_error("sweep copy write differs from the decided write");
+        end
+      end else if ((sample.ram_wr_en != '0) || sample.copy_wr_en) begin
+        report_error("stash write reached the key table");
+      end
+    endfunction
+
+    function void check_events();
+      bit learn;
+      bit no_room;
+      bit timeout;
+      learn   = previous_valid && previous_outcome.learn_event;
+      no_room = previous_valid && previous_outcome.no_room_event;
+      timeout = previous_valid && previous_outcome.timeout_event;
+      if ((sample.learn_valid != learn) || (learn && (sample.learn_port != previous_port)) ||
+          (sample.no_room_valid != no_room) || (sample.timeout_valid != timeout)) begin
+        report_error($sformatf(
+                     "events learn %0d no_room %0d timeout %0d, expected %0d %0d %0d",
+                     sample.learn_valid,
+                     sample.no_room_valid,
+                     sample.timeout_valid,
+                     learn,
+                     no_room,
+                     timeout
+                     ));
+      end
+    endfunction
+
+    function void check_invalidate();
+      expected_invalidate_t offered;
+      offered = table_visit[1].valid ? table_visit[1] : pending;
+      if (sample.invalidate_valid != offered.valid) begin
+        report_error($sformatf(
+                     "invalidate offered %0d, expected %0d (ctx %h)",
+                     sample.invalidate_valid,
+                     offered.valid,
+                     offered.ctx_id
+                     ));
+      end else if (offered.valid &&
+                   ((sample.invalidate.op != MAINT_INVALIDATE) ||
+                    (32'(sample.invalidate.ctx_id) != offered.ctx_id) ||
+                    (key_expiry(
+              sample.invalidate.key
+          ) != offered.expiry) || !key_valid(
+              sample.invalidate.key
+          ))) begin
+        report_error($sformatf(
+                     "invalidate ctx %h expiry %0d, expected ctx %h expiry %0d",
+                     sample.invalidate.ctx_id,
+                     key_expiry(
+                         sample.invalidate.key
+                     ),
+                     offered.ctx_id,
+                     offered.expiry
+                     ));
+      end
+      if (stash_visit[1].valid) begin
+        pending = stash_visit[1];
+      end else if (!table_visit[1].valid && pending.valid && sample.invalidate_ready) begin
+        pending.valid = 1'b0;
+      end
+    endfunction
+
+    function void expect_visits(input int unsigned pointer, input int unsigned epoch);
+      int unsigned expiry;
+      key_t        word;
+      table_visit[1] = table_visit[0];
+      stash_visit[1] = stash_visit[0];
+      table_visit[0] = '{default: 0};
+      stash_visit[0] = '{default: 0};
+      if (!sample.init_done) begin
+        return;
+      end
+      if (model.visit(pointer, epoch, expiry)) begin
+        table_visit[0] = '{valid: 1, ctx_id: pointer, expiry: expiry};
+        word = model.entry(pointer);
+        note_timeout(pointer, word);
+      end
+      if ((pointer % STASH_STRIDE) == 0) begin
+        if (model.visit(STASH_BASE + pointer / STASH_STRIDE, epoch, expiry)) begin
+          stash_visit[0] = '{
+              valid: 1,
+              ctx_id: 32'h4000 | (pointer / STASH_STRIDE),
+              expiry: expiry
+          };
+        end
+      end
+    endfunction
+
+    function bit race_near();
+      int unsigned s19_cycle;
+      s19_cycle = enabled_after_init + 1 + LOOKUP_STAGES;
+      return (race_phase == 3) || ((race_phase == 2) && (race_target <= s19_cycle + 3));
+    endfunction
+
+    // slot choice: sweep invalidates in every fourth cycle, otherwise the plan
+    slot_t next_slot;
+
+
+    function slot_t choose_slot();
+      slot_t slot;
+      if (!sample.init_done) begin
+        return empty_slot();
+      end
+      if (sample.maint_ready) begin
+        slot = maint_slot(MAINT_INVALIDATE, sample.queued.key, 32'(sample.queued.ctx_id));
+        return slot;
+      end
+      if (race_slot(slot)) begin
+        return slot;
+      end
+      if (planned.size() == 0) begin
+        plan_traffic();
+      end
+      return planned.pop_front();
+    endfunction
+
+    // enable pattern: bursts of stalls
+    function logic next_enable();
+      if (!sample.rst_n) begin
+        return chance(70);
+      end
+      return chance(enable_percent);
+    endfunction
+
+    function bit crc_known_values();
+      /* verilator no_inline_task */
+      byte unsigned message[$];
+      bit ok;
+      ok = 1'b1;
+      message.delete();
+      for (int unsigned index = 0; index < 9; index++) begin
+        message.push_back(byte'(32'h31 + index));
+      end
+      ok &= (zlib_crc32(message) == CRC_CHECK);
+      for (int unsigned way = 0; way < 4; way++) begin
+        message.delete();
+        message.push_back(byte'(way));
+        for (int unsigned index = 0; index < IMAGE_BYTES; index++) begin
+          message.push_back(8'h00);
+        end
+        ok &= (zlib_crc32(message) == CRC_ZERO_IMAGE[way]);
+        message.delete();
+        message.push_back(byte'(way));
+        for (int unsigned index = 0; index < IMAGE_BYTES; index++) begin
+          message.push_back(byte'(index + 1));
+        end
+        ok &= (zlib_crc32(message) == CRC_COUNT_IMAGE[way]);
+      end
+      return ok;
+    endfunction
+
+    function bit two_profiles_timed_out();
+      foreach (timeouts_by_bucket[bucket]) begin
+        if (timeouts_by_bucket[bucket].num() >= 2) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // the header vector and maintenance payload leave S19 as they came
+    function void check_passed_on();
+      if (stage[S19].valid && sample.init_done &&
+          ((sample.phv != stage[S19].phv) || (sample.maint != stage[S19].maint))) begin
+        report_error($sformatf(
+                     "slot %0d: header vector or maintenance payload changed", stage[S19].serial));
+      end
+    endfunction
+
+    // one pass per clock edge: check the cycle that ends, then fill S12
+    function void step(input sample_t observed);
+      sample = observed;
+      cycle_count++;
+      if (!sample.rst_n) begin
+        count_resets += !was_in_reset;
+        was_in_reset = 1'b1;
+        stage[12] = empty_slot();
+        stage[13] = empty_slot();
+        stage[14] = empty_slot();
+        stage[15] = empty_slot();
+        stage[16] = empty_slot();
+        stage[17] = empty_slot();
+        stage[18] = empty_slot();
+        stage[19] = empty_slot();
+        model.reset();
+        planned.delete();
+        previous_valid = 1'b0;
+        pending = '{default: 0};
+        table_visit = '{default: '{default: 0}};
+        stash_visit = '{default: '{default: 0}};
+        enabled_after_init = 0;
+        last_epoch = 0;
+        race_phase = 0;
+        next_invalidate_turn = 1'b0;
+      end else begin
+        was_in_reset = 1'b0;
+        if (sample.pipe_en) begin
+          enabled_count++;
+          check_passed_on();
+          check_writes();
+          check_events();
+          if (sample.init_done) begin
+            check_decision(stage[S19], 32'(sample.pointer), 32'(sample.epoch));
+            if ((32'(sample.pointer) != enabled_after_init % TABLE_LOCATIONS) ||
+                (32'(sample.epoch) != (enabled_after_init / TABLE_LOCATIONS) % 65_536)) begin
+              report_error("sweep does not follow the enabled cycles");
+            end
+          end
+          check_invalidate();
+          expect_visits(32'(sample.pointer), 32'(sample.epoch));
+          if (sample.init_done && (32'(sample.epoch) < last_epoch)) begin
+            epoch_wraps++;
+          end
+          last_epoch = 32'(sample.epoch);
+
+          // shift and fill S12
+          next_slot = choose_slot();
+          next_slot.serial = serial_count;
+          serial_count++;
+          toggle_flows();
+          stage[19] = stage[18];
+          stage[18] = stage[17];
+          stage[17] = stage[16];
+          stage[16] = stage[15];
+          stage[15] = stage[14];
+          stage[14] = stage[13];
+          stage[13] = stage[12];
+          stage[12] = next_slot;
+          if (sample.init_done) begin
+            enabled_after_init++;
+          end
+        end
+        // no sweep invalidate may take the slot the race packets need
+        next_invalidate_turn = ((cycle_count % INVALIDATE_SLOT) == 0) && !race_near();
+      end
+      next_pipe_en = next_enable();
+    endfunction
+    function void start(input longint unsigned seed);
+      seed_value   = seed;
+      random_state = seed_value ^ 64'h9E37_79B9_7F4A_7C15;
+      void'(random32());
+      model = new();
+
+      if (!crc_known_values()) begin
+        report_error("reference crc32 differs from the zlib values");
+      end
+      make_profiles();
+      make_flows();
+      foreach (flows[index]) begin
+        flow_active.push_back(chance(70));
+      end
+
+    endfunction
+    function int unsigned finish();
+      string       missing;
+      int unsigned race_total;
+      // every case the plan names must have happened
+      missing = "";
+      race_total = 0;
+      foreach (race_trials[offset]) begin
+        foreach (race_trials[offset][gap]) begin
+          race_total += race_trials[offset][gap];
+        end
+      end
+      if (count_hit == 0) missing = {missing, " hit"};
+      if (count_learn == 0) missing = {missing, " learn"};
+      if (count_no_room == 0) missing = {missing, " no_room"};
+      if (count_insert_no_room == 0) missing = {missing, " insert_no_room"};
+      if (count_stale == 0) missing = {missing, " timed_out"};
+      if (count_reused == 0) missing = {missing, " reused_location"};
+      if (count_stash_learn == 0) missing = {missing, " stash_learn"};
+      if (count_stash_reused == 0) missing = {missing, " stash_relearn"};
+      if (count_ahead == 0) missing = {missing, " forwarded_write"};
+      if (count_delete == 0) missing = {missing, " delete"};
+      if (count_insert == 0) missing = {missing, " insert"};
+      if (count_readout_error == 0) missing = {missing, " readout_error"};
+      if (count_timeout == 0) missing = {missing, " timeout"};
+      if (count_stash_invalidate == 0) missing = {missing, " stash_timeout"};
+      if (count_drop_length == 0) missing = {missing, " drop_length"};
+      if (count_drop_no_ctx == 0) missing = {missing, " drop_no_ctx"};
+      if (count_drop_crc == 0) missing = {missing, " drop_crc"};
+      if (count_ir_rewrite == 0) missing = {missing, " ir_rewrite"};
+      if (count_adjacent_control == 0) missing = {missing, " adjacent_control"};
+      if ((race_total == 0) ||
+          (RACE_BOTH_SIDES && ((race_timed_out == 0) || (race_hit == 0)))) begin
+        missing = {missing, " race"};
+      end
+      if (NEEDS_TWO_PROFILES && !two_profiles_timed_out()) begin
+        missing = {missing, " two_profile_bucket"};
+      end
+      if (epoch_wraps < wraps_needed) begin
+        missing = {missing, " epoch_wrap"};
+      end
+      if (missing != "") begin
+        report_error($sformatf("cases never reached:%s", missing));
+      end
+
+      if (error_count == 0) begin
+        $write("PASS lookup build=%s seed=%0d cycles=%0d enabled=%0d decisions=%0d", BUILD,
+               seed_value, cycle_count, enabled_count, decisions);
+        $write(" hits=%0d learns=%0d no_room=%0d insert_no_room=%0d timed_out=%0d", count_hit,
+               count_learn, count_no_room, count_insert_no_room, count_stale);
+        $write(" reused=%0d stash_learns=%0d stash_relearns=%0d forwarded=%0d", count_reused,
+               count_stash_learn, count_stash_reused, count_ahead);
+        $write(" deletes=%0d inserts=%0d readouts=%0d timeouts=%0d stash_timeouts=%0d",
+               count_delete, count_insert, count_readout, count_timeout, count_stash_invalidate);
+        $write(" stale_invalidates=%0d drop_length=%0d drop_no_ctx=%0d drop_crc=%0d",
+               count_invalidate_missed, count_drop_length, count_drop_no_ctx, count_drop_crc);
+        $write(" ir_rewrites=%0d bypass=%0d adjacent_control=%0d", count_ir_rewrite, count_bypass,
+               count_adjacent_control);
+        $display(" race=%0d race_timed_out=%0d race_hit=%0d resets=%0d epoch_wraps=%0d",
+                 race_total, race_timed_out, race_hit, count_resets, epoch_wraps);
+      end else begin
+        $display("FAIL lookup build=%s seed=%0d errors=%0d cycles=%0d decisions=%0d", BUILD,
+                 seed_value, error_count, cycle_count, decisions);
+      end
+      return error_count;
+    endfunction
+
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
+endpackage
+/* verilator lint_on UNUSEDSIGNAL */

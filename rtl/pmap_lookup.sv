@@ -1,0 +1,288 @@
+module pmap_lookup
+  import pmap_pkg::*;
+  import pmap_lookup_pkg::*;
+(
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 pipe_en,
+    input  pkt_ctrl_t                                            parser_class_ctrl_s12,
+    input  phv_t                                                 parser_class_phv_s12,
+    input  maint_t                                               parser_class_maint_s12,
+    input  pkt_ctrl_t                                            class_lookup_ctrl_s15,
+    input  phv_t                                                 class_lookup_phv_s15,
+    input  maint_t                                               class_lookup_maint_s15,
+    input  lookup_decomp_length_t                                decomp_lookup_length_s15,
+    input  logic                                                 crc_lookup_ir_fail_s19,
+    input  profile_raw_t          [           1:0][PROFILES-1:0] ctrl_profile_table,
+    input  epoch_t                                               timebase_epoch,
+    input  logic                  [LOCATION_W-1:0]               timebase_sweep_ptr,
+    input  logic                                                 timebase_stash_visit_valid,
+    input  logic                  [   STASH_W-1:0]               timebase_stash_visit_index,
+    input  logic                                                 timebase_lookup_visit_valid,
+    input  logic                  [LOCATION_W-1:0]               timebase_lookup_visit_location,
+    input  logic                  [     EPOCH_W:0]               timebase_lookup_visit_entry,
+    input  logic                                                 timebase_lookup_clear_valid,
+    input  logic                  [  BUCKET_W-1:0]               timebase_lookup_clear_bucket,
+    output logic                                                 lookup_timebase_copy_wr_en,
+    output logic                  [LOCATION_W-1:0]               lookup_timebase_copy_wr_addr,
+    output logic                  [     EPOCH_W:0]               lookup_timebase_copy_wr_data,
+    output logic                                                 lookup_timebase_invalidate_valid,
+    output maint_t                                               lookup_timebase_invalidate,
+    input  logic                                                 timebase_lookup_invalidate_ready,
+    output pkt_ctrl_t                                            lookup_ctx_ctrl_s19,
+    output phv_t                                                 lookup_ctx_phv_s19,
+    output maint_t                                               lookup_ctx_maint_s19,
+    output lookup_result_t                                       lookup_ctx_result_s19,
+    output logic                                                 lookup_ctrl_learn_valid,
+    output logic                                                 lookup_ctrl_learn_port,
+    output logic                                                 lookup_ctrl_no_room_valid,
+    output logic                                                 lookup_ctrl_timeout_valid
+);
+
+  localparam int unsigned NEWEST = 0;
+
+  // S13 to S19 operation pipeline
+  lookup_item_t front_item_s16;
+  lookup_item_t front_item_s18;
+  lookup_item_t front_item_s19;
+  pkt_ctrl_t    front_ctrl_s19;
+
+  pmap_lookup_front u_front (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .pipe_en                 (pipe_en),
+      .parser_class_ctrl_s12   (parser_class_ctrl_s12),
+      .parser_class_phv_s12    (parser_class_phv_s12),
+      .parser_class_maint_s12  (parser_class_maint_s12),
+      .class_lookup_ctrl_s15   (class_lookup_ctrl_s15),
+      .class_lookup_phv_s15    (class_lookup_phv_s15),
+      .class_lookup_maint_s15  (class_lookup_maint_s15),
+      .ctrl_profile_table      (ctrl_profile_table),
+      .decomp_lookup_length_s15(decomp_lookup_length_s15),
+      .front_item_s16          (front_item_s16),
+      .front_item_s18          (front_item_s18),
+      .front_item_s19          (front_item_s19),
+      .front_ctrl_s19          (front_ctrl_s19),
+      .front_phv_s19           (lookup_ctx_phv_s19),
+      .front_maint_s19         (lookup_ctx_maint_s19)
+  );
+
+  // in-flight table: writes at S20, S21 and S22
+  logic          [INFLIGHT_DEPTH-1:0] inflight_valid;
+  lookup_write_t [INFLIGHT_DEPTH-1:0] inflight_data;
+  lookup_write_t [INFLIGHT_DEPTH-1:0] inflight_write;
+  lookup_write_t                      decide_write_s19;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_valid <= '0;
+    end else if (pipe_en) begin
+      inflight_valid <= {inflight_valid[INFLIGHT_DEPTH-2:0], decide_write_s19.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      inflight_data[NEWEST] <= decide_write_s19;
+      for (int unsigned depth = 1; depth < INFLIGHT_DEPTH; depth++) begin
+        inflight_data[depth] <= inflight_data[depth-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned depth = 0; depth < INFLIGHT_DEPTH; depth++) begin
+      inflight_write[depth]       = inflight_data[depth];
+      inflight_write[depth].valid = inflight_valid[depth];
+    end
+  end
+
+  // sweep copy follows every key-table write
+  assign lookup_timebase_copy_wr_en = pipe_en && inflight_write[NEWEST].valid &&
+      !inflight_write[NEWEST].location.stash;
+  assign lookup_timebase_copy_wr_addr = {
+    inflight_write[NEWEST].location.way, inflight_write[NEWEST].location.bucket
+  };
+  assign lookup_timebase_copy_wr_data = {
+    inflight_write[NEWEST].word.valid, inflight_write[NEWEST].word.expiry
+  };
+
+  // key table
+  logic              [ WAYS-1:0] table_ram_wr_en;
+  bucket_t                       table_ram_wr_addr;
+  lookup_word_t                  table_ram_wr_data;
+  lookup_word_t      [ WAYS-1:0] table_overlay_word_s18;
+  lookup_candidate_t [ WAYS-1:0] table_decide_candidate_s19;
+  logic                          table_decide_found_s19;
+  logic              [WAY_W-1:0] table_decide_way_s19;
+  lookup_word_t                  table_decide_word_s19;
+  lookup_context_t               table_decide_context_s19;
+
+  pmap_lookup_table u_table (
+      .clk                         (clk),
+      .pipe_en                     (pipe_en),
+      .timebase_lookup_clear_valid (timebase_lookup_clear_valid),
+      .timebase_lookup_clear_bucket(timebase_lookup_clear_bucket),
+      .timebase_epoch              (timebase_epoch),
+      .ctrl_profile_table          (ctrl_profile_table),
+      .front_item_s16              (front_item_s16),
+      .front_item_s18              (front_item_s18),
+      .inflight_write              (inflight_write),
+      .table_ram_wr_en             (table_ram_wr_en),
+      .table_ram_wr_addr           (table_ram_wr_addr),
+      .table_ram_wr_data           (table_ram_wr_data),
+      .table_overlay_word_s18      (table_overlay_word_s18),
+      .table_decide_candidate_s19  (table_decide_candidate_s19),
+      .table_decide_found_s19      (table_decide_found_s19),
+      .table_decide_way_s19        (table_decide_way_s19),
+      .table_decide_word_s19       (table_decide_word_s19),
+      .table_decide_context_s19    (table_decide_context_s19)
+  );
+
+  // stash
+  lookup_candidate_t [STASH_DEPTH-1:0] stash_decide_candidate_s19;
+  logic                                stash_decide_found_s19;
+  logic              [    STASH_W-1:0] stash_decide_index_s19;
+  lookup_word_t                        stash_decide_word_s19;
+  lookup_context_t                     stash_decide_context_s19;
+  logic                                stash_sweep_visit_valid;
+  logic              [    STASH_W-1:0] stash_sweep_visit_index;
+  epoch_t                              stash_sweep_visit_epoch;
+  lookup_word_t                        stash_sweep_visit_word;
+
+  pmap_lookup_stash u_stash (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .pipe_en                     (pipe_en),
+      .timebase_epoch              (timebase_epoch),
+      .timebase_lookup_clear_valid (timebase_lookup_clear_valid),
+      .timebase_lookup_clear_bucket(timebase_lookup_clear_bucket),
+      .timebase_stash_visit_valid  (timebase_stash_visit_valid),
+      .timebase_stash_visit_index  (timebase_stash_visit_index),
+      .ctrl_profile_table          (ctrl_profile_table),
+      .front_item_s18              (front_item_s18),
+      .inflight_write              (inflight_write),
+      .stash_decide_candidate_s19  (stash_decide_candidate_s19),
+      .stash_decide_found_s19      (stash_decide_found_s19),
+      .stash_decide_index_s19      (stash_decide_index_s19),
+      .stash_decide_word_s19       (stash_decide_word_s19),
+      .stash_decide_context_s19    (stash_decide_context_s19),
+      .stash_sweep_visit_valid     (stash_sweep_visit_valid),
+      .stash_sweep_visit_index     (stash_sweep_visit_index),
+      .stash_sweep_visit_epoch     (stash_sweep_visit_epoch),
+      .stash_sweep_visit_word      (stash_sweep_visit_word)
+  );
+
+  // S18 view of the operation ahead, whose write is forwarded at S19
+  logic            [WAYS-1:0] same_bucket_s18;
+  logic                       key_equal_s18;
+  lookup_context_t            ahead_context_s18;
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      same_bucket_s18[way] = (front_item_s18.bucket[way] == front_item_s19.bucket[way]);
+    end
+  end
+
+  assign key_equal_s18 = key_match(
+      front_item_s19.probe, front_item_s18.probe, front_item_s18.key_class
+  );
+
+  pmap_lookup_context u_ahead_context (
+      .ctrl_profile_table(ctrl_profile_table),
+      .bank              (front_item_s18.bank),
+      .profile_index     (front_item_s19.probe.profile),
+      .kind              (front_item_s19.probe.kind),
+      .ipv6              (front_item_s19.probe.ipv6),
+      .decomp_length     (front_item_s18.decomp_length),
+      .context_info      (ahead_context_s18)
+  );
+
+  epoch_t                     ahead_epoch_s19;
+  logic            [WAYS-1:0] ahead_same_bucket_s19;
+  logic                       ahead_key_equal_s19;
+  lookup_context_t            ahead_context_s19;
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      ahead_epoch_s19       <= timebase_epoch;
+      ahead_same_bucket_s19 <= same_bucket_s18;
+      ahead_key_equal_s19   <= key_equal_s18;
+      ahead_context_s19     <= ahead_context_s18;
+    end
+  end
+
+  // S19 decision
+  logic          [       WAYS-1:0] decide_live_way_s19;
+  logic          [STASH_DEPTH-1:0] decide_live_stash_s19;
+  logic                            decide_first_agrees_s19;
+  logic                            decide_ahead_timed_out_s19;
+  lookup_event_t                   decide_event_s19;
+
+  pmap_lookup_decide u_decide (
+      .timebase_epoch              (timebase_epoch),
+      .timebase_sweep_ptr          (timebase_sweep_ptr),
+      .front_item_s19              (front_item_s19),
+      .front_ctrl_s19              (front_ctrl_s19),
+      .crc_lookup_ir_fail_s19      (crc_lookup_ir_fail_s19),
+      .ahead_decide_epoch_s19      (ahead_epoch_s19),
+      .ahead_decide_same_bucket_s19(ahead_same_bucket_s19),
+      .ahead_decide_key_equal_s19  (ahead_key_equal_s19),
+      .ahead_decide_context_s19    (ahead_context_s19),
+      .table_decide_candidate_s19  (table_decide_candidate_s19),
+      .table_decide_found_s19      (table_decide_found_s19),
+      .table_decide_way_s19        (table_decide_way_s19),
+      .table_decide_word_s19       (table_decide_word_s19),
+      .table_decide_context_s19    (table_decide_context_s19),
+      .stash_decide_candidate_s19  (stash_decide_candidate_s19),
+      .stash_decide_found_s19      (stash_decide_found_s19),
+      .stash_decide_index_s19      (stash_decide_index_s19),
+      .stash_decide_word_s19       (stash_decide_word_s19),
+      .stash_decide_context_s19    (stash_decide_context_s19),
+      .inflight_decide_write_s19   (inflight_write[NEWEST]),
+      .decide_live_way_s19         (decide_live_way_s19),
+      .decide_live_stash_s19       (decide_live_stash_s19),
+      .decide_first_agrees_s19     (decide_first_agrees_s19),
+      .decide_ahead_timed_out_s19  (decide_ahead_timed_out_s19),
+      .decide_result_s19           (lookup_ctx_result_s19),
+      .decide_ctrl_s19             (lookup_ctx_ctrl_s19),
+      .decide_write_s19            (decide_write_s19),
+      .decide_event_s19            (decide_event_s19)
+  );
+
+  // counter events one stage after the decision
+  lookup_event_t event_s20;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_s20 <= '0;
+    end else if (pipe_en) begin
+      event_s20 <= decide_event_s19;
+    end
+  end
+
+  assign lookup_ctrl_learn_valid = event_s20.learn;
+  assign lookup_ctrl_learn_port = event_s20.port;
+  assign lookup_ctrl_no_room_valid = event_s20.no_room;
+  assign lookup_ctrl_timeout_valid = event_s20.timeout;
+
+  // sweep visits and invalidates
+  pmap_lookup_sweep u_sweep (
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .pipe_en                         (pipe_en),
+      .timebase_epoch                  (timebase_epoch),
+      .timebase_lookup_visit_valid     (timebase_lookup_visit_valid),
+      .timebase_lookup_visit_location  (timebase_lookup_visit_location),
+      .timebase_lookup_visit_entry     (timebase_lookup_visit_entry),
+      .stash_sweep_visit_valid         (stash_sweep_visit_valid),
+      .stash_sweep_visit_index         (stash_sweep_visit_index),
+      .stash_sweep_visit_epoch         (stash_sweep_visit_epoch),
+      .stash_sweep_visit_word          (stash_sweep_visit_word),
+      .inflight_write                  (inflight_write),
+      .timebase_lookup_invalidate_ready(timebase_lookup_invalidate_ready),
+      .lookup_timebase_invalidate_valid(lookup_timebase_invalidate_valid),
+      .lookup_timebase_invalidate      (lookup_timebase_invalidate)
+  );
+
+endmodule

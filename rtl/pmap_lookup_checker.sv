@@ -1,0 +1,238 @@
+// a checker reads only the fields its properties name
+/* verilator lint_off UNUSEDSIGNAL */
+module pmap_lookup_checker
+  import pmap_pkg::*;
+  import pmap_lookup_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                pipe_en,
+    input epoch_t                              timebase_epoch,
+    input logic           [    LOCATION_W-1:0] timebase_sweep_ptr,
+    input logic                                timebase_lookup_clear_valid,
+    input lookup_item_t                        front_item_s16,
+    input lookup_item_t                        front_item_s18,
+    input lookup_item_t                        front_item_s19,
+    input pkt_ctrl_t                           front_ctrl_s19,
+    input lookup_write_t  [INFLIGHT_DEPTH-1:0] inflight_write,
+    input lookup_write_t                       decide_write_s19,
+    input lookup_result_t                      lookup_ctx_result_s19,
+    input logic           [          WAYS-1:0] decide_live_way_s19,
+    input logic           [   STASH_DEPTH-1:0] decide_live_stash_s19,
+    input logic                                decide_first_agrees_s19,
+    input logic                                decide_ahead_timed_out_s19,
+    input logic           [          WAYS-1:0] table_ram_wr_en,
+    input bucket_t                             table_ram_wr_addr,
+    input lookup_word_t                        table_ram_wr_data,
+    input lookup_word_t   [          WAYS-1:0] table_overlay_word_s18
+);
+
+  localparam int unsigned NEWEST = 0;
+  localparam int unsigned RAM_READ_STAGES = 2;
+  localparam int unsigned STASH_SHIFT = $clog2(STASH_STRIDE);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // the checker samples the asynchronous reset only to disable its properties
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  if (INFLIGHT_DEPTH < RAM_READ_STAGES + 1) begin : g_depth_check
+    $error(
+        "pmap_lookup: the in-flight table is shorter than the read latency plus the write stage"
+    );
+  end
+
+  function automatic logic key_op(input lookup_op_e op);
+    return (op == OP_COMPRESS) || (op == OP_DECOMP_IR) || (op == OP_DECOMP_OTHER) ||
+        (op == OP_INSERT) || (op == OP_DELETE);
+  endfunction
+
+  logic hit_s19;
+
+  assign hit_s19 = lookup_ctx_result_s19.hit;
+
+  // one live location per key, and it is the first valid match seen at S18
+  unique_location :
+  assert property (key_op(
+      front_item_s19.op
+  ) |-> $onehot0(
+      {decide_live_way_s19, decide_live_stash_s19}
+  ))
+  else
+    $error(
+        "pmap_lookup: key live in more than one location (ways %b, stash %b)",
+        decide_live_way_s19,
+        decide_live_stash_s19
+    );
+
+  first_match_is_hit :
+  assert property (key_op(front_item_s19.op) && hit_s19 |-> decide_first_agrees_s19)
+  else $error("pmap_lookup: hit is not the first valid match of its candidates");
+
+  learned_never_hit :
+  assert property (lookup_ctx_result_s19.learned |-> !hit_s19)
+  else $error("pmap_lookup: a learning operation also hit");
+
+  // writes come only from decisions of operations that may write
+  logic packet_s19;
+  logic bypass_s19;
+  logic decided_write_q;
+
+  assign packet_s19 = front_ctrl_s19.valid && (front_ctrl_s19.maint_op == MAINT_NONE);
+  assign bypass_s19 = packet_s19 && (front_ctrl_s19.drop ||
+      ((front_ctrl_s19.mode != MODE_COMPRESS) && (front_ctrl_s19.mode != MODE_DECOMPRESS)));
+
+  pass_through_never_writes :
+  assert property (bypass_s19 |-> !decide_write_s19.valid)
+  else $error("pmap_lookup: a pass-through or dropped packet wrote the key table");
+
+  no_write_without_operation :
+  assert property (decide_write_s19.valid |->
+                   (front_item_s19.op != OP_NONE) && (front_item_s19.op != OP_READOUT))
+  else $error("pmap_lookup: write decided for op %s", front_item_s19.op.name());
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decided_write_q <= 1'b0;
+    end else if (pipe_en) begin
+      decided_write_q <= decide_write_s19.valid;
+    end
+  end
+
+  no_write_without_decision :
+  assert property ((|table_ram_wr_en) && !timebase_lookup_clear_valid |-> decided_write_q)
+  else $error("pmap_lookup: key-table write with no decision behind it");
+
+  clear_alone :
+  assert property (timebase_lookup_clear_valid |-> !inflight_write[NEWEST].valid)
+  else $error("pmap_lookup: a decided write met the reset clear pass");
+
+  // in-flight entries move one step per enabled cycle and are never lost
+  for (genvar depth = 1; depth < INFLIGHT_DEPTH; depth++) begin : g_inflight
+    inflight_advances :
+    assert property (pipe_en |=> inflight_write[depth] == $past(inflight_write[depth-1]))
+    else $error("pmap_lookup: in-flight entry %0d did not advance intact", depth);
+
+    inflight_holds :
+    assert property (!pipe_en |=> $stable(inflight_write[depth]))
+    else $error("pmap_lookup: in-flight entry %0d moved in a frozen cycle", depth);
+  end
+
+  // forwarded write: the shortcut timeout equals the rule applied to its expiry
+  logic   [LOCATION_W-1:0] ahead_position;
+  epoch_t                  ahead_last_visit;
+  epoch_t                  ahead_distance;
+
+  always_comb begin
+    if (inflight_write[NEWEST].location.stash) begin
+      ahead_position = LOCATION_W'(32'(inflight_write[NEWEST].location.index) << STASH_SHIFT);
+    end else begin
+      ahead_position = {
+        inflight_write[NEWEST].location.way, inflight_write[NEWEST].location.bucket
+      };
+    end
+    ahead_last_visit = timebase_epoch - epoch_t'(!(ahead_position < timebase_sweep_ptr));
+    ahead_distance   = ahead_last_visit - inflight_write[NEWEST].word.expiry;
+  end
+
+  ahead_timeout_rule :
+  assert property (inflight_write[NEWEST].valid && (inflight_write[NEWEST].kind != WRITE_CLEAR)
+                   |-> decide_ahead_timed_out_s19 == !ahead_distance[EPOCH_W-1])
+  else
+    $error(
+        "pmap_lookup: forwarded timeout differs from the rule (expiry %0d)",
+        inflight_write[NEWEST].word.expiry
+    );
+
+  // the hash fold equals the hash of the whole match image
+  hash_fold :
+  assert property (key_op(
+      front_item_s16.op
+  ) |-> front_item_s16.bucket == key_buckets(
+      front_item_s16.probe, front_item_s16.key_class
+  ))
+  else $error("pmap_lookup: folded bucket differs from the hash of the key");
+
+  // shadow of every key-table write: the S18 view must equal the table with
+  // every earlier decision applied
+  lookup_word_t shadow      [WAYS][BUCKETS];
+  logic         shadow_known[WAYS][BUCKETS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        for (int unsigned bucket = 0; bucket < BUCKETS; bucket++) begin
+          shadow_known[way][bucket] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (table_ram_wr_en[way]) begin
+          shadow_known[way][table_ram_wr_addr] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      if (table_ram_wr_en[way]) begin
+        shadow[way][table_ram_wr_addr] <= table_ram_wr_data;
+      end
+    end
+  end
+
+  logic [WAYS-1:0] view_ok_s18;
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      bucket_t bucket;
+      bucket = front_item_s18.bucket[way];
+      if (table_ram_wr_en[way] && (table_ram_wr_addr == bucket)) begin
+        view_ok_s18[way] = (table_overlay_word_s18[way] == table_ram_wr_data);
+      end else if (shadow_known[way][bucket]) begin
+        view_ok_s18[way] = (table_overlay_word_s18[way] == shadow[way][bucket]);
+      end else begin
+        view_ok_s18[way] = 1'b1;
+      end
+    end
+  end
+
+  in_flight_view :
+  assert property (pipe_en && (front_item_s18.op != OP_NONE) |-> &view_ok_s18)
+  else $error("pmap_lookup: S18 view of ways %b misses a write", ~view_ok_s18);
+
+  // coverage of the forwarding paths
+  cover property (inflight_write[NEWEST].valid && key_op(front_item_s19.op) && hit_s19);
+  cover property (lookup_ctx_result_s19.learned && inflight_write[NEWEST].valid);
+  cover property (lookup_ctx_result_s19.timed_out);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind pmap_lookup pmap_lookup_checker u_pmap_lookup_checker (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .pipe_en                    (pipe_en),
+    .timebase_epoch             (timebase_epoch),
+    .timebase_sweep_ptr         (timebase_sweep_ptr),
+    .timebase_lookup_clear_valid(timebase_lookup_clear_valid),
+    .front_item_s16             (front_item_s16),
+    .front_item_s18             (front_item_s18),
+    .front_item_s19             (front_item_s19),
+    .front_ctrl_s19             (front_ctrl_s19),
+    .inflight_write             (inflight_write),
+    .decide_write_s19           (decide_write_s19),
+    .lookup_ctx_result_s19      (lookup_ctx_result_s19),
+    .decide_live_way_s19        (decide_live_way_s19),
+    .decide_live_stash_s19      (decide_live_stash_s19),
+    .decide_first_agrees_s19    (decide_first_agrees_s19),
+    .decide_ahead_timed_out_s19 (decide_ahead_timed_out_s19),
+    .table_ram_wr_en            (table_ram_wr_en),
+    .table_ram_wr_addr          (table_ram_wr_addr),
+    .table_ram_wr_data          (table_ram_wr_data),
+    .table_overlay_word_s18     (table_overlay_word_s18)
+);

@@ -1,0 +1,112 @@
+module pmap_lookup_hash
+  import pmap_pkg::*;
+  import pmap_lookup_pkg::*;
+(
+    input  logic          clk,
+    input  logic          pipe_en,
+    input  lookup_word_t  front_hash_source_s12,
+    // only the class fields of this word are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lookup_word_t  front_hash_class_word_s15,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lookup_class_t front_hash_key_class_s15,
+    output way_buckets_t  hash_front_bucket_s15
+);
+
+  // The bucket is affine in the hash image, so each field group is hashed on
+  // its own from the parser's fields and the groups the class selects are
+  // folded in at S15, once the classifier has chosen mode and profile.
+  typedef struct packed {
+    bucket_t carrier;
+    bucket_t address;
+    bucket_t ports;
+    bucket_t ssrc;
+    bucket_t flow;
+    bucket_t cid;
+  } partial_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic partial_t partial_hashes(input lookup_word_t source);
+    lookup_word_t group;
+    partial_t     partial;
+
+    group            = '0;
+    group.carrier    = source.carrier;
+    partial.carrier  = hash_linear(hash_image(group));
+
+    group            = '0;
+    group.protocol   = source.protocol;
+    group.src_addr   = source.src_addr;
+    group.dst_addr   = source.dst_addr;
+    partial.address  = hash_linear(hash_image(group));
+
+    group            = '0;
+    group.src_port   = source.src_port;
+    group.dst_port   = source.dst_port;
+    partial.ports    = hash_linear(hash_image(group));
+
+    group            = '0;
+    group.ssrc       = source.ssrc;
+    partial.ssrc     = hash_linear(hash_image(group));
+
+    group            = '0;
+    group.flow_label = source.flow_label;
+    partial.flow     = hash_linear(hash_image(group));
+
+    group            = '0;
+    group.cid        = source.cid;
+    partial.cid      = hash_linear(hash_image(group));
+    return partial;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // S13 field groups
+  partial_t hash_partial_s13;
+  partial_t hash_partial_s14;
+  partial_t hash_partial_s15;
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      hash_partial_s13 <= partial_hashes(front_hash_source_s12);
+      hash_partial_s14 <= hash_partial_s13;
+      hash_partial_s15 <= hash_partial_s14;
+    end
+  end
+
+  // S15 fold with the class
+  lookup_word_t class_group_s15;
+  bucket_t      fold_linear_s15;
+
+  always_comb begin
+    class_group_s15      = '0;
+    class_group_s15.mode = front_hash_class_word_s15.mode;
+    if (!front_hash_key_class_s15.decomp) begin
+      class_group_s15.profile = front_hash_class_word_s15.profile;
+      class_group_s15.kind    = front_hash_class_word_s15.kind;
+      class_group_s15.ipv6    = front_hash_class_word_s15.ipv6;
+    end
+
+    fold_linear_s15 = hash_linear(hash_image(class_group_s15)) ^ hash_partial_s15.carrier;
+    if (front_hash_key_class_s15.decomp) begin
+      fold_linear_s15 ^= hash_partial_s15.cid;
+    end else begin
+      fold_linear_s15 ^= hash_partial_s15.address;
+      if (front_hash_key_class_s15.ports) begin
+        fold_linear_s15 ^= hash_partial_s15.ports;
+      end
+      if (front_hash_key_class_s15.ssrc) begin
+        fold_linear_s15 ^= hash_partial_s15.ssrc;
+      end
+      if (front_hash_key_class_s15.flow) begin
+        fold_linear_s15 ^= hash_partial_s15.flow;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      hash_front_bucket_s15[way] = fold_linear_s15 ^ WAY_CONSTANTS[way];
+    end
+  end
+
+endmodule

@@ -1,0 +1,136 @@
+module pmap_lookup_sweep
+  import pmap_pkg::*;
+  import pmap_lookup_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               pipe_en,
+    input  epoch_t                             timebase_epoch,
+    input  logic                               timebase_lookup_visit_valid,
+    input  logic          [    LOCATION_W-1:0] timebase_lookup_visit_location,
+    input  logic          [         EPOCH_W:0] timebase_lookup_visit_entry,
+    input  logic                               stash_sweep_visit_valid,
+    input  logic          [       STASH_W-1:0] stash_sweep_visit_index,
+    input  epoch_t                             stash_sweep_visit_epoch,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lookup_word_t                       stash_sweep_visit_word,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lookup_write_t [INFLIGHT_DEPTH-1:0] inflight_write,
+    input  logic                               timebase_lookup_invalidate_ready,
+    output logic                               lookup_timebase_invalidate_valid,
+    output maint_t                             lookup_timebase_invalidate
+);
+
+  localparam int unsigned STASH_FLAG_BIT = CTX_ID_W - 1;
+
+  // The visit read the sweep copy in the pointer cycle. Writes decided in that
+  // cycle and the one before it are still on their way to the copy; writes
+  // decided after the pointer cycle belong after the visit and are left out.
+  localparam int unsigned POINTER_CYCLE_WRITE = 1;
+  localparam int unsigned EARLIER_WRITE = 2;
+
+  typedef struct packed {
+    logic   valid;
+    epoch_t expiry;
+  } copy_entry_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic writes_location(input lookup_write_t write,
+                                           input logic [LOCATION_W-1:0] location);
+    return write.valid && !write.location.stash &&
+        ({write.location.way, write.location.bucket} == location);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic expired(input copy_entry_t entry, input epoch_t epoch);
+    epoch_t distance;
+    distance = epoch - entry.expiry;
+    return entry.valid && !distance[EPOCH_W-1];
+  endfunction
+
+  function automatic maint_t invalidate_of(input ctx_id_t ctx_id, input epoch_t expiry);
+    maint_t       operation;
+    lookup_word_t seen;
+    seen             = '0;
+    seen.valid       = 1'b1;
+    seen.expiry      = expiry;
+    operation.op     = MAINT_INVALIDATE;
+    operation.ctx_id = ctx_id;
+    operation.key    = word_to_sw(seen);
+    return operation;
+  endfunction
+
+  // epoch of the pointer cycle
+  epoch_t visit_epoch_s1;
+  epoch_t visit_epoch_s2;
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      visit_epoch_s1 <= timebase_epoch;
+      visit_epoch_s2 <= visit_epoch_s1;
+    end
+  end
+
+  // table visit
+  copy_entry_t table_entry;
+  logic        table_expired;
+  maint_t      table_invalidate;
+
+  always_comb begin
+    table_entry = copy_entry_t'(timebase_lookup_visit_entry);
+    if (writes_location(inflight_write[EARLIER_WRITE], timebase_lookup_visit_location)) begin
+      table_entry.valid  = inflight_write[EARLIER_WRITE].word.valid;
+      table_entry.expiry = inflight_write[EARLIER_WRITE].word.expiry;
+    end
+    if (writes_location(inflight_write[POINTER_CYCLE_WRITE], timebase_lookup_visit_location)) begin
+      table_entry.valid  = inflight_write[POINTER_CYCLE_WRITE].word.valid;
+      table_entry.expiry = inflight_write[POINTER_CYCLE_WRITE].word.expiry;
+    end
+  end
+
+  assign table_expired = timebase_lookup_visit_valid && expired(table_entry, visit_epoch_s2);
+  assign table_invalidate = invalidate_of(
+      ctx_id_t'(timebase_lookup_visit_location), table_entry.expiry
+  );
+
+  // stash visit, held while table invalidates take the port
+  copy_entry_t stash_entry;
+  logic        stash_expired;
+  ctx_id_t     stash_ctx_id;
+  logic        pending_valid;
+  maint_t      pending_invalidate;
+  logic        pending_sent;
+
+  assign stash_entry.valid = stash_sweep_visit_word.valid;
+  assign stash_entry.expiry = stash_sweep_visit_word.expiry;
+  assign stash_expired = stash_sweep_visit_valid && expired(stash_entry, stash_sweep_visit_epoch);
+
+  always_comb begin
+    stash_ctx_id                 = '0;
+    stash_ctx_id[STASH_FLAG_BIT] = 1'b1;
+    stash_ctx_id[STASH_W-1:0]    = stash_sweep_visit_index;
+  end
+
+  assign lookup_timebase_invalidate_valid = table_expired || pending_valid;
+  assign lookup_timebase_invalidate = table_expired ? table_invalidate : pending_invalidate;
+  assign pending_sent = !table_expired && pending_valid && timebase_lookup_invalidate_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid <= 1'b0;
+    end else if (pipe_en) begin
+      if (stash_expired) begin
+        pending_valid <= 1'b1;
+      end else if (pending_sent) begin
+        pending_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en && stash_expired) begin
+      pending_invalidate <= invalidate_of(stash_ctx_id, stash_entry.expiry);
+    end
+  end
+
+endmodule
