@@ -43,11 +43,16 @@ test:
 	 echo "$$pass passed, $$fail failed"; \
 	 [ "$$pass" -gt 0 ] && [ "$$fail" -eq 0 ]
 
+# slang waivers: package constants and types are shared with the testbenches and the
+# software header, and unused signals are Verilator's check, where each waiver names its signals
+SLANG_LINT = --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef \
+  -Wno-unused-but-set-variable
+
 lint:
-	$(VERILATOR) $(VFLAGS_LINT) -f rtl/pmap_full.f --top-module pmap_top
-	$(VERILATOR) $(VFLAGS_LINT) +define+PMAP_LAYOUT -f rtl/pmap_full.f --top-module pmap_top
-	$(SLANG) --quiet -Weverything -f rtl/pmap_full.f --top pmap_top
-	$(SLANG) --quiet -Weverything -DPMAP_LAYOUT -f rtl/pmap_full.f --top pmap_top
+	$(VERILATOR) $(VFLAGS_LINT) rtl/pmap_lint.vlt -f rtl/pmap_full.f --top-module pmap_top
+	$(VERILATOR) $(VFLAGS_LINT) +define+PMAP_LAYOUT rtl/pmap_lint.vlt -f rtl/pmap_full.f --top-module pmap_top
+	$(SLANG) $(SLANG_LINT) -f rtl/pmap_full.f --top pmap_top
+	$(SLANG) $(SLANG_LINT) -DPMAP_LAYOUT -f rtl/pmap_full.f --top pmap_top
 
 clean:
 	rm -rf build

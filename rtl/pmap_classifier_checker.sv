@@ -66,7 +66,7 @@ module pmap_classifier_checker
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!checker_active);
+  default disable iff (!rst_n || !checker_active);
 
   // S13 and S14 carry every slot unchanged
   a_pass_s13 :

@@ -121,13 +121,18 @@ module pmap_ctrl_checker
 
   default disable iff (!rst_n);
 
+  // A simulation starts from random flop values, and a reset already low at time
+  // zero gives the flops no edge, so the reset checks start at the second edge.
+  bit clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+
   // nothing taken or answered in reset
   // responses are checked from the second edge in reset, after the reset has surely been seen
   a_reset_no_ready :
-  assert property (disable iff (1'b0) !rst_n |->
+  assert property (disable iff (1'b0) clocked_q && !rst_n |->
       !s_axil_awready && !s_axil_wready && !s_axil_arready);
   a_reset_no_response :
-  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
+  assert property (disable iff (1'b0) clocked_q && !rst_n ##1 !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
 
   // master side of the handshakes
   a_aw_held :

@@ -94,10 +94,15 @@ module pmap_egress_checker
     cover property (32'(skid_fill_q[port]) == SKID_FILL_LIMIT + SKID_ENABLE_DELAY);
   end
 
+  // A simulation starts from random flop values, and a reset already low at time
+  // zero gives the flops no edge, so the reset checks start at the second edge.
+  bit clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+
   // no beat offered in reset
   /* verilator lint_off SYNCASYNCNET */
   valid_low_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> m_axis_tvalid == '0)
+  assert property (disable iff (1'b0) clocked_q && !rst_n |-> m_axis_tvalid == '0)
   else $error("pmap_egress: tvalid high in reset");
   /* verilator lint_on SYNCASYNCNET */
 

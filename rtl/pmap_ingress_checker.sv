@@ -50,18 +50,23 @@ module pmap_ingress_checker
 
   assign maint_slot_expected = (32'(slot_q) == MAINT_SLOT_EVEN) || (32'(slot_q) == MAINT_SLOT_ODD);
 
+  // A simulation starts from random flop values, and a reset already low at time
+  // zero gives the flops no edge, so the reset checks start at the second edge.
+  bit clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+
   // no transfer in reset or in the first cycle after it
   tready_low_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> s_axis_tready == '0)
+  assert property (disable iff (1'b0) clocked_q && !rst_n |-> s_axis_tready == '0)
   else $error("pmap_ingress: tready high in reset");
 
   tready_low_after_reset :
-  assert property (disable iff (1'b0) $rose(rst_n) |-> s_axis_tready == '0)
+  assert property (disable iff (1'b0) clocked_q && $rose(rst_n) |-> s_axis_tready == '0)
   else $error("pmap_ingress: tready high in the first cycle after reset");
 
   maint_ready_low_in_reset :
   assert property (disable iff (1'b0)
-                   !rst_n |-> !ingress_ctrl_maint_ready && !ingress_timebase_maint_ready)
+                   clocked_q && !rst_n |-> !ingress_ctrl_maint_ready && !ingress_timebase_maint_ready)
   else $error("pmap_ingress: maintenance ready high in reset");
   /* verilator lint_on SYNCASYNCNET */
 
@@ -112,16 +117,32 @@ module pmap_ingress_checker
                      |-> (ingress_pbuf_wr_addr[port] + 1'b1) != realigner_ingress_pbuf_rd_ptr[port])
     else $error("pmap_ingress: payload buffer %0d overflow", port);
 
+    // $past in a continuous assignment is sampled on no clock, so the
+    // previous level and pointer are kept in checker flops instead
     pbuf_addr_t pbuf_level;
-    pbuf_addr_t pbuf_freed;
+    pbuf_addr_t pbuf_level_q;
+    pbuf_addr_t pbuf_rd_ptr_q;
+    logic       pbuf_history_q;
 
     assign pbuf_level = ingress_pbuf_wr_addr[port] - realigner_ingress_pbuf_rd_ptr[port];
-    assign pbuf_freed = realigner_ingress_pbuf_rd_ptr[port] - $past(
-        realigner_ingress_pbuf_rd_ptr[port]
-    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pbuf_history_q <= 1'b0;
+      end else begin
+        pbuf_history_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      pbuf_level_q  <= pbuf_level;
+      pbuf_rd_ptr_q <= realigner_ingress_pbuf_rd_ptr[port];
+    end
 
     pbuf_no_underflow :
-    assert property (1'b1 |=> pbuf_freed <= $past(pbuf_level))
+    assert property (pbuf_history_q
+                     |-> pbuf_addr_t'(realigner_ingress_pbuf_rd_ptr[port] - pbuf_rd_ptr_q)
+                         <= pbuf_level_q)
     else $error("pmap_ingress: payload buffer %0d read pointer passed the write pointer", port);
 
     // window and credit

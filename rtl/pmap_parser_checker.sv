@@ -93,7 +93,7 @@ module pmap_parser_checker
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!checker_active);
+  default disable iff (!rst_n || !checker_active);
 
   // control and maintenance payload pass both stages untouched
   a_ctrl_select :

@@ -168,10 +168,15 @@ module pmap_timebase_checker
   ))
   else $error("pmap_timebase: maintenance request dropped or changed before ready");
 
+  // A simulation starts from random flop values, and a reset already low at time
+  // zero gives the flops no edge, so the reset checks start at the second edge.
+  bit clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+
   // nothing accepted in reset
   /* verilator lint_off SYNCASYNCNET */
   ready_low_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !timebase_lookup_invalidate_ready)
+  assert property (disable iff (1'b0) clocked_q && !rst_n |-> !timebase_lookup_invalidate_ready)
   else $error("pmap_timebase: invalidate ready high in reset");
   /* verilator lint_on SYNCASYNCNET */
 

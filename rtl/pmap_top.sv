@@ -1,5 +1,6 @@
 module pmap_top
   import pmap_pkg::*;
+  import pmap_crc_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -76,7 +77,6 @@ module pmap_top
 
   // global enable
   logic [PIPE_EN_COPIES-1:0] egress_pipe_en;
-  logic pipe_en;
 
   // ports as arrays
   logic [PORTS-1:0] s_axis_tvalid;
@@ -143,6 +143,16 @@ module pmap_top
   maint_t class_lookup_maint_s15;
   class_key_t class_lookup_key_s15;
 
+  // crc lanes
+  crc_request_t decompress_crc_ir_request_s16;
+  crc_result_t crc_decompress_ir_result_s19;
+  crc_request_t decompress_crc_base_request_s20;
+  crc_result_t crc_decompress_base_result_s23;
+  crc_request_t compress_crc_out_request_s26;
+  crc_result_t crc_compress_out_result_s29;
+  crc_columns_request_t ctx_crc_columns_request_s23;
+  crc_columns_result_t crc_ctx_columns_result_s24;
+
   // action stages
   typedef struct packed {
     pkt_ctrl_t ctrl;
@@ -193,6 +203,7 @@ module pmap_top
 
   // observation points, read by the testbench only
   /* verilator lint_off UNUSEDSIGNAL */
+  logic pipe_en;
   logic admit_valid_s0;
   logic admit_port_s0;
   tag_t admit_tag_s0;
@@ -207,7 +218,8 @@ module pmap_top
   assign s_axis_tdata = {s1_axis_tdata, s0_axis_tdata};
   assign s_axis_tkeep = {s1_axis_tkeep, s0_axis_tkeep};
   assign s_axis_tlast = {s1_axis_tlast, s0_axis_tlast};
-  assign s_axis_tuser = {s1_axis_tuser, s0_axis_tuser};
+  assign s_axis_tuser[0] = axis_user_in_t'(s0_axis_tuser);
+  assign s_axis_tuser[1] = axis_user_in_t'(s1_axis_tuser);
   assign s0_axis_tready = s_axis_tready[0];
   assign s1_axis_tready = s_axis_tready[1];
 
@@ -415,7 +427,29 @@ module pmap_top
   assign ctx_ctrl_readout_key = '0;
   assign ctx_ctrl_readout_state = '0;
   assign ctx_ctrl_readout_error = 1'b0;
-  assign crc_ctrl_generate_done = 1'b1;
+  assign decompress_crc_ir_request_s16 = '0;
+  assign decompress_crc_base_request_s20 = '0;
+  assign compress_crc_out_request_s26 = '0;
+  assign ctx_crc_columns_request_s23 = '0;
+
+  // crc constants and lanes
+  pmap_crc u_crc (
+      .clk                            (clk),
+      .rst_n                          (rst_n_sync),
+      .pipe_en                        (egress_pipe_en[EN_MIDDLE]),
+      .ctrl_crc_regs                  (ctrl_crc_regs),
+      .ctrl_bank_active               (ctrl_bank_active),
+      .ctrl_crc_generate_start        (ctrl_crc_generate_start),
+      .crc_ctrl_generate_done         (crc_ctrl_generate_done),
+      .decompress_crc_ir_request_s16  (decompress_crc_ir_request_s16),
+      .crc_decompress_ir_result_s19   (crc_decompress_ir_result_s19),
+      .decompress_crc_base_request_s20(decompress_crc_base_request_s20),
+      .crc_decompress_base_result_s23 (crc_decompress_base_result_s23),
+      .compress_crc_out_request_s26   (compress_crc_out_request_s26),
+      .crc_compress_out_result_s29    (crc_compress_out_result_s29),
+      .ctx_crc_columns_request_s23    (ctx_crc_columns_request_s23),
+      .crc_ctx_columns_result_s24     (crc_ctx_columns_result_s24)
+  );
 
   // deparser
   pmap_deparser u_deparser (

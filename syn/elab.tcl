@@ -94,6 +94,8 @@ if {[llength $undriven] != 0} {
 }
 
 # loops, undriven wires and multiple drivers
+# Dead wires are removed first; check is far slower with them and they carry no driver faults.
+opt_clean
 check -assert
 
 set cells [count_cells {t:*}]

@@ -1,0 +1,15 @@
+rtl/pmap_ram_1r1w_checker.sv
+rtl/pmap_ctrl_checker.sv
+rtl/pmap_timebase_checker.sv
+rtl/pmap_ingress_checker.sv
+rtl/pmap_tcam_checker.sv
+rtl/pmap_parser_checker.sv
+rtl/pmap_classifier_checker.sv
+rtl/pmap_crc_constgen_checker.sv
+rtl/pmap_crc_lane_checker.sv
+rtl/pmap_crc_checker.sv
+rtl/pmap_deparser_checker.sv
+rtl/pmap_realigner_checker.sv
+rtl/pmap_realigner_port_checker.sv
+rtl/pmap_egress_checker.sv
+rtl/pmap_top_checker.sv
