@@ -13,8 +13,9 @@ TESTS :=
 all: lint test elab
 
 include $(sort $(wildcard dv/unit/*/test.mk dv/top/test.mk dv/formal/test.mk))
--include dv/model/model.mk
--include syn/syn.mk
+include dv/top/throughput.mk
+include dv/model/model.mk
+include syn/syn.mk
 include dv/mutants/mutants.mk
 
 TEST_JOBS ?= 4

@@ -401,7 +401,9 @@ A beat written to the payload buffer in enabled cycle ``w`` is present for the r
 cycle ``w + 48``. Each egress beat after the first leaves in the first enabled cycle after the
 previous beat in which every source byte it needs is present, or in which the source frame's last
 beat is present. A gap in the ingress stream therefore reappears as a gap of the same length on
-egress, and the block adds none of its own. A frame that grew by up to 64 bytes leaves with at most
+egress once the egress stream has caught up with its source, and the block adds none of its own.
+Note that the window beats of a long frame all leave from S48 on, so a gap shorter than the egress
+lag between them is absorbed in the first beats of the frame. A frame that grew by up to 64 bytes leaves with at most
 one more beat than it arrived with.
 
 A dropped packet sends nothing. Its source beats are skipped as they become present, which frees
@@ -1669,6 +1671,13 @@ with at least one strobe set. Reads of write-only registers return zero, and wri
 registers are ignored and answer OKAY. Table reads return the
 contents software last wrote (the shadow bank, or during a commit the bank being committed).
 
+A write executes in the cycle after its address and data have both been accepted and no write
+response is pending, and ``bvalid`` rises at the end of that cycle, so the earliest response is two
+cycles after the handshakes. A read samples its register in the cycle after the address handshake,
+and ``rvalid`` rises three cycles after it. An event of the pipeline in enabled cycle ``e`` is
+counted, and sets its interrupt status bit, at the end of cycle ``e + 1``, and ``irq`` follows the
+status and enable registers one cycle later.
+
 Register map
 ~~~~~~~~~~~~
 
@@ -1695,7 +1704,7 @@ Register map
      - ``CTRL``
      - RW
      - 0
-     - Scratch register, no effect on the datapath. Bit 0 is named ``enable`` for software use.
+     - Scratch register, no effect on the datapath.
    * - 0x000C
      - ``STATUS``
      - RO

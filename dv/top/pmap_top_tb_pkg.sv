@@ -54,6 +54,7 @@ package pmap_top_tb_pkg;
     longint       expected_cycle;
     bit           timing_reported;
     bit           data_reported;
+    bit           delivered;
     meta_t        last_meta;
 
     function new(pmap_frame source);
@@ -70,7 +71,37 @@ package pmap_top_tb_pkg;
       expected_cycle = -1;
       timing_reported = 1'b0;
       data_reported = 1'b0;
+      delivered = 1'b0;
       last_meta = '0;
+    endfunction
+  endclass
+
+  // one frame size at one growth allowance in the throughput sweep, measured per port
+  class pmap_rate_point;
+    int unsigned growth;
+    int unsigned size;
+    int          frames;
+    int          first         [PORTS];
+    int          measured      [PORTS];
+    real         admission_rate[PORTS];
+    real         packet_rate   [PORTS];
+    real         delay_mean    [PORTS];
+    int          delay_max     [PORTS];
+    int          lost          [PORTS];
+
+    function new(int unsigned point_growth, int unsigned point_size, int point_frames);
+      growth = point_growth;
+      size   = point_size;
+      frames = point_frames;
+      for (int p = 0; p < PORTS; p++) begin
+        first[p] = 0;
+        measured[p] = 0;
+        admission_rate[p] = 0.0;
+        packet_rate[p] = 0.0;
+        delay_mean[p] = 0.0;
+        delay_max[p] = 0;
+        lost[p] = 0;
+      end
     endfunction
   endclass
 

@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# usage: run_test.sh BINARY FOLDER TEST SEED
+# usage: run_test.sh BINARY FOLDER TEST SEED [PLUSARG...]
 # Runs one top-level test on one seed, then parses its egress frames back through scapy.
 set -u
 binary=$1
 folder=$2
 test=$3
 seed=$4
+shift 4
 python=${PYTHON:-python3}
 
 log=$folder/$test.seed$seed.log
@@ -14,7 +15,7 @@ status=PASS
 
 rm -f "$egress"
 timeout 900 "$binary" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
-  +test="$test" +egress="$egress" > "$log" 2>&1 || status=FAIL
+  +test="$test" +egress="$egress" "$@" > "$log" 2>&1 || status=FAIL
 grep -q "^PASS $test " "$log" || status=FAIL
 
 # a run that wrote no egress file has already failed above

@@ -11,6 +11,9 @@
   string      egress_path;
   int         egress_file;
   int         egress_frames;
+  int         egress_every;
+  int         egress_considered;
+  bit         egress_keep_bytes;
   int unsigned seed;
   int         errors;
   int         message_limit;
@@ -37,6 +40,7 @@
   int unsigned sink_ready_percent[PORTS];
   int unsigned sink_burst[PORTS];
   int          sink_hold[PORTS];
+  int          sink_stall[PORTS];
   bit          sink_strict[PORTS];
   pmap_flight  egress_queue[PORTS][$];
   int          frames_received[PORTS];
@@ -131,6 +135,7 @@
       admitted[p].delete();
       egress_queue[p].delete();
       sink_hold[p] = 0;
+      sink_stall[p] = 0;
     end
     in_flight.delete();
     ambiguous_log.delete();
@@ -430,8 +435,13 @@
                        flight.out_beats, outcome.beats()));
       void'(egress_queue[port].pop_front());
       frames_received[port]++;
+      flight.delivered = flight.out_beats == outcome.beats();
       if (sink_strict[port]) check_gaps(flight);
       write_egress(flight);
+      if (!egress_keep_bytes) begin
+        flight.seen.delete();
+        outcome.data.delete();
+      end
     end
   endtask
 
@@ -456,8 +466,11 @@
     end
   endfunction
 
+  // long runs log every egress_every-th frame for the header check
   function automatic void write_egress(pmap_flight flight);
     if (egress_file == 0) return;
+    egress_considered++;
+    if (egress_every > 1 && (egress_considered - 1) % egress_every != 0) return;
     $fwrite(egress_file, "%s %0d %0d %08h %0d ", flight.frame.case_name, flight.frame.case_index,
             flight.frame.port, flight.last_meta, flight.seen.size());
     foreach (flight.seen[i]) $fwrite(egress_file, "%02h", flight.seen[i]);
@@ -466,6 +479,11 @@
   endfunction
 
   task automatic drive_sink(int port);
+    if (sink_stall[port] > 0) begin
+      sink_stall[port]--;
+      egress_tready[port] <= 1'b0;
+      return;
+    end
     if (sink_ready_percent[port] >= 100) begin
       egress_tready[port] <= 1'b1;
       return;

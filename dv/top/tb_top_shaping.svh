@@ -177,6 +177,54 @@
     $display("INFO %s: %0d and %0d headers, %0d owner slots lost", label, count[0], count[1], lost);
   endfunction
 
+  // both ports loaded: a header enters in the first cycle its credit and window allow, unless that
+  // cycle is a maintenance slot or belongs to the other port and the other port fills it; a
+  // header that enters in the other port's cycle is a lent slot
+  function automatic void check_slot_rules(string label, int first[PORTS], int last[PORTS],
+                                           output int lent[PORTS]);
+    int taken_by[longint];
+    int wrong;
+    wrong = 0;
+    for (int p = 0; p < PORTS; p++)
+      for (int i = first[p]; i <= last[p]; i++) taken_by[admitted[p][i].admit_cycle] = p;
+    for (int p = 0; p < PORTS; p++) begin
+      lent[p] = 0;
+      for (int i = first[p] + 1; i <= last[p]; i++) begin
+        pmap_flight now;
+        pmap_flight next;
+        longint ready;
+        longint held;
+        bit fair;
+        now = admitted[p][i-1];
+        next = admitted[p][i];
+        ready = credit_free(now);
+        if (window_ready(next) > ready) ready = window_ready(next);
+        fair = next.admit_cycle >= ready && !maintenance_slot(next.admit_cycle, slot_base);
+        held = -1;
+        for (longint at = ready; at < next.admit_cycle && fair; at++)
+          if (!maintenance_slot(at, slot_base) &&
+              !(slot_owner(at) != p && taken_by.exists(at) && taken_by[at] != p)) begin
+            fair = 1'b0;
+            held = at;
+          end
+        if (slot_owner(next.admit_cycle) != p) lent[p]++;
+        checks++;
+        if (!fair) begin
+          wrong++;
+          if (wrong <= 4)
+            fail($sformatf("%s: %s at S0 %0d cycles after it could enter (%0d after %s)%s", label,
+                           next.frame.name(), next.admit_cycle - ready,
+                           next.admit_cycle - now.admit_cycle, now.frame.name(),
+                           held < 0 ? "" : $sformatf(", cycle %0d owned by port %0d went %s",
+                           held - ready, slot_owner(held), taken_by.exists(held) ?
+                           $sformatf("to port %0d", taken_by[held]) : "empty")));
+        end
+      end
+    end
+    $display("INFO %s: %0d and %0d headers, %0d and %0d in lent slots, %0d off the slot rules",
+             label, last[0] - first[0] + 1, last[1] - first[1] + 1, lent[0], lent[1], wrong);
+  endfunction
+
   task automatic run_phase(pmap_frame port0[$], pmap_frame port1[$], output int first[PORTS],
                            output int last[PORTS]);
     for (int p = 0; p < PORTS; p++) first[p] = admitted[p].size();
@@ -194,7 +242,6 @@
     pmap_frame none[$];
     int first[PORTS];
     int last[PORTS];
-    start_block();
     load_case("passthrough_sizes", sizes);
     for (int p = 0; p < PORTS; p++) set_port_traffic(p, 0, 0, 100, 0);
 
@@ -238,5 +285,4 @@
     end
     run_phase(port0, port1, first, last);
     check_ownership("both ports 64 bytes", first, last);
-    check_counters();
   endtask

@@ -254,7 +254,6 @@
 
   task automatic test_passthrough_sizes();
     pmap_frame frames[$];
-    start_block();
     load_case("passthrough_sizes", frames);
     for (int p = 0; p < PORTS; p++) set_port_traffic(p, 0, 0, 100, 0);
     queue_frames(frames);
@@ -263,13 +262,11 @@
     check(frames_received[0] == 1455 && frames_received[1] == 1455,
           $sformatf("received %0d and %0d frames, expected 1455 on each port", frames_received[0],
                     frames_received[1]));
-    check_counters();
   endtask
 
   task automatic test_backpressure();
     pmap_frame frames[$];
     pmap_frame more[$];
-    start_block();
     load_case("rtp_voice", frames);
     load_case("ipv6_flows", more);
     frames = {frames, more};
@@ -283,7 +280,6 @@
     drain(800000);
     check(frames_received[1] == frames_admitted[1] - frames_dropped[1],
           "port 1 did not deliver every admitted frame");
-    check_counters();
   endtask
 
   function automatic void set_case_reasons();
@@ -300,7 +296,6 @@
     pmap_frame errors_case[$];
     pmap_frame truncated_case[$];
     pmap_frame more[$];
-    start_block();
     set_case_reasons();
     load_case("parse_errors", errors_case);
     load_case("truncated", truncated_case);
@@ -335,13 +330,11 @@
           $sformatf("%0d frames dropped, the parse error and truncated cases hold %0d",
                     frames_dropped[0] + frames_dropped[1],
                     errors_case.size() + truncated_case.size()));
-    check_counters();
   endtask
 
   task automatic test_random();
     pmap_frame frames[$];
     int rotate;
-    start_block();
     set_case_reasons();
     load_case("mixed", frames);
     rotate = int'(rng.below(frames.size()));
@@ -352,11 +345,136 @@
     queue_frames(frames);
     tx_enable = '{1'b1, 1'b1};
     drain(800000);
-    check_counters();
+  endtask
+
+  localparam int unsigned SIZES_CASE_LAST = 1518;
+
+  // a frame of the given size from the sizes case: variant 0 from the ascending port 0 list,
+  // variant 1 from the descending port 1 list
+  function automatic pmap_frame frame_of_size(pmap_frame sizes[$], int unsigned size, int variant);
+    return variant == 0 ? sizes[2*(size-MIN_FRAME_BYTES)] : sizes[2*(SIZES_CASE_LAST-size)+1];
+  endfunction
+
+  // sizes on both sides of the three-beat window, gaps inside and between frames
+  task automatic test_window_gaps();
+    pmap_frame sizes[$];
+    pmap_frame frames[$];
+    int sent[PORTS];
+    int unsigned carriers[4];
+    load_case("passthrough_sizes", sizes);
+    for (int p = 0; p < PORTS; p++) begin
+      set_port_traffic(p, 30, 6, 100, 0);
+      sent[p] = 0;
+    end
+    for (int unsigned size = 120; size <= 264; size++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        carriers = '{CARRIER_PASS_PORT0 + p, CARRIER_GROWTH_64, CARRIER_STRICT, CARRIER_IP_ONLY};
+        frames.push_back(clone_frame(frame_of_size(sizes, size, p), p, carriers[rng.below(4)],
+                                     rng.below(4)));
+        sent[p]++;
+      end
+    end
+    for (int i = 0; i < 24; i++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        frames.push_back(clone_frame(frame_of_size(sizes, 265 + rng.below(SIZES_CASE_LAST - 264), 1 - p), p,
+                                     CARRIER_PASS_PORT0 + p, rng.below(3)));
+        sent[p]++;
+      end
+    end
+    queue_frames(frames);
+    tx_enable = '{1'b1, 1'b1};
+    drain(400000);
+    check(frames_received[0] == sent[0] && frames_received[1] == sent[1],
+          $sformatf("received %0d and %0d frames, sent %0d and %0d", frames_received[0],
+                    frames_received[1], sent[0], sent[1]));
+    check(gap_checks > 0, "no ingress gap was compared on egress");
+  endtask
+
+  localparam int unsigned LONG_STALL_CYCLES = 5000;
+  localparam int unsigned STALL_SETTLE_CYCLES = 100;
+
+  // one egress port held off for thousands of cycles with frames in flight, each port in turn
+  task automatic test_long_stall();
+    pmap_frame sizes[$];
+    pmap_flight held[$];
+    logic [31:0] sweep_before;
+    logic [31:0] sweep_during;
+    logic [31:0] sweep_after;
+    longint start;
+    int disabled;
+    int sent[PORTS];
+    load_case("passthrough_sizes", sizes);
+    for (int p = 0; p < PORTS; p++) begin
+      set_port_traffic(p, 10, 3, 100, 0);
+      sent[p] = 0;
+    end
+
+    for (int stalled = 0; stalled < PORTS; stalled++) begin
+      for (int i = 0; i < 60; i++)
+        for (int p = 0; p < PORTS; p++) begin
+          tx_queue[p].push_back(clone_frame(sizes[(97 * i + 31 * p + 13 * stalled) % sizes.size()],
+                                            p, CARRIER_PASS_PORT0 + p, 0));
+          sent[p]++;
+        end
+      tx_enable = '{1'b1, 1'b1};
+
+      // headers in flight and the port in mid-frame on egress
+      start = cycle;
+      while (!(in_flight.size() >= 4 && egress_queue[stalled].size() != 0 &&
+               egress_queue[stalled][0].out_beats > 0) && !finished) begin
+        @(posedge clk);
+        if (cycle - start > 20000) begin
+          fail($sformatf("port %0d never had frames in flight and a frame mid-egress", stalled));
+          return;
+        end
+      end
+      held.delete();
+      foreach (in_flight[tag]) held.push_back(in_flight[tag]);
+      sink_strict[stalled] = 1'b0;
+      sink_stall[stalled] = LONG_STALL_CYCLES;
+
+      // the sweep pointer stands still with the pipeline
+      wait_cycles(STALL_SETTLE_CYCLES);
+      axil_read(REG_SWEEP, sweep_before);
+      disabled = 0;
+      while (sink_stall[stalled] > int'(STALL_SETTLE_CYCLES) && !finished) begin
+        @(posedge clk);
+        if (!probe_pipe_en) disabled++;
+      end
+      axil_read(REG_SWEEP, sweep_during);
+      check(sweep_during == sweep_before,
+            $sformatf("sweep pointer moved from %0d to %0d while the pipeline was frozen",
+                      sweep_before, sweep_during));
+      check(disabled >= int'(LONG_STALL_CYCLES) - 3 * int'(STALL_SETTLE_CYCLES),
+            $sformatf("pipe_en low in %0d cycles of a %0d-cycle stall on port %0d", disabled,
+                      LONG_STALL_CYCLES, stalled));
+      $display("INFO stall on port %0d: %0d headers in flight, pipe_en low %0d cycles", stalled,
+               held.size(), disabled);
+      while (sink_stall[stalled] > 0 && !finished) @(posedge clk);
+      drain(200000);
+      sink_strict[stalled] = 1'b1;
+
+      // every header in flight at the stall left 48 enabled cycles after admission, whole
+      foreach (held[i]) begin
+        check(held[i].release_cycle - held[i].admit_cycle == longint'(PIPE_DEPTH),
+              $sformatf("%s in flight at the stall released %0d enabled cycles after admission",
+                        held[i].frame.name(), held[i].release_cycle - held[i].admit_cycle));
+        if (held[i].chosen != null && !held[i].chosen.drop)
+          check(held[i].delivered,
+                $sformatf("%s in flight at the stall left %0d of %0d beats", held[i].frame.name(),
+                          held[i].out_cycle.size(), held[i].chosen.beats()));
+      end
+      axil_read(REG_SWEEP, sweep_after);
+      check(sweep_after != sweep_during, "sweep pointer did not move after the stall");
+    end
+    check(frames_received[0] == sent[0] && frames_received[1] == sent[1],
+          $sformatf("received %0d and %0d frames, sent %0d and %0d", frames_received[0],
+                    frames_received[1], sent[0], sent[1]));
   endtask
 
   `include "tb_top_shaping.svh"
   `include "tb_top_control.svh"
+  `include "tb_top_throughput.svh"
 
   // test selection
   initial begin : main
@@ -398,6 +516,9 @@
     finished = 1'b0;
     egress_file = 0;
     egress_frames = 0;
+    egress_every = 1;
+    egress_considered = 0;
+    egress_keep_bytes = 1'b1;
     axil_completed = 0;
     axil_state = AXIL_IDLE;
     irq_previous = 1'b0;
@@ -418,18 +539,57 @@
     rng = new(longint'(seed));
     clear_run_state();
 
-    case (test_name)
-      "top_passthrough_sizes": test_passthrough_sizes();
-      "top_shaping_lending": test_shaping_lending();
-      "top_backpressure": test_backpressure();
-      "top_parse_error": test_parse_error();
-      "top_reset_midpacket": test_reset_midpacket();
-      "top_commit_inflight": test_commit_inflight();
-      "top_random": test_random();
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
+    if (!known_test(test_name)) begin
+      fail($sformatf("unknown test %s", test_name));
+      report_and_finish();
+    end
+    start_block();
+    test_selected = 1'b1;
+    wait (test_ended || finished);
+    if (!finished) check_counters();
     report_and_finish();
   end
+
+  // Each test body runs from its own initial block. Verilator inlines every task into its caller,
+  // and one block holding every test becomes a single C++ function too large to compile in time.
+  bit test_selected = 1'b0;
+  bit test_ended = 1'b0;
+
+  function automatic bit known_test(string name);
+    case (name)
+      "top_passthrough_sizes", "top_shaping_lending", "top_backpressure", "top_parse_error",
+      "top_reset_midpacket", "top_commit_inflight", "top_random", "top_throughput",
+      "top_lending_rate", "top_window_gaps", "top_commit_write_lock", "top_reset_each_port",
+      "top_long_stall":
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+`define PMAP_TOP_TEST(NAME, BODY) \
+  initial begin \
+    wait (test_selected); \
+    if (test_name == NAME) begin \
+      BODY(); \
+      test_ended = 1'b1; \
+    end \
+  end
+
+  `PMAP_TOP_TEST("top_passthrough_sizes", test_passthrough_sizes)
+  `PMAP_TOP_TEST("top_shaping_lending", test_shaping_lending)
+  `PMAP_TOP_TEST("top_backpressure", test_backpressure)
+  `PMAP_TOP_TEST("top_parse_error", test_parse_error)
+  `PMAP_TOP_TEST("top_reset_midpacket", test_reset_midpacket)
+  `PMAP_TOP_TEST("top_commit_inflight", test_commit_inflight)
+  `PMAP_TOP_TEST("top_random", test_random)
+  `PMAP_TOP_TEST("top_throughput", test_throughput)
+  `PMAP_TOP_TEST("top_lending_rate", test_lending_rate)
+  `PMAP_TOP_TEST("top_window_gaps", test_window_gaps)
+  `PMAP_TOP_TEST("top_commit_write_lock", test_commit_write_lock)
+  `PMAP_TOP_TEST("top_reset_each_port", test_reset_each_port)
+  `PMAP_TOP_TEST("top_long_stall", test_long_stall)
+
+`undef PMAP_TOP_TEST
 
   // time of day runs on
   assign tod = 64'h0123_4567_0000_0000 + 64'(cycle);

@@ -18,13 +18,20 @@ TOP_TB_RUNS := \
   top_commit_inflight:1 \
   top_random:1 \
   top_random:2 \
-  top_random:3
+  top_random:3 \
+  top_throughput:1 \
+  top_lending_rate:1 \
+  top_window_gaps:1 \
+  top_window_gaps:2 \
+  top_commit_write_lock:1 \
+  top_reset_each_port:1 \
+  top_long_stall:1
 
-$(TOP_TB_BINARY): rtl/pmap_full.f $(wildcard rtl/*.sv) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) \
+$(TOP_TB_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) \
   $(TOP_TB_DIR)/test.mk
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS_TEST) --top-module tb_top --Mdir $(@D) -I$(TOP_TB_DIR) \
-	  -f rtl/pmap_full.f $(TOP_TB_SOURCES) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+	  -f rtl/pmap_full.f -f rtl/pmap_checkers.f $(TOP_TB_SOURCES) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 # every run is independent, so they share the machine
 .PHONY: test-top

@@ -1,0 +1,421 @@
+module pmap_formal_sva_tb;
+  import pmap_pkg::*;
+
+  // unit outputs are read by the bound checkers, not here
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam int unsigned CYCLES = 60_000;
+  localparam int unsigned DELAY_WIDTH = 7;
+  localparam int unsigned DELAYS = 4;
+  localparam int unsigned DELAY_STAGES[DELAYS] = '{1, 4, 19, PIPE_DEPTH};
+  localparam int unsigned TEST_CARRIERS = 4;
+  localparam int unsigned MAX_FRAME_BEATS = 7;
+
+  logic clk;
+  logic rst_n;
+
+  // random source
+  longint unsigned random_state;
+  longint unsigned seed_value;
+
+  function automatic longint unsigned next_random();
+    random_state ^= random_state >> 12;
+    random_state ^= random_state << 25;
+    random_state ^= random_state >> 27;
+    return random_state * 64'h2545_f491_4f6c_dd1d;
+  endfunction
+
+  function automatic int unsigned random_below(input int unsigned limit);
+    return int'((next_random() >> 32) % longint'(limit));
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return random_below(100) < percent;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] random_data();
+    logic [DATA_W-1:0] data;
+    for (int unsigned chunk = 0; chunk < DATA_W / 64; chunk++) begin
+      data[chunk*64+:64] = next_random();
+    end
+    return data;
+  endfunction
+
+  // stimulus phases
+  int unsigned                               enable_percent;
+  int unsigned                               busy_percent;
+  int unsigned                               ready_percent;
+  logic                                      pipe_en;
+
+  // pipeline delays
+  logic        [DELAYS-1:0]                  delay_in_valid;
+  logic        [DELAYS-1:0][DELAY_WIDTH-1:0] delay_in_data;
+  logic        [DELAYS-1:0]                  delay_out_valid;
+  logic        [DELAYS-1:0][DELAY_WIDTH-1:0] delay_out_data;
+  int unsigned                               delay_releases;
+  int unsigned                               resets;
+
+  for (genvar index = 0; index < DELAYS; index++) begin : g_delay
+    pmap_pipe_delay #(
+        .STAGES(DELAY_STAGES[index]),
+        .WIDTH (DELAY_WIDTH)
+    ) u_delay (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .pipe_en  (pipe_en),
+        .in_valid (delay_in_valid[index]),
+        .in_data  (delay_in_data[index]),
+        .out_valid(delay_out_valid[index]),
+        .out_data (delay_out_data[index])
+    );
+  end
+
+  // egress
+  logic           [         PORTS-1:0]             egress_arrive;
+  beat_t          [         PORTS-1:0]             egress_beat;
+  axis_user_out_t [         PORTS-1:0]             egress_user;
+  logic           [         PORTS-1:0]             m_axis_tvalid;
+  logic           [         PORTS-1:0]             m_axis_tready;
+  logic           [         PORTS-1:0][DATA_W-1:0] m_axis_tdata;
+  logic           [         PORTS-1:0][KEEP_W-1:0] m_axis_tkeep;
+  logic           [         PORTS-1:0]             m_axis_tlast;
+  axis_user_out_t [         PORTS-1:0]             m_axis_tuser;
+  logic           [PIPE_EN_COPIES-1:0]             egress_pipe_en;
+  int unsigned                                     egress_handshakes;
+  int unsigned                                     egress_frozen;
+
+  pmap_egress u_egress (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .realigner_egress_valid(egress_arrive),
+      .realigner_egress_beat (egress_beat),
+      .realigner_egress_user (egress_user),
+      .m_axis_tvalid         (m_axis_tvalid),
+      .m_axis_tready         (m_axis_tready),
+      .m_axis_tdata          (m_axis_tdata),
+      .m_axis_tkeep          (m_axis_tkeep),
+      .m_axis_tlast          (m_axis_tlast),
+      .m_axis_tuser          (m_axis_tuser),
+      .egress_pipe_en        (egress_pipe_en)
+  );
+
+  // ingress
+  logic                                     init_done;
+  logic           [PORTS-1:0]               s_axis_tvalid;
+  logic           [PORTS-1:0]               s_axis_tready;
+  logic           [PORTS-1:0][  DATA_W-1:0] s_axis_tdata;
+  logic           [PORTS-1:0][  KEEP_W-1:0] s_axis_tkeep;
+  logic           [PORTS-1:0]               s_axis_tlast;
+  axis_user_in_t  [PORTS-1:0]               s_axis_tuser;
+  logic           [TOD_W-1:0]               tod;
+  logic                                     bank;
+  carrier_entry_t [      1:0][CARRIERS-1:0] carrier_table;
+  logic                                     ctrl_maint_valid;
+  logic                                     ctrl_maint_ready;
+  maint_t                                   ctrl_maint;
+  logic                                     timebase_maint_valid;
+  logic                                     timebase_maint_ready;
+  maint_t                                   timebase_maint;
+  pkt_ctrl_t                                ingress_ctrl_s0;
+  logic           [HDR_W-1:0]               ingress_header_s0;
+  maint_t                                   ingress_maint_s0;
+  logic                                     hdrbuf_wr_en;
+  tag_t                                     hdrbuf_wr_addr;
+  logic           [HDR_W-1:0]               hdrbuf_wr_data;
+  logic           [PORTS-1:0]               pbuf_wr_en;
+  pbuf_addr_t     [PORTS-1:0]               pbuf_wr_addr;
+  beat_t          [PORTS-1:0]               pbuf_wr_data;
+  pbuf_addr_t     [PORTS-1:0]               pbuf_rd_ptr;
+  logic                                     admit_valid;
+  logic                                     admit_port;
+  int unsigned                              ingress_admissions;
+  int unsigned                              ingress_maint_entries;
+
+  pmap_ingress u_ingress (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .pipe_en                      (pipe_en),
+      .init_done                    (init_done),
+      .s_axis_tvalid                (s_axis_tvalid),
+      .s_axis_tready                (s_axis_tready),
+      .s_axis_tdata                 (s_axis_tdata),
+      .s_axis_tkeep                 (s_axis_tkeep),
+      .s_axis_tlast                 (s_axis_tlast),
+      .s_axis_tuser                 (s_axis_tuser),
+      .tod                          (tod),
+      .ctrl_ingress_bank            (bank),
+      .ctrl_ingress_carrier_table   (carrier_table),
+      .ctrl_ingress_maint_valid     (ctrl_maint_valid),
+      .ingress_ctrl_maint_ready     (ctrl_maint_ready),
+      .ctrl_ingress_maint           (ctrl_maint),
+      .timebase_ingress_maint_valid (timebase_maint_valid),
+      .ingress_timebase_maint_ready (timebase_maint_ready),
+      .timebase_ingress_maint       (timebase_maint),
+      .ingress_parser_ctrl_s0       (ingress_ctrl_s0),
+      .ingress_parser_header_s0     (ingress_header_s0),
+      .ingress_parser_maint_s0      (ingress_maint_s0),
+      .ingress_hdrbuf_wr_en         (hdrbuf_wr_en),
+      .ingress_hdrbuf_wr_addr       (hdrbuf_wr_addr),
+      .ingress_hdrbuf_wr_data       (hdrbuf_wr_data),
+      .ingress_pbuf_wr_en           (pbuf_wr_en),
+      .ingress_pbuf_wr_addr         (pbuf_wr_addr),
+      .ingress_pbuf_wr_data         (pbuf_wr_data),
+      .realigner_ingress_pbuf_rd_ptr(pbuf_rd_ptr),
+      .ingress_ctrl_admit_valid     (admit_valid),
+      .ingress_ctrl_admit_port      (admit_port)
+  );
+
+  // time base, feeding its invalidates to the ingress maintenance slots
+  epoch_t                       epoch;
+  logic        [LOCATION_W-1:0] sweep_ptr;
+  logic                         stash_visit_valid;
+  logic        [   STASH_W-1:0] stash_visit_index;
+  logic                         copy_wr_en;
+  logic        [LOCATION_W-1:0] copy_wr_addr;
+  logic        [     EPOCH_W:0] copy_wr_data;
+  logic                         visit_valid;
+  logic        [LOCATION_W-1:0] visit_location;
+  logic        [     EPOCH_W:0] visit_entry;
+  logic                         invalidate_valid;
+  maint_t                       invalidate;
+  logic                         invalidate_ready;
+  logic                         clear_valid;
+  logic        [  BUCKET_W-1:0] clear_bucket;
+  logic                         timebase_init_done;
+  int unsigned                  timebase_passes;
+  int unsigned                  invalidates_taken;
+
+  pmap_timebase u_timebase (
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .pipe_en                         (pipe_en),
+      .timebase_epoch                  (epoch),
+      .timebase_sweep_ptr              (sweep_ptr),
+      .timebase_stash_visit_valid      (stash_visit_valid),
+      .timebase_stash_visit_index      (stash_visit_index),
+      .lookup_timebase_copy_wr_en      (copy_wr_en),
+      .lookup_timebase_copy_wr_addr    (copy_wr_addr),
+      .lookup_timebase_copy_wr_data    (copy_wr_data),
+      .timebase_lookup_visit_valid     (visit_valid),
+      .timebase_lookup_visit_location  (visit_location),
+      .timebase_lookup_visit_entry     (visit_entry),
+      .lookup_timebase_invalidate_valid(invalidate_valid),
+      .lookup_timebase_invalidate      (invalidate),
+      .timebase_lookup_invalidate_ready(invalidate_ready),
+      .timebase_ingress_maint_valid    (timebase_maint_valid),
+      .timebase_ingress_maint          (timebase_maint),
+      .ingress_timebase_maint_ready    (timebase_maint_ready),
+      .timebase_lookup_clear_valid     (clear_valid),
+      .timebase_lookup_clear_bucket    (clear_bucket),
+      .timebase_init_done              (timebase_init_done)
+  );
+
+  assign init_done = timebase_init_done;
+
+  // ingress sources: frames of 1 to MAX_FRAME_BEATS beats, held until taken
+  int unsigned             frame_beats_left[PORTS];
+  logic        [PORTS-1:0] ingress_taken_q;
+  logic                    ctrl_taken_q;
+  pbuf_addr_t  [PORTS-1:0] pbuf_written_q;
+  pbuf_addr_t  [PORTS-1:0] pbuf_readable_q;
+
+  task automatic next_ingress_beat(input int unsigned port);
+    int unsigned last_bytes;
+    if (frame_beats_left[port] == 0) begin
+      frame_beats_left[port] = 1 + random_below(chance(50) ? 3 : MAX_FRAME_BEATS);
+      s_axis_tuser[port].carrier = CARRIER_W'(random_below(TEST_CARRIERS));
+      s_axis_tuser[port].direction = 1'(random_below(2));
+      s_axis_tuser[port].tod = next_random();
+    end
+    s_axis_tdata[port] = random_data();
+    s_axis_tlast[port] = (frame_beats_left[port] == 1);
+    last_bytes = 1 + random_below(BEAT_BYTES);
+    s_axis_tkeep[port] = s_axis_tlast[port] ? KEEP_W'((65'(1) << last_bytes) - 1) : '1;
+    frame_beats_left[port]--;
+  endtask
+
+  // handshakes seen by the sources
+  always @(posedge clk) begin
+    ingress_taken_q <= s_axis_tvalid & s_axis_tready;
+    ctrl_taken_q <= ctrl_maint_valid && ctrl_maint_ready;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pbuf_written_q  <= '0;
+      pbuf_readable_q <= '0;
+    end else begin
+      pbuf_readable_q <= pbuf_written_q;
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (pbuf_wr_en[port]) begin
+          pbuf_written_q[port] <= pbuf_wr_addr[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // stimulus reach
+  always @(posedge clk) begin
+    delay_releases <= delay_releases + 32'($countones(delay_out_valid & {DELAYS{pipe_en}}));
+    egress_handshakes <= egress_handshakes + 32'($countones(m_axis_tvalid & m_axis_tready));
+    egress_frozen <= egress_frozen + 32'(!egress_pipe_en[0]);
+    ingress_admissions <= ingress_admissions + 32'(admit_valid);
+    ingress_maint_entries <= ingress_maint_entries +
+        32'(pipe_en && ingress_ctrl_s0.valid && (ingress_ctrl_s0.maint_op != MAINT_NONE));
+    timebase_passes <= timebase_passes + 32'(pipe_en && timebase_init_done &&
+                                             (sweep_ptr == LOCATION_W'(TABLE_LOCATIONS - 1)));
+    invalidates_taken <= invalidates_taken + 32'(timebase_maint_valid && timebase_maint_ready);
+  end
+
+  // drive everything away from the rising edge
+  task automatic drive();
+    pipe_en = chance(enable_percent);
+    tod = next_random();
+
+    for (int unsigned index = 0; index < DELAYS; index++) begin
+      delay_in_valid[index] = chance(busy_percent);
+      delay_in_data[index]  = DELAY_WIDTH'(next_random());
+    end
+
+    // egress beats only in enabled cycles
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      egress_arrive[port] = rst_n && egress_pipe_en[0] && chance(busy_percent);
+      egress_beat[port].data = random_data();
+      egress_beat[port].keep = KEEP_W'(next_random());
+      egress_beat[port].last = 1'(next_random());
+      egress_user[port] = axis_user_out_t'({next_random(), next_random()});
+      m_axis_tready[port] = chance(ready_percent);
+    end
+
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (!rst_n) begin
+        s_axis_tvalid[port] = 1'b0;
+        frame_beats_left[port] = 0;
+      end else if (s_axis_tvalid[port] && !ingress_taken_q[port]) begin
+        // held until the handshake
+      end else if (chance(busy_percent)) begin
+        s_axis_tvalid[port] = 1'b1;
+        next_ingress_beat(port);
+      end else begin
+        s_axis_tvalid[port] = 1'b0;
+      end
+
+      // the reader frees beats written at least a cycle ago
+      if (!rst_n) begin
+        pbuf_rd_ptr[port] = '0;
+      end else if ((pbuf_rd_ptr[port] != pbuf_readable_q[port]) && chance(ready_percent)) begin
+        pbuf_rd_ptr[port] = pbuf_rd_ptr[port] + 1'b1;
+      end
+    end
+
+    if (!rst_n || ctrl_taken_q) begin
+      ctrl_maint_valid = 1'b0;
+    end
+    if (!ctrl_maint_valid && chance(busy_percent / 8)) begin
+      ctrl_maint_valid = 1'b1;
+      ctrl_maint.op = maint_op_e'(1 + random_below(4));
+      ctrl_maint.ctx_id = ctx_id_t'(next_random());
+      ctrl_maint.key = {8{next_random()}};
+    end
+
+    invalidate_valid = chance(busy_percent / 4);
+    invalidate.op = MAINT_INVALIDATE;
+    invalidate.ctx_id = ctx_id_t'(next_random());
+    invalidate.key = {8{next_random()}};
+
+    copy_wr_en = timebase_init_done && chance(busy_percent);
+    copy_wr_addr = LOCATION_W'(next_random());
+    copy_wr_data = (EPOCH_W + 1)'(next_random());
+
+    if (chance(1)) begin
+      bank = !bank;
+    end
+  endtask
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always #1 clk = !clk;
+
+  initial begin
+    int unsigned reset_at;
+    int unsigned reset_length;
+
+    if (!$value$plusargs("seed=%d", seed_value)) begin
+      seed_value = 1;
+    end
+    random_state = seed_value ^ 64'h9e37_79b9_7f4a_7c15;
+
+    clk = 1'b0;
+    rst_n = 1'b0;
+    bank = 1'b0;
+    s_axis_tvalid = '0;
+    ctrl_maint_valid = 1'b0;
+    ctrl_maint = '0;
+    pbuf_rd_ptr = '0;
+    delay_releases = 0;
+    egress_handshakes = 0;
+    egress_frozen = 0;
+    ingress_admissions = 0;
+    ingress_maint_entries = 0;
+    timebase_passes = 0;
+    invalidates_taken = 0;
+    resets = 0;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      frame_beats_left[port] = 0;
+      s_axis_tdata[port] = '0;
+      s_axis_tkeep[port] = '1;
+      s_axis_tlast[port] = 1'b0;
+      s_axis_tuser[port] = '0;
+    end
+    for (int unsigned table_bank = 0; table_bank < 2; table_bank++) begin
+      for (int unsigned carrier = 0; carrier < CARRIERS; carrier++) begin
+        carrier_table[table_bank][carrier] = carrier_entry_t'(next_random());
+        carrier_table[table_bank][carrier].reserved = '0;
+      end
+    end
+    enable_percent = 90;
+    busy_percent = 60;
+    ready_percent = 80;
+    reset_at = 5_000 + random_below(20_000);
+    reset_length = 1 + random_below(3);
+
+    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      if (cycle == 3) begin
+        rst_n = 1'b1;
+      end
+      if (cycle == reset_at) begin
+        resets++;
+      end
+      if ((cycle >= reset_at) && (cycle < reset_at + reset_length)) begin
+        rst_n = 1'b0;
+      end else if (cycle == reset_at + reset_length) begin
+        rst_n = 1'b1;
+        reset_at += 7_000 + random_below(20_000);
+        reset_length = 1 + random_below(3);
+      end
+      if ((cycle % 2_000) == 0) begin
+        enable_percent = 50 + random_below(51);
+        busy_percent   = 10 + random_below(91);
+        ready_percent  = 20 + random_below(81);
+      end
+      drive();
+    end
+
+    if ((delay_releases == 0) || (egress_handshakes == 0) || (egress_frozen == 0) ||
+        (ingress_admissions == 0) || (ingress_maint_entries == 0) || (timebase_passes == 0) ||
+        (invalidates_taken == 0) || (resets == 0)) begin
+      $display(
+          "FAIL formal-sva stash=%0d seed=%0d stimulus did not reach every property: releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d resets=%0d",
+          STASH_DEPTH, seed_value, delay_releases, egress_handshakes, egress_frozen,
+          ingress_admissions, ingress_maint_entries, timebase_passes, invalidates_taken, resets);
+      $fatal(1, "formal-sva stimulus incomplete");
+    end
+    $display(
+        "PASS formal-sva stash=%0d seed=%0d cycles=%0d releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d resets=%0d",
+        STASH_DEPTH, seed_value, CYCLES, delay_releases, egress_handshakes, egress_frozen,
+        ingress_admissions, ingress_maint_entries, timebase_passes, invalidates_taken, resets);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,55 @@
+FORMAL_DIR := dv/formal
+FORMAL_BUILD := build/formal
+FORMAL_PROOFS := $(sort $(wildcard $(FORMAL_DIR)/*.sby))
+FORMAL_JOBS ?= 4
+
+.PHONY: formal
+formal:
+	@rm -rf $(FORMAL_BUILD)/proofs
+	@FORMAL_JOBS=$(FORMAL_JOBS) bash $(FORMAL_DIR)/run_proofs.sh $(FORMAL_BUILD)/proofs $(FORMAL_PROOFS)
+
+# the proof properties as bound concurrent assertions, under random stimulus
+TESTS += test-formal-sva
+
+FORMAL_SVA_BUILD := $(FORMAL_BUILD)/sva
+FORMAL_SVA_SEEDS := 1 2 3
+FORMAL_SVA_CONFIGS := proof layout
+FORMAL_SVA_DEFINE_proof := +define+PMAP_PROOF
+FORMAL_SVA_DEFINE_layout := +define+PMAP_LAYOUT
+FORMAL_SVA_SOURCES := \
+  rtl/pmap_pkg.sv \
+  rtl/pmap_ram_1r1w.sv \
+  rtl/pmap_ram_1r1w_checker.sv \
+  rtl/pmap_pipe_delay.sv \
+  rtl/pmap_pipe_delay_formal_checker.sv \
+  rtl/pmap_egress.sv \
+  rtl/pmap_egress_checker.sv \
+  rtl/pmap_egress_formal_checker.sv \
+  rtl/pmap_ingress.sv \
+  rtl/pmap_ingress_checker.sv \
+  rtl/pmap_ingress_formal_checker.sv \
+  rtl/pmap_timebase.sv \
+  rtl/pmap_timebase_checker.sv \
+  rtl/pmap_timebase_formal_checker.sv \
+  $(FORMAL_DIR)/pmap_formal_sva_tb.sv
+
+$(FORMAL_SVA_BUILD)/%/Vpmap_formal_sva_tb: $(FORMAL_SVA_SOURCES) $(FORMAL_DIR)/test.mk
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS_TEST) $(FORMAL_SVA_DEFINE_$*) --top-module pmap_formal_sva_tb \
+	  --Mdir $(@D) $(FORMAL_SVA_SOURCES) > $(@D)/build.log 2>&1 \
+	  || (tail -n 40 $(@D)/build.log; exit 1)
+
+.PHONY: test-formal-sva
+test-formal-sva: $(foreach config,$(FORMAL_SVA_CONFIGS),$(FORMAL_SVA_BUILD)/$(config)/Vpmap_formal_sva_tb)
+	@status=0; \
+	for config in $(FORMAL_SVA_CONFIGS); do \
+	  for seed in $(FORMAL_SVA_SEEDS); do \
+	    log=$(FORMAL_SVA_BUILD)/$$config/seed$$seed.log; \
+	    $(FORMAL_SVA_BUILD)/$$config/Vpmap_formal_sva_tb +verilator+rand+reset+2 \
+	      +verilator+seed+$$seed +seed=$$seed > $$log 2>&1 || status=1; \
+	    grep -q '^PASS formal-sva' $$log || status=1; \
+	    grep -E '^(PASS|FAIL) formal-sva' $$log \
+	      || (tail -n 20 $$log; echo "FAIL formal-sva build=$$config seed=$$seed no result line"); \
+	  done; \
+	done; \
+	exit $$status
