@@ -41,7 +41,8 @@ context path that is not yet written, so no row claims a check that does not run
      - The sweep sends a conditional invalidate through a maintenance slot, retries on later passes
        and counts the timeout when the invalidate executes. The lookup treats the entry as free from
        its timing-out visit on.
-     - planned: ``top_epoch_wrap`` in the proof build, planned: ``model ctx pipeline``
+     - ``test-lookup`` (proof build run across the epoch wrap, each timeout counted when its
+       invalidate executes), ``make model``, planned: ``top_epoch_wrap``
    * - 4
      - Flow A hits just before the sweep visits its entry and its expiry write lands later. Packet B
        of the same flow, two cycles behind, reads the old expiry after the visit, finds the entry
@@ -49,7 +50,8 @@ context path that is not yet written, so no row claims a check that does not run
      - Data corruption, lost packet
      - Every key-table write, the touch included, stays in the in-flight table until a read can see
        it, and both the lookup and the sweep consult it.
-     - planned: ``top_timeout_race``, planned: ``model ctx pipeline``
+     - ``test-lookup`` (packets 1, 2 and 3 cycles behind a timing-out visit), ``make model``,
+       planned: ``top_timeout_race``
    * - 5
      - Per-context CRC terms of the static fields were to be stored. After a new polynomial is
        committed every stored term is stale.
@@ -65,7 +67,8 @@ context path that is not yet written, so no row claims a check that does not run
      - A port lends its unused slot to the other port and the owner always wins its own. The
        bare-rate
        band of 65 to 69 bytes with 64-byte growth is listed as a known limit.
-     - ``test-ingress``, ``top_shaping_lending``, planned: ``top_throughput``
+     - ``test-ingress``, ``top_shaping_lending``, ``top_lending_rate``, ``top_throughput`` and the
+       full sweep of ``make throughput`` (pass-through), proof ``pmap_ingress`` (owner wins)
    * - 7
      - The decompressor's one-cycle update (forwarding, decode add, CRC tree, compare, pick,
        reference mux) needs 1.9 to 2.8 ns at the slow corner against 1.739 ns.
@@ -80,21 +83,22 @@ context path that is not yet written, so no row claims a check that does not run
        out and a full stash stays full.
      - Missed requirement
      - Stash entry i is checked when the pointer passes i x 512, in the same pass.
-     - planned: ``top_stash_timeout``
+     - ``test-lookup`` (stash entries time out and are learned again), planned: ``top_stash_timeout``
    * - 9
      - A 1,175-byte compressed frame is admitted after three beats with its length unknown, so the
        IPv4 total length, UDP length and checksum cannot be inferred in time.
      - Data corruption
      - Only a frame that ends inside the header window may use a format without a length field.
-     - ``top_passthrough_sizes`` and ``test-realigner`` (sizes across the window), planned:
-       ``top_length_formats``
+     - ``top_passthrough_sizes``, ``top_window_gaps`` and ``test-realigner`` (sizes across the
+       window, with gaps), planned: ``top_length_formats``
    * - 10
      - The sweep copy holds no profile, so neither the sweep nor a packet of another profile can
        apply
        the right limit, and an RTP packet could treat a live UDP entry as free.
      - Data corruption
      - The key word and sweep copy hold the expiry epoch (touch epoch plus the profile's timeout).
-     - planned: ``top_two_timeouts``
+     - ``test-lookup`` (two profiles with different timeouts in one bucket), planned:
+       ``top_two_timeouts``
    * - 11
      - The timestamp offset changes (start of a talk spurt) in a packet that is lost. The next
        packet
@@ -128,14 +132,17 @@ context path that is not yet written, so no row claims a check that does not run
      - Data corruption
      - The shadow bank is closed to writes from the commit until the copy has finished
        (``STATUS.shadow_locked``, SLVERR).
-     - ``test-ctrl``, ``top_commit_inflight``
+     - ``test-ctrl``, ``top_commit_inflight``, ``top_commit_write_lock``
    * - 15
-     - The touch epoch is stored and compared at any visit. A touch just after the pointer passed
-       the
-       entry times out after less than T sweeps, and a visit that misses the exact epoch never
-       retries.
+     - An entry at location 16,000 is touched in epoch 10 while the pointer is at 100, with a
+       timeout of 5 epochs. The visit in epoch 15 does not find it past its expiry, and the next
+       visit, in epoch 16, comes 114,204 cycles after the touch, 32,284 cycles later than one sweep
+       beyond the limit allows. Expiring on equality alone would instead time out an entry at
+       location 100 touched at pointer 16,000 almost a sweep early.
      - Missed requirement
-     - A touch stores the current epoch plus the timeout, plus one when the pointer has passed the
-       entry's location. The entry expires at the visit of that epoch and is retried while still
-       valid, so a timeout falls between T and T + 1 sweeps after the last touch.
-     - planned: ``top_timeout_bounds``, planned: ``model ctx pipeline``
+     - A touch stores the current epoch plus the timeout, plus one when the pointer has already
+       passed the entry's position in this pass. The entry expires at the visit whose epoch equals
+       the stored value and is retried while still valid, so a timeout falls between T and T + 1
+       sweeps after the last touch.
+     - ``test-lookup`` (timeout race and two timeouts in one bucket), ``make model`` (timeout
+       model), planned: ``top_timeout_bounds``
