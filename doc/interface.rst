@@ -1601,7 +1601,8 @@ conditional invalidate through a maintenance slot. The invalidate clears the ent
 holds the key and expiry the visit saw. When it clears it, it counts one in ``GCNT_TIMEOUTS`` and
 raises ``IRQ_TIMEOUT``. An invalidate that finds the entry touched or replaced has no effect and is
 not counted. A visit that finds an entry still valid past its expiry sends the invalidate again, and
-a full table drains in 32 passes, far inside the 65,536-epoch wrap.
+a full table drains in about 66 passes when control operations take every other maintenance slot,
+far inside the 65,536-epoch wrap.
 
 Requests that meet
 ------------------
@@ -1903,8 +1904,9 @@ one in ``GCNT_CTX_OPS``.
        finishes when a maintenance slot takes it, and every packet admitted after it sees the
        entry.
    * - Delete (2)
-     - Clears the entry whose key matches ``CTX_KEY``, if any. It finishes when a maintenance slot
-       takes it, and every packet admitted after it finds the entry free.
+     - Clears the live entry whose key matches ``CTX_KEY``, if any. An entry that has already timed
+       out counts as not found and is left to the sweep. It finishes when a maintenance slot takes
+       it, and every packet admitted after it finds the entry free.
    * - Readout (3)
      - Copies the key word at ``CTX_ID`` into ``CTX_KEY`` and its state into ``CTX_STATE``, as of
        its position in the packet order. It finishes when the data are back. A context ID with a
