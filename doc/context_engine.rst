@@ -1,0 +1,337 @@
+Context engine
+==============
+
+The context engine (``pmap_ctx_engine``) holds the compressor and decompressor state of every
+context and updates it once per packet, in admission order, at a rate of one packet or maintenance
+operation per enabled cycle. It spans stages S20 to S28. The state word of a table location is read
+from a 1R1W memory (``pmap_ram_1r1w``, ``TABLE_LOCATIONS`` x 256) at S21, with the data at S23, and
+written at S25. The states of the stash entries are flops read and written with the same timing, so
+one forwarding window serves both. Every stage register is enabled by ``pipe_en``, and the memory
+and stash are written only in enabled cycles.
+
+The read at S21 cannot see the writes of the four operations ahead. At S24 an operation therefore
+takes the newest final state among the older operations at S26 to S28 with its context ID, or the
+memory word when none matches. The one operation that is not final yet is the one at S25. Its
+outcome is resolved by one step of speculation: an operation at S24 computes its update for every
+state the operation ahead can leave, and at S25 it selects the one named by that operation's
+outcome, which is registered at S26 by then. No recurrence is longer than one cycle.
+
+Stages
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S20
+     - Operation kind from the lookup result: compression packet, decompression IR, IR-DYN or
+       compressed packet, insert, readout. A format or IR-DYN that does not suit the context's kind
+       and IP version is marked for a drop.
+   * - S21
+     - State memory read and stash read at the context ID.
+   * - S22
+     - Profile and format table of the packet's bank for the compressor (widths and interval
+       offsets, refresh limits, loss window).
+   * - S23
+     - Memory data. ID compares against the operations at S24 to S27. The UDP checksum flag of a
+       decompression context. CRC column request. Decode constants of the packet. Compressor
+       constants, and the gaps of the memory word. Drops decided before the loop.
+   * - S24
+     - Forwarding select. Twenty decodes and the decompressor's failure limit, or three compressor
+       rows with their window tests and updates.
+   * - S25
+     - Selection by the registered outcome of the operation ahead, the decompressor's twenty CRC
+       compares and verdict, the compressor's packet type, format and growth decision. State write,
+       results, readout.
+   * - S26 to S28
+     - Final states of the three operations ahead, forwarded to S24.
+
+Operations
+----------
+
+A packet that takes state (``read``) is a compression packet that did not learn its entry, an
+IR-DYN, a compressed packet or a readout without error. An operation that leaves state (``write``)
+is any packet with a context and an insert. A decompression IR writes without reading. Deletes and
+invalidates pass through without touching the state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - State
+   * - Compression packet
+     - Learned: starts from the start state and ignores the memory word and forwarding. Otherwise
+       the sequential rules of the specification on the resolved state.
+   * - Decompression IR
+     - Full state, every reference and offset from the IR, the previous ones equal to them, failure
+       count zero.
+   * - IR-DYN
+     - A pass writes the state as an IR does. A failure counts as a failure of the context.
+   * - Compressed packet
+     - Four candidates on a full context. A none or static-only context drops it with
+       ``REASON_DROP_CTX_STATE`` and leaves the state unchanged.
+   * - Insert
+     - Writes all zeros, the none state with no update to repeat.
+   * - Readout
+     - Returns the key word and the resolved state on ``ctx_ctrl_readout_*`` at S25. A readout with
+       an error returns zeros with ``ctx_ctrl_readout_error`` set.
+
+Drops that need no state are decided before the loop and leave no write. A compressed header whose
+UDP checksum runs past a known frame end, given the context's flag, is dropped with
+``REASON_DROP_FORMAT``. Otherwise a format or IR-DYN that does not suit the context is dropped with
+``REASON_DROP_CTX_STATE``. A compressed format does not suit a context when it carries the timestamp
+or marker and the context is not UDP-RTP, or carries the IP ID and the context is IPv6.
+
+Forwarding and speculation
+--------------------------
+
+At S23 the operation compares its context ID with those of the writers at S24 to S27. The match
+with S24 becomes ``pred_same`` at S24. The newest of the others selects, at S24, one of the final
+states at S26 to S28, else the memory word registered at S24. At S25 the state the operation was
+given is exactly ``pred_same ? final(S26) : base``, which a readout returns and the bound checker
+compares with a sequential shadow of every write.
+
+An operation at S24 with ``pred_same`` takes its candidate states from the S25 registers of the
+operation ahead, selected by that operation's own predecessor outcome at S26. An insert ahead
+leaves zeros. Each loop below keeps the rows it needs and selects one at S25.
+
+The result equals sequential processing for packets of one context on consecutive cycles, from
+either port, because admission gives every operation one slot in order and its S25 input is then
+the state the sequential model holds. Every older writer is at S25, at S26 to S28, or was written
+to the memory before the read at S21. The S24 work on a row depends only on that row and the
+packet's own fields, and every state the packet ahead can leave has a row. Selecting at S25 the
+row its registered outcome names is therefore the same as running the update after it.
+
+Decompressor loop
+~~~~~~~~~~~~~~~~~
+
+The operation ahead can leave five states: a pass on one of its four candidates, or its references
+unchanged. The unchanged row has two control variants, failed (failure count plus one, static-only
+at the limit) and untouched, chosen at S25 by whether the verdict ahead was a failure.
+
+At S24 the packet decodes its four candidates against each of the five rows with
+``pmap_decompress_decode``, twenty decodes in all, and forms each candidate's state after a pass: the
+previous references take the row's, the references take the candidate's, and a changed offset moves
+its old value into ``DTS_prev`` or ``DID_prev``. The changed-offset bits are registered with the
+candidates.
+
+At S25 it forms twenty CRC values, each the base term XOR the columns of the candidate's SN, DTS,
+DID and, when the format carries it, TS_scaled, and compares them with the received CRC at the
+format's width. The row is ``verdict_row(verdict ahead)`` when the packet ahead is the same context,
+else the unchanged row. On a full context the first candidate that passes in that row wins,
+otherwise the verdict is a failure. A failure leaves the references and counts. An IR passes, and
+an IR-DYN passes when its base term equals its CRC.
+
+.. list-table:: CRC columns requested at S23 (distance of a field's low byte from the image end)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Field
+     - Format carries TS_scaled
+     - Format without TS_scaled
+   * - TS_scaled bits 15:0
+     - ``t``
+     - not in the image
+   * - TS_scaled bits 31:16
+     - ``t + 2``
+     - not in the image
+   * - DID
+     - ``t + 4``
+     - ``t``
+   * - DTS
+     - ``t + 6``
+     - ``t + 2``
+   * - SN
+     - ``t + 8``
+     - ``t + 4``
+
+Here ``t`` counts the image bytes after those fields, 2 for a carried IP length and 2 more when the
+context's UDP checksum flag is set. The base term of a compressed packet must be the CRC of the specification's image with SN,
+DTS, DID and a carried TS_scaled set to zero, and that of an IR-DYN the CRC of its whole image.
+
+The flag is resolved at S23 without speculation, because only an IR, an IR-DYN that passes or an
+insert changes it, and each of them knows its effect by its own S23: the newest such writer at S24
+to S27 gives the flag, else the memory word does.
+
+Compressor loop
+~~~~~~~~~~~~~~~
+
+The operation ahead either applied its update or left the state as it found it, a packet passed
+with ``REASON_PASS_GROWTH``. A packet at S24 therefore keeps three rows: applied (A), unchanged (U)
+and its own start state (S). Without a same-context packet ahead, U is the forwarded state.
+
+The fields a packet's type decides (state, update repeat, offset repeat, last refresh time) are
+left out of the rows. They come at S25 from the registered final fields of the packet ahead (row
+A), from its found state (row U) or from the start state (row S). Everything else is formed at S24
+for each row, at most one add deep: the master sequence number, DID, the block count, the window
+join, the refresh count, the window fits of every format, and the dynamic and offset change tests.
+The time test is formed twice, against the found refresh time and against the time of the packet
+ahead, and S25 picks the second when that packet was an IR.
+
+At S25 the row is S for a learned packet, A when the same-context packet ahead applied its update,
+else U, and S again when that row is the none state with no update to repeat. The sequential steps
+then run on selects and 5-bit counters only: a dynamic change reloads the update repeat and turns
+full into static-only, an offset change reloads the offset repeat, and the refresh test, the
+packet type, the first fitting format (fits of the row masked by the offset repeat), the growth
+bit of the chosen type and the update of the type's fields follow. A passed packet writes the row as
+it was found, a learned one its start state.
+
+For IP-only and UDP the sequence number is the master one, ``SN = last SN + 1``. The start state
+holds last SN 0xFFFF, so the packet that starts a context gets SN 0 from the same rule.
+
+Window fit
+~~~~~~~~~~
+
+The specification's fit of width ``k`` and offset ``p`` for value ``v`` and conservative range
+``[low, high]`` is ``a <= b <= 2^k - 1`` with ``a = v - high + p`` and ``b = v - low + p`` (mod
+2^16). With ``span = high - low``, ``b - a`` is ``span`` modulo 2^16, so for ``k`` below 16 the fit is
+``a``, ``b`` and ``span`` all below ``2^k``, three zero tests on high bits. For ``k = 16`` (TS_scaled)
+only ``a <= b`` remains, which holds when ``b >= span`` and is read from the carry of the sum that
+forms ``b`` and the sign of a three-operand sum.
+
+To keep the tests one add deep every row carries, for each field, the gaps ``anchor - end`` of the
+four window ends, of the range's two ends, and the span. The anchor is the last SN for a master
+sequence and zero otherwise, so ``b = (step + p) + gap_low`` where ``step + p`` is a per-format
+constant of the packet (``1 + p`` for a master sequence, ``v + p`` otherwise) formed at S23. The
+join forms every difference of the value and the window ends from the gaps in parallel and selects
+the new ends, gaps and span by the serial compares. The gaps of a memory word are formed at S23 from
+its window values.
+
+Serial order is ``b`` above ``a`` when ``(b - a) mod 2^16 < 2^15``. The range's low end is the
+previous block's low end unless the current block's low end is not above it, and the high end is the
+previous block's high end unless the current block's high end is above it. A joining value becomes
+the current low end unless it is above that end, and the current high end when it is above that
+end. These tie-breaks matter only when two values lie exactly half the number space apart.
+
+Interface records
+-----------------
+
+The records are defined in ``pmap_compress_pkg``. The engine reads the fields below.
+
+.. list-table:: ``ctx_comp_prep_t``, valid at S23
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Use
+   * - ``valid``
+     - A compression packet without it takes no state.
+   * - ``kind``, ``ipv6``
+     - Master sequence or RTP sequence numbers, and the offsets that apply.
+   * - ``sn``, ``ts_scaled``, ``dts``, ``residue``
+     - UDP-RTP only. Other kinds ignore them.
+   * - ``did``, ``ip_id``
+     - ``did`` for UDP-RTP over IPv4. ``ip_id`` for IPv4, from which the master DID is formed.
+   * - ``dynamic``
+     - TOS, TTL, DF, UDP checksum present, RTP padding and payload type.
+   * - ``format_eligible``
+     - Per format: valid, allowed by the mask, suits the kind, widths not below the minimums,
+       carries the marker when it is set and the length unless it can be inferred.
+   * - ``format_offsets``
+     - Per format: carries the timestamp (UDP-RTP) and IP ID (IPv4).
+   * - ``growth_ir``, ``growth_ir_dyn``, ``growth_format``
+     - Set when that choice would grow the frame past its reservation.
+
+.. list-table:: ``ctx_comp_result_t``, at S25
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Value
+   * - ``valid``
+     - A compression packet with a context.
+   * - ``state``
+     - The state the type was chosen from, after a dynamic change.
+   * - ``packet_type``, ``format``
+     - An IR or IR-DYN names the profile's format, a compressed packet its format index.
+   * - ``sn``, ``did``
+     - The packet's SN and DID (the master ones for IP-only and UDP).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk``, ``rst_n``, ``pipe_en``
+     - in
+     - Clock, synchronized reset, global enable.
+   * - ``ctrl_profile_table``, ``ctrl_format_table``
+     - in
+     - Both banks, read with the packet's bank.
+   * - ``decomp_ctx_fields_s15``
+     - in
+     - Unpacked compressed header, carried to S25.
+   * - ``lookup_ctx_ctrl_s19``, ``lookup_ctx_phv_s19``, ``lookup_ctx_result_s19``
+     - in
+     - Packet control, header vector and lookup result (context, learned, key word).
+   * - ``compress_ctx_prep_s23``
+     - in
+     - Compressor preparation.
+   * - ``crc_decompress_base_result_s23``
+     - in
+     - Base term of the decompressor image.
+   * - ``ctx_crc_columns_request_s23``, ``crc_ctx_columns_result_s24``
+     - out, in
+     - Column helper request and its registered result.
+   * - ``ctx_compress_ctrl_s25``, ``ctx_compress_phv_s25``, ``ctx_compress_result_s25``
+     - out
+     - To the packing.
+   * - ``ctx_decomp_ctrl_s25``, ``ctx_decomp_phv_s25``, ``ctx_decomp_result_s25``,
+       ``ctx_decomp_fields_s25``, ``ctx_decomp_key_s25``
+     - out
+     - To the rebuild. The control carries the verdict as ``crc_outcome``, ``format`` and the drop.
+   * - ``ctx_ctrl_readout_valid``, ``_key``, ``_state``, ``_error``
+     - out
+     - Readout, one enabled cycle.
+
+The ``_s25`` results are formed late in S25, after the verdict, and must be registered before any
+arithmetic.
+
+Timing
+------
+
+The loop stages are built for one add per stage. Each recurrence closes in one cycle, from a
+register at S26 back to a register at S25 or S26.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Recurrence
+     - Path
+   * - Decompressor verdict
+     - Verdict at S26, row select, four pass bits, priority, verdict register.
+   * - Decompressor data
+     - Verdict at S26, row select of the candidates of the packet ahead, one decode (a 32-bit
+       carry-select add and a select), changed-offset compare, S25 registers.
+   * - Compressor outcome
+     - Applied bit and type fields at S26, row select, restart test, 5-bit repeat logic, 16-way
+       first-fit priority, growth select, S26 registers.
+   * - Compressor data
+     - The same row select, the mux of the rows of the packet ahead, one 16-bit add per gap, fit
+       or join select, S25 registers.
+
+The CRC compares at S25 are an XOR tree of at most 80 field bits and the base term per CRC bit,
+then a 32-bit compare, in parallel for all twenty candidates. ``pmap_decompress_prepare`` runs at
+S23 on packet data only.
+
+Verification
+------------
+
+``pmap_ctx_engine_checker`` is bound to the engine. It keeps a shadow of the last state written per
+context ID and checks that every operation that takes state resolves exactly that state, that each
+loop used it, that a learned compression packet starts afresh, that nothing is compressed from a
+state other than full, that references move only on a pass, that the gaps forwarded with a
+compressor state are those its windows give, and that the forwarding select is one-hot.
+
+``test-ctx_engine`` (``dv/unit/ctx_engine``) drives 60,000 operations per seed on six context IDs,
+two in the stash, with random stalls, and compares every result, control field and state write with
+sequential models written from the specification, with the CRC computed bit by bit.

@@ -1,0 +1,486 @@
+module pmap_ctx_engine
+  import pmap_pkg::*;
+  import pmap_crc_pkg::*;
+  import pmap_decompress_pkg::*;
+  import pmap_ctx_pkg::*;
+  import pmap_compress_pkg::ctx_comp_prep_t;
+  import pmap_compress_pkg::ctx_comp_result_t;
+(
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                pipe_en,
+    input  profile_raw_t                    [1:0][PROFILES-1:0] ctrl_profile_table,
+    input  format_raw_t                     [1:0][ FORMATS-1:0] ctrl_format_table,
+    input  decomp_fields_t                                      decomp_ctx_fields_s15,
+    input  pkt_ctrl_t                                           lookup_ctx_ctrl_s19,
+    input  phv_t                                                lookup_ctx_phv_s19,
+    // the engine reads the context, learned bit, readout error and key
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pmap_lookup_pkg::lookup_result_t                     lookup_ctx_result_s19,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ctx_comp_prep_t                                      compress_ctx_prep_s23,
+    input  crc_result_t                                         crc_decompress_base_result_s23,
+    output crc_columns_request_t                                ctx_crc_columns_request_s23,
+    input  crc_columns_result_t                                 crc_ctx_columns_result_s24,
+    output pkt_ctrl_t                                           ctx_compress_ctrl_s25,
+    output phv_t                                                ctx_compress_phv_s25,
+    output ctx_comp_result_t                                    ctx_compress_result_s25,
+    output pkt_ctrl_t                                           ctx_decomp_ctrl_s25,
+    output phv_t                                                ctx_decomp_phv_s25,
+    output decomp_result_t                                      ctx_decomp_result_s25,
+    output decomp_fields_t                                      ctx_decomp_fields_s25,
+    output ctx_key_t                                            ctx_decomp_key_s25,
+    output logic                                                ctx_ctrl_readout_valid,
+    output ctx_key_t                                            ctx_ctrl_readout_key,
+    output ctx_word_t                                           ctx_ctrl_readout_state,
+    output logic                                                ctx_ctrl_readout_error
+);
+
+  localparam int unsigned FIELDS_FIRST = 16;
+  localparam int unsigned MATCH_DEPTH = CTX_FORWARD_DEPTH + 1;
+  localparam int unsigned FORWARD_MEMORY = CTX_FORWARD_DEPTH;
+  localparam int unsigned KEY_KIND_LSB = 21;
+  localparam int unsigned KEY_IPV6_BIT = 23;
+  localparam int unsigned KEY_PROFILE_LSB = 16;
+  localparam int unsigned TAIL_FIELD_BYTES = 2;
+
+  // s19: the operation as the engine sees it
+  decomp_fields_t [CTX_WRITE_STAGE:FIELDS_FIRST] fields_stage;
+  ctx_slot_t                                     slot_s19;
+
+  always_comb begin
+    slot_s19         = '0;
+    slot_s19.ctx_id  = lookup_ctx_result_s19.ctx_id;
+    slot_s19.learned = lookup_ctx_result_s19.learned;
+    slot_s19.bank    = lookup_ctx_ctrl_s19.bank;
+    slot_s19.profile = lookup_ctx_result_s19.key[KEY_PROFILE_LSB+:PROFILE_W];
+    if (lookup_ctx_ctrl_s19.valid) begin
+      case (lookup_ctx_ctrl_s19.maint_op)
+        MAINT_NONE: begin
+          if (!lookup_ctx_ctrl_s19.drop && lookup_ctx_result_s19.ctx_valid) begin
+            if (lookup_ctx_ctrl_s19.mode == MODE_COMPRESS) begin
+              slot_s19.op = CTX_OP_COMPRESS;
+            end else if (lookup_ctx_ctrl_s19.mode == MODE_DECOMPRESS) begin
+              case (fields_stage[19].packet_type)
+                PACKET_IR:         slot_s19.op = CTX_OP_DECOMP_IR;
+                PACKET_IR_DYN:     slot_s19.op = CTX_OP_DECOMP_DYN;
+                PACKET_COMPRESSED: slot_s19.op = CTX_OP_DECOMP_COMP;
+                PACKET_UNUSED:     slot_s19.op = CTX_OP_IDLE;
+                default:           slot_s19.op = CTX_OP_IDLE;
+              endcase
+            end
+          end
+        end
+        MAINT_INSERT: begin
+          if (lookup_ctx_result_s19.ctx_valid) begin
+            slot_s19.op = CTX_OP_INSERT;
+          end
+        end
+        MAINT_READOUT:                  slot_s19.op = CTX_OP_READOUT;
+        MAINT_DELETE, MAINT_INVALIDATE: slot_s19.op = CTX_OP_IDLE;
+        default:                        slot_s19.op = CTX_OP_IDLE;
+      endcase
+    end
+    slot_s19.write = (slot_s19.op == CTX_OP_COMPRESS) || (slot_s19.op == CTX_OP_DECOMP_IR) ||
+        (slot_s19.op == CTX_OP_DECOMP_DYN) || (slot_s19.op == CTX_OP_DECOMP_COMP) ||
+        (slot_s19.op == CTX_OP_INSERT);
+    slot_s19.read = ((slot_s19.op == CTX_OP_COMPRESS) && !slot_s19.learned) ||
+        (slot_s19.op == CTX_OP_DECOMP_DYN) || (slot_s19.op == CTX_OP_DECOMP_COMP) ||
+        ((slot_s19.op == CTX_OP_READOUT) && !lookup_ctx_result_s19.readout_error);
+  end
+
+  // stage registers
+  ctx_slots_t                                   slot;
+  ctx_slot_t                                    slot_s24_next;
+  pkt_ctrl_t  [CTX_WRITE_STAGE:CTX_FIRST_STAGE] ctrl_stage;
+  pkt_ctrl_t                                    ctrl_s24_next;
+  phv_t       [CTX_WRITE_STAGE:CTX_FIRST_STAGE] phv_stage;
+  ctx_key_t   [CTX_WRITE_STAGE:CTX_FIRST_STAGE] key_stage;
+  logic       [CTX_LAST_STAGE-1:CTX_LOOP_STAGE] flag_after_stage;
+  logic                                         flag_after_s23;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot       <= '0;
+      ctrl_stage <= '0;
+    end else if (pipe_en) begin
+      slot[CTX_FIRST_STAGE]   <= slot_s19;
+      slot[CTX_FIRST_STAGE+1] <= slot[CTX_FIRST_STAGE];
+      slot[CTX_FIRST_STAGE+2] <= slot[CTX_FIRST_STAGE+1];
+      slot[CTX_DATA_STAGE]    <= slot[CTX_DATA_STAGE-1];
+      slot[CTX_LOOP_STAGE]    <= slot_s24_next;
+      for (int unsigned stage = CTX_WRITE_STAGE; stage <= CTX_LAST_STAGE; stage++) begin
+        slot[stage] <= slot[stage-1];
+      end
+      ctrl_stage[CTX_FIRST_STAGE]   <= lookup_ctx_ctrl_s19;
+      ctrl_stage[CTX_FIRST_STAGE+1] <= ctrl_stage[CTX_FIRST_STAGE];
+      ctrl_stage[CTX_FIRST_STAGE+2] <= ctrl_stage[CTX_FIRST_STAGE+1];
+      ctrl_stage[CTX_DATA_STAGE]    <= ctrl_stage[CTX_DATA_STAGE-1];
+      ctrl_stage[CTX_LOOP_STAGE]    <= ctrl_s24_next;
+      ctrl_stage[CTX_WRITE_STAGE]   <= ctrl_stage[CTX_LOOP_STAGE];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      fields_stage[FIELDS_FIRST] <= decomp_ctx_fields_s15;
+      for (int unsigned stage = FIELDS_FIRST + 1; stage <= CTX_WRITE_STAGE; stage++) begin
+        fields_stage[stage] <= fields_stage[stage-1];
+      end
+      phv_stage[CTX_FIRST_STAGE] <= lookup_ctx_phv_s19;
+      key_stage[CTX_FIRST_STAGE] <= lookup_ctx_result_s19.key;
+      for (int unsigned stage = CTX_FIRST_STAGE + 1; stage <= CTX_WRITE_STAGE; stage++) begin
+        phv_stage[stage] <= phv_stage[stage-1];
+        key_stage[stage] <= key_stage[stage-1];
+      end
+      flag_after_stage[CTX_LOOP_STAGE] <= flag_after_s23;
+      for (int unsigned stage = CTX_LOOP_STAGE + 1; stage < CTX_LAST_STAGE; stage++) begin
+        flag_after_stage[stage] <= flag_after_stage[stage-1];
+      end
+    end
+  end
+
+  // s20: a format or IR-DYN that does not suit the context's kind and version
+  logic [1:0] key_kind_s20;
+  logic       key_ipv6_s20;
+  logic       mismatch_s20;
+
+  assign key_kind_s20 = key_stage[CTX_FIRST_STAGE][KEY_KIND_LSB+:2];
+  assign key_ipv6_s20 = key_stage[CTX_FIRST_STAGE][KEY_IPV6_BIT];
+
+  always_comb begin
+    mismatch_s20 = 1'b0;
+    if (slot[CTX_FIRST_STAGE].op == CTX_OP_DECOMP_DYN) begin
+      mismatch_s20 = (2'(fields_stage[CTX_FIRST_STAGE].dynamic.kind) != key_kind_s20) ||
+          (fields_stage[CTX_FIRST_STAGE].dynamic.ipv6 != key_ipv6_s20);
+    end else if (slot[CTX_FIRST_STAGE].op == CTX_OP_DECOMP_COMP) begin
+      mismatch_s20 = ((fields_stage[CTX_FIRST_STAGE].carries_ts ||
+                       fields_stage[CTX_FIRST_STAGE].carries_marker) &&
+                      (key_kind_s20 != KIND_RTP)) ||
+          (fields_stage[CTX_FIRST_STAGE].carries_ip_id && key_ipv6_s20);
+    end
+  end
+
+  // the drop waits for S23, where a malformed header takes precedence
+  logic [CTX_DATA_STAGE:CTX_READ_STAGE] mismatch_stage;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mismatch_stage <= '0;
+    end else if (pipe_en) begin
+      mismatch_stage <= {mismatch_stage[CTX_DATA_STAGE-1:CTX_READ_STAGE], mismatch_s20};
+    end
+  end
+
+  // s21 to s23: state memory and stash
+  ctx_slot_t slot_s23;
+  logic      memory_read_s21;
+  ctx_word_t memory_data_s23;
+  logic      memory_write_s25;
+  ctx_word_t final_word_s25;
+  ctx_word_t stash_state      [STASH_DEPTH];
+  ctx_word_t stash_read_s22;
+  ctx_word_t stash_read_s23;
+  logic      stash_s22;
+  logic      stash_s23;
+  ctx_word_t word_s23;
+  ctx_word_t word_s24;
+
+  assign slot_s23 = slot[CTX_DATA_STAGE];
+  assign memory_read_s21 = slot[CTX_READ_STAGE].read &&
+      !slot[CTX_READ_STAGE].ctx_id[CTX_STASH_FLAG_BIT];
+  assign memory_write_s25 = pipe_en && slot[CTX_WRITE_STAGE].write &&
+      !slot[CTX_WRITE_STAGE].ctx_id[CTX_STASH_FLAG_BIT];
+
+  pmap_ram_1r1w #(
+      .DEPTH(TABLE_LOCATIONS),
+      .WIDTH(CTX_STATE_W)
+  ) u_state (
+      .clk     (clk),
+      .stage_en(pipe_en),
+      .rd_en   (memory_read_s21),
+      .rd_addr (slot[CTX_READ_STAGE].ctx_id[LOCATION_W-1:0]),
+      .rd_data (memory_data_s23),
+      .wr_en   (memory_write_s25),
+      .wr_addr (slot[CTX_WRITE_STAGE].ctx_id[LOCATION_W-1:0]),
+      .wr_data (final_word_s25)
+  );
+
+  // stash states are read with the memory's two-cycle timing, so one forwarding
+  // window serves both
+  always_ff @(posedge clk) begin
+    if (pipe_en && slot[CTX_WRITE_STAGE].write && slot[CTX_WRITE_STAGE].ctx_id[CTX_STASH_FLAG_BIT]) begin
+      stash_state[slot[CTX_WRITE_STAGE].ctx_id[STASH_W-1:0]] <= final_word_s25;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      stash_s22      <= slot[CTX_READ_STAGE].ctx_id[CTX_STASH_FLAG_BIT];
+      stash_read_s22 <= stash_state[slot[CTX_READ_STAGE].ctx_id[STASH_W-1:0]];
+      stash_s23      <= stash_s22;
+      stash_read_s23 <= stash_read_s22;
+      word_s24       <= word_s23;
+    end
+  end
+
+  assign word_s23 = stash_s23 ? stash_read_s23 : memory_data_s23;
+
+  // s23: older writers of the same context still in flight, at S24 to S27
+  logic [MATCH_DEPTH-1:0] match_s23;
+
+  always_comb begin
+    for (int unsigned depth = 0; depth < MATCH_DEPTH; depth++) begin
+      match_s23[depth] = slot_s23.read && slot[CTX_DATA_STAGE+1+depth].write &&
+          (slot[CTX_DATA_STAGE+1+depth].ctx_id == slot_s23.ctx_id);
+    end
+  end
+
+  // s23: a compression packet outside its profile has no preparation and takes no state;
+  // the UDP checksum flag of a decompression context, which only an IR, an
+  // IR-DYN that passes or an insert changes
+  decomp_fields_t fields_s23;
+  logic           dyn_pass_s23;
+  logic           flag_before_s23;
+  logic           format_drop_s23;
+  logic           prep_missing_s23;
+
+  assign fields_s23 = fields_stage[CTX_DATA_STAGE];
+
+  always_comb begin
+    flag_before_s23 = word_s23[CTX_CHECKSUM_BIT];
+    for (int unsigned depth = MATCH_DEPTH; depth > 0; depth--) begin
+      if (match_s23[depth-1]) begin
+        flag_before_s23 = flag_after_stage[CTX_LOOP_STAGE+depth-1];
+      end
+    end
+    case (slot_s23.op)
+      CTX_OP_DECOMP_IR: flag_after_s23 = fields_s23.dynamic.checksum_present;
+      CTX_OP_DECOMP_DYN:
+      flag_after_s23 = dyn_pass_s23 ? fields_s23.dynamic.checksum_present : flag_before_s23;
+      CTX_OP_INSERT: flag_after_s23 = 1'b0;
+      CTX_OP_IDLE, CTX_OP_COMPRESS, CTX_OP_DECOMP_COMP, CTX_OP_READOUT:
+      flag_after_s23 = flag_before_s23;
+      default: flag_after_s23 = flag_before_s23;
+    endcase
+    format_drop_s23 = (slot_s23.op == CTX_OP_DECOMP_COMP) && fields_s23.checksum_end_error &&
+        flag_before_s23;
+    prep_missing_s23 = (slot_s23.op == CTX_OP_COMPRESS) && !compress_ctx_prep_s23.valid;
+
+    slot_s24_next = slot_s23;
+    ctrl_s24_next = ctrl_stage[CTX_DATA_STAGE];
+    if (prep_missing_s23) begin
+      slot_s24_next.op    = CTX_OP_IDLE;
+      slot_s24_next.read  = 1'b0;
+      slot_s24_next.write = 1'b0;
+    end
+    if (format_drop_s23 || mismatch_stage[CTX_DATA_STAGE]) begin
+      slot_s24_next.op     = CTX_OP_IDLE;
+      slot_s24_next.read   = 1'b0;
+      slot_s24_next.write  = 1'b0;
+      ctrl_s24_next.drop   = 1'b1;
+      ctrl_s24_next.reason = format_drop_s23 ? REASON_DROP_FORMAT : REASON_DROP_CTX_STATE;
+    end
+  end
+
+  // s23: crc columns of the fields a compressed packet's candidates change
+  always_comb begin
+    crc_distance_t tail;
+    ctx_crc_columns_request_s23 = '0;
+    ctx_crc_columns_request_s23.valid = slot_s23.op == CTX_OP_DECOMP_COMP;
+    ctx_crc_columns_request_s23.bank = slot_s23.bank;
+    ctx_crc_columns_request_s23.select = crc_select_e'(fields_s23.crc_index);
+    tail = crc_distance_t'((fields_s23.carries_length ? TAIL_FIELD_BYTES : 0) +
+                           (flag_before_s23 ? TAIL_FIELD_BYTES : 0));
+    if (fields_s23.carries_ts) begin
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_TS_LOW]  = tail;
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_TS_HIGH] = tail + 3'd2;
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_DID]     = tail + 3'd4;
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_DTS]     = tail + 3'd6;
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_SN]      = tail + 4'd8;
+    end else begin
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_DID] = tail;
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_DTS] = tail + 3'd2;
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_SN]  = tail + 3'd4;
+    end
+  end
+
+  // s24: newest older state among S26 to S28, else the memory word; the packet at
+  // S25 is resolved inside each loop
+  ctx_final_t [CTX_FORWARD_DEPTH-1:0] final_stage;
+  logic       [  CTX_FORWARD_DEPTH:0] forward_s24;
+  logic                               pred_same_s24;
+  logic                               pred_same_s25;
+  ctx_word_t                          base_word_s24;
+  ctx_word_t                          base_word_s25;
+
+  // one-hot: the newest of S26 to S28 at the next stage, or the memory word
+  logic       [  CTX_FORWARD_DEPTH:0] forward_s23;
+
+  always_comb begin
+    logic newer;
+    newer = 1'b0;
+    for (int unsigned depth = 0; depth < CTX_FORWARD_DEPTH; depth++) begin
+      forward_s23[depth] = match_s23[depth+1] && !newer;
+      newer = newer || match_s23[depth+1];
+    end
+    forward_s23[FORWARD_MEMORY] = !newer;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_s24   <= '0;
+      pred_same_s24 <= 1'b0;
+      pred_same_s25 <= 1'b0;
+    end else if (pipe_en) begin
+      pred_same_s24 <= match_s23[0];
+      pred_same_s25 <= pred_same_s24;
+      forward_s24   <= forward_s23;
+    end
+  end
+
+  always_comb begin
+    base_word_s24 = word_s24;
+    for (int depth = CTX_FORWARD_DEPTH - 1; depth >= 0; depth--) begin
+      if (forward_s24[depth]) begin
+        base_word_s24 = final_stage[depth].word;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      base_word_s25 <= base_word_s24;
+    end
+  end
+
+  // loops; the found states and start flags are observed by the bound checker only
+  ctx_final_t       comp_engine_final_s25;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_word_t        comp_engine_found_s25;
+  logic             comp_engine_start_s25;
+  ctx_word_t        decomp_engine_found_s25;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctx_word_t        decomp_engine_final_s25;
+  ctx_verdict_e     decomp_engine_verdict_s25;
+  ctx_comp_packet_t prep_comp_packet_s24;
+  ctx_comp_typed_t  prep_comp_typed_s24;
+  ctx_comp_body_t   prep_comp_body_s24;
+
+  pmap_ctx_engine_decomp u_decomp (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .pipe_en                       (pipe_en),
+      .engine_decomp_slot            (slot),
+      .engine_decomp_pred_same_s24   (pred_same_s24),
+      .ctrl_profile_table            (ctrl_profile_table),
+      .engine_decomp_fields_s23      (fields_s23),
+      .engine_decomp_fields_s24      (fields_stage[CTX_LOOP_STAGE]),
+      .engine_decomp_fields_s25      (fields_stage[CTX_WRITE_STAGE]),
+      .crc_ctx_columns_result_s24    (crc_ctx_columns_result_s24),
+      .engine_decomp_base_s24        (base_word_s24),
+      .crc_decompress_base_result_s23(crc_decompress_base_result_s23),
+      .decomp_engine_dyn_pass_s23    (dyn_pass_s23),
+      .decomp_engine_final_s25       (decomp_engine_final_s25),
+      .decomp_engine_verdict_s25     (decomp_engine_verdict_s25),
+      .ctx_decomp_result_s25         (ctx_decomp_result_s25),
+      .decomp_engine_found_s25       (decomp_engine_found_s25)
+  );
+
+  pmap_ctx_engine_comp_prep u_comp_prep (
+      .clk                  (clk),
+      .pipe_en              (pipe_en),
+      .engine_comp_slot     (slot),
+      .ctrl_profile_table   (ctrl_profile_table),
+      .ctrl_format_table    (ctrl_format_table),
+      .compress_ctx_prep_s23(compress_ctx_prep_s23),
+      .engine_comp_time_s23 (ctrl_stage[CTX_DATA_STAGE].tod_sample[31:16]),
+      .engine_comp_word_s23 (word_s23),
+      .prep_comp_packet_s24 (prep_comp_packet_s24),
+      .prep_comp_typed_s24  (prep_comp_typed_s24),
+      .prep_comp_body_s24   (prep_comp_body_s24)
+  );
+
+  pmap_ctx_engine_comp u_comp (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .pipe_en                  (pipe_en),
+      .engine_comp_slot         (slot),
+      .engine_comp_pred_same_s24(pred_same_s24),
+      .engine_comp_forward_s24  (forward_s24),
+      .engine_comp_final        (final_stage),
+      .prep_comp_packet_s24     (prep_comp_packet_s24),
+      .prep_comp_typed_s24      (prep_comp_typed_s24),
+      .prep_comp_body_s24       (prep_comp_body_s24),
+      .comp_engine_final_s25    (comp_engine_final_s25),
+      .ctx_compress_result_s25  (ctx_compress_result_s25),
+      .comp_engine_found_s25    (comp_engine_found_s25),
+      .comp_engine_start_s25    (comp_engine_start_s25)
+  );
+
+  // s25: state written, and the final states forwarded from S26 to S28
+  ctx_final_t final_s25;
+
+  always_comb begin
+    final_s25 = '0;
+    case (slot[CTX_WRITE_STAGE].op)
+      CTX_OP_COMPRESS: final_s25 = comp_engine_final_s25;
+      CTX_OP_DECOMP_IR, CTX_OP_DECOMP_DYN, CTX_OP_DECOMP_COMP: begin
+        final_s25.word = decomp_engine_final_s25;
+      end
+      CTX_OP_IDLE, CTX_OP_INSERT, CTX_OP_READOUT: final_s25 = '0;
+      default: final_s25 = '0;
+    endcase
+  end
+
+  assign final_word_s25 = final_s25.word;
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      final_stage[0] <= final_s25;
+      for (int unsigned depth = 1; depth < CTX_FORWARD_DEPTH; depth++) begin
+        final_stage[depth] <= final_stage[depth-1];
+      end
+    end
+  end
+
+  // s25: readout of the state as every older packet left it
+  ctx_word_t resolved_word_s25;
+
+  assign resolved_word_s25 = pred_same_s25 ? final_stage[0].word : base_word_s25;
+
+  always_comb begin
+    ctx_ctrl_readout_valid = pipe_en && (slot[CTX_WRITE_STAGE].op == CTX_OP_READOUT);
+    ctx_ctrl_readout_error = !slot[CTX_WRITE_STAGE].read;
+    ctx_ctrl_readout_key   = slot[CTX_WRITE_STAGE].read ? key_stage[CTX_WRITE_STAGE] : '0;
+    ctx_ctrl_readout_state = slot[CTX_WRITE_STAGE].read ? resolved_word_s25 : '0;
+  end
+
+  // s25: the decompressor's outcome on the packet's control
+  logic decomp_op_s25;
+
+  assign decomp_op_s25 = (slot[CTX_WRITE_STAGE].op == CTX_OP_DECOMP_IR) ||
+      (slot[CTX_WRITE_STAGE].op == CTX_OP_DECOMP_DYN) || (slot[CTX_WRITE_STAGE].op == CTX_OP_DECOMP_COMP);
+
+  always_comb begin
+    ctx_decomp_ctrl_s25 = ctrl_stage[CTX_WRITE_STAGE];
+    if (decomp_op_s25) begin
+      ctx_decomp_ctrl_s25.format      = fields_stage[CTX_WRITE_STAGE].format;
+      ctx_decomp_ctrl_s25.crc_outcome = verdict_outcome(decomp_engine_verdict_s25);
+      if (decomp_engine_verdict_s25 == VERDICT_FAIL) begin
+        ctx_decomp_ctrl_s25.drop   = 1'b1;
+        ctx_decomp_ctrl_s25.reason = REASON_DROP_CRC;
+      end else if (decomp_engine_verdict_s25 == VERDICT_KEEP) begin
+        ctx_decomp_ctrl_s25.drop   = 1'b1;
+        ctx_decomp_ctrl_s25.reason = REASON_DROP_CTX_STATE;
+      end
+    end
+  end
+
+  assign ctx_compress_ctrl_s25 = ctrl_stage[CTX_WRITE_STAGE];
+  assign ctx_compress_phv_s25  = phv_stage[CTX_WRITE_STAGE];
+  assign ctx_decomp_phv_s25    = phv_stage[CTX_WRITE_STAGE];
+  assign ctx_decomp_fields_s25 = fields_stage[CTX_WRITE_STAGE];
+  assign ctx_decomp_key_s25    = key_stage[CTX_WRITE_STAGE];
+
+endmodule

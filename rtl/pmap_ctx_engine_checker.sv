@@ -1,0 +1,175 @@
+// a checker reads only the fields its properties name
+/* verilator lint_off UNUSEDSIGNAL */
+module pmap_ctx_engine_checker
+  import pmap_pkg::*;
+  import pmap_ctx_pkg::*;
+  import pmap_compress_pkg::ctx_comp_result_t;
+  import pmap_compress_pkg::COMP_TYPE_COMPRESSED;
+  import pmap_compress_pkg::COMP_STATE_FULL;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   pipe_en,
+    input ctx_slots_t                             slot,
+    input logic                                   pred_same_s25,
+    input logic             [CTX_FORWARD_DEPTH:0] forward_s24,
+    input ctx_final_t                             final_s25,
+    input ctx_word_t                              resolved_word_s25,
+    input ctx_word_t                              comp_engine_found_s25,
+    input logic                                   comp_engine_start_s25,
+    input logic                                   comp_master_s25,
+    input logic                                   comp_ipv6_s25,
+    input ctx_word_t                              decomp_engine_found_s25,
+    input ctx_verdict_e                           decomp_engine_verdict_s25,
+    input ctx_comp_result_t                       ctx_compress_result_s25,
+    input logic                                   ctx_ctrl_readout_valid,
+    input logic                                   memory_write_s25
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // the checker samples the asynchronous reset only to disable its properties
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  ctx_slot_t slot_s25;
+  logic      reader_s25;
+  logic      comp_reader_s25;
+  logic      decomp_reader_s25;
+
+  assign slot_s25 = slot[CTX_WRITE_STAGE];
+  assign reader_s25 = slot_s25.read;
+  assign comp_reader_s25 = slot_s25.read && (slot_s25.op == CTX_OP_COMPRESS);
+  assign decomp_reader_s25 = slot_s25.read &&
+      ((slot_s25.op == CTX_OP_DECOMP_DYN) || (slot_s25.op == CTX_OP_DECOMP_COMP));
+
+  // Shadow of the last state each context was left with, in admission order. Every
+  // older writer has passed S25 by the time a reader is there, so the state the reader
+  // resolves must equal it whatever the mix of speculation, forwarding and memory. The
+  // model updates with blocking assignments after its check in the same edge.
+  ctx_word_t shadow[ctx_id_t];
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow.delete();
+    end else if (pipe_en) begin
+      if (reader_s25 && shadow.exists(slot_s25.ctx_id)) begin
+        sequential_state :
+        assert (resolved_word_s25 == shadow[slot_s25.ctx_id])
+        else
+          $error(
+              "pmap_ctx_engine: context %h resolved %h, sequential state %h",
+              slot_s25.ctx_id,
+              resolved_word_s25,
+              shadow[slot_s25.ctx_id]
+          );
+      end
+      if (slot_s25.write) begin
+        shadow[slot_s25.ctx_id] = final_s25.word;
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // each loop used exactly the resolved state in the row it selected
+  comp_row_used :
+  assert property (pipe_en && comp_reader_s25 |-> comp_engine_found_s25 == resolved_word_s25)
+  else
+    $error(
+        "pmap_ctx_engine: compressor row %h, resolved state %h",
+        comp_engine_found_s25,
+        resolved_word_s25
+    );
+
+  decomp_row_used :
+  assert property (pipe_en && decomp_reader_s25 |-> decomp_engine_found_s25 == resolved_word_s25)
+  else
+    $error(
+        "pmap_ctx_engine: decompressor row %h, resolved state %h",
+        decomp_engine_found_s25,
+        resolved_word_s25
+    );
+
+  // a learned packet starts afresh and reads nothing
+  learned_starts :
+  assert property (pipe_en && (slot_s25.op == CTX_OP_COMPRESS) && slot_s25.learned |->
+                   comp_engine_start_s25 && !slot_s25.read)
+  else $error("pmap_ctx_engine: learned packet of context %h used older state", slot_s25.ctx_id);
+
+  // nothing is compressed from the none or static-only state
+  compressed_from_full :
+  assert property (pipe_en && ctx_compress_result_s25.valid &&
+                   (ctx_compress_result_s25.packet_type == COMP_TYPE_COMPRESSED) |->
+                   (ctx_compress_result_s25.state == COMP_STATE_FULL))
+  else $error("pmap_ctx_engine: compressed format sent from a state that is not full");
+
+  // references move only on a pass
+  refs_move_on_pass :
+  assert property (pipe_en && (slot_s25.op == CTX_OP_DECOMP_COMP) && !verdict_pass(
+      decomp_engine_verdict_s25
+  ) |-> final_s25.word[CTX_STATE_W-1:32] == decomp_engine_found_s25[CTX_STATE_W-1:32])
+  else $error("pmap_ctx_engine: references of context %h moved without a pass", slot_s25.ctx_id);
+
+  // the gaps forwarded with a compressor state are those its windows give; the check is
+  // made in the clocked process so it sees the word and its recomputation together, and
+  // it skips the none state with no update to repeat, whose successor always restarts
+  always @(posedge clk) begin
+    if (rst_n && pipe_en && (slot_s25.op == CTX_OP_COMPRESS) &&
+        (final_s25.word[CTX_REPEAT_W+3:0] != '0)) begin
+      ctx_comp_body_t recomputed;
+      recomputed = comp_body(final_s25.word, comp_master_s25);
+      derived_gaps :
+      assert ((final_s25.sn_gaps == recomputed.sn.gaps) &&
+              (final_s25.ts_gaps == recomputed.ts.gaps) &&
+              (!comp_master_s25 || comp_ipv6_s25 ||
+               (final_s25.ip_id_next == recomputed.ip_id_next)))
+      else $error("pmap_ctx_engine: gaps of context %h disagree with its windows", slot_s25.ctx_id);
+    end
+  end
+
+  // one source of state per reader
+  forward_one_hot :
+  assert property (pipe_en && slot[CTX_LOOP_STAGE].read |-> $onehot(forward_s24))
+  else $error("pmap_ctx_engine: forwarding select %b", forward_s24);
+
+  writes_enabled :
+  assert property (memory_write_s25 |-> pipe_en)
+  else $error("pmap_ctx_engine: state memory written in a stalled cycle");
+
+  readout_known :
+  assert property (ctx_ctrl_readout_valid |-> pipe_en && (slot_s25.op == CTX_OP_READOUT))
+  else $error("pmap_ctx_engine: readout outside its slot");
+
+  // coverage of the paths
+  cover property (pipe_en && reader_s25 && pred_same_s25 && (slot_s25.op == CTX_OP_DECOMP_COMP));
+  cover property (pipe_en && reader_s25 && pred_same_s25 && (slot_s25.op == CTX_OP_COMPRESS));
+  cover property (pipe_en && slot[CTX_LOOP_STAGE].read && forward_s24[0]);
+  cover property (pipe_en && slot[CTX_LOOP_STAGE].read && forward_s24[1]);
+  cover property (pipe_en && slot[CTX_LOOP_STAGE].read && forward_s24[2]);
+  cover property (pipe_en && (decomp_engine_verdict_s25 == VERDICT_PASS_STRIDE));
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind pmap_ctx_engine pmap_ctx_engine_checker u_pmap_ctx_engine_checker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .pipe_en                  (pipe_en),
+    .slot                     (slot),
+    .pred_same_s25            (pred_same_s25),
+    .forward_s24              (forward_s24),
+    .final_s25                (final_s25),
+    .resolved_word_s25        (resolved_word_s25),
+    .comp_engine_found_s25    (comp_engine_found_s25),
+    .comp_engine_start_s25    (comp_engine_start_s25),
+    .comp_master_s25          (u_comp.packet_s25.master),
+    .comp_ipv6_s25            (u_comp.packet_s25.ipv6),
+    .decomp_engine_found_s25  (decomp_engine_found_s25),
+    .decomp_engine_verdict_s25(decomp_engine_verdict_s25),
+    .ctx_compress_result_s25  (ctx_compress_result_s25),
+    .ctx_ctrl_readout_valid   (ctx_ctrl_readout_valid),
+    .memory_write_s25         (memory_write_s25)
+);

@@ -1,0 +1,149 @@
+module pmap_ctx_engine_comp_prep
+  import pmap_pkg::*;
+  import pmap_decompress_pkg::*;
+  import pmap_ctx_pkg::*;
+  import pmap_compress_pkg::ctx_comp_prep_t;
+  import pmap_compress_pkg::COMP_KIND_RTP;
+(
+    input  logic                                 clk,
+    input  logic                                 pipe_en,
+    // only the bank and profile of S22 are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctx_slots_t                           engine_comp_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  profile_raw_t     [1:0][PROFILES-1:0] ctrl_profile_table,
+    input  format_raw_t      [1:0][ FORMATS-1:0] ctrl_format_table,
+    input  ctx_comp_prep_t                       compress_ctx_prep_s23,
+    input  ctx_value_t                           engine_comp_time_s23,
+    input  ctx_word_t                            engine_comp_word_s23,
+    output ctx_comp_packet_t                     prep_comp_packet_s24,
+    output ctx_comp_typed_t                      prep_comp_typed_s24,
+    output ctx_comp_body_t                       prep_comp_body_s24
+);
+
+  localparam int unsigned PROFILE_STAGE = 22;
+
+  // s22: profile and format table of the packet's bank; the format checks that need
+  // no window come with the preparation record
+  ctx_profile_t profile_s22;
+  logic         bank_s22;
+
+  assign bank_s22 = engine_comp_slot[PROFILE_STAGE].bank;
+  assign profile_s22 = profile_fields(
+      ctrl_profile_table[bank_s22][engine_comp_slot[PROFILE_STAGE].profile]
+  );
+
+  logic [FORMATS-1:0][4:0] sn_width_s22;
+  logic [FORMATS-1:0][5:0] ts_width_s22;
+  ctx_value_t [FORMATS-1:0] sn_p_s22;
+  ctx_value_t [FORMATS-1:0] ts_p_s22;
+
+  always_comb begin
+    for (int unsigned format = 0; format < FORMATS; format++) begin
+      // only the widths and interval offsets of an entry are the loop's
+      /* verilator lint_off UNUSEDSIGNAL */
+      decomp_format_t entry;
+      /* verilator lint_on UNUSEDSIGNAL */
+      entry = format_fields(ctrl_format_table[bank_s22][format]);
+      sn_width_s22[format] = entry.k_sn;
+      ts_width_s22[format] = entry.k_ts;
+      sn_p_s22[format] = {{(CTX_VALUE_W - OFFSET_P_W) {entry.p_sn[OFFSET_P_W-1]}}, entry.p_sn};
+      ts_p_s22[format] = {{(CTX_VALUE_W - OFFSET_P_W) {entry.p_ts[OFFSET_P_W-1]}}, entry.p_ts};
+    end
+  end
+
+  // the kind, limits and the windows' table fields come from the record of S22 only
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_profile_t                    profile_s23;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [FORMATS-1:0][4:0] sn_width_s23;
+  logic         [FORMATS-1:0][5:0] ts_width_s23;
+  ctx_value_t   [FORMATS-1:0]      sn_p_s23;
+  ctx_value_t   [FORMATS-1:0]      ts_p_s23;
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      profile_s23  <= profile_s22;
+      sn_width_s23 <= sn_width_s22;
+      ts_width_s23 <= ts_width_s22;
+      sn_p_s23     <= sn_p_s22;
+      ts_p_s23     <= ts_p_s22;
+    end
+  end
+
+  // s23: packet constants, one add each
+  // the marker and length facts are already in the eligible formats, and validity is
+  // the slot's
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_comp_prep_t   prep;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctx_comp_packet_t packet_s23;
+  ctx_value_t       time_s24;
+  logic             master_s23;
+
+  assign prep = compress_ctx_prep_s23;
+  assign master_s23 = prep.kind != COMP_KIND_RTP;
+
+  always_comb begin
+    ctx_value_t sn_delta;
+    packet_s23                 = '0;
+    packet_s23.master          = master_s23;
+    packet_s23.ipv6            = prep.ipv6;
+    packet_s23.loss_window     = profile_s23.loss_window;
+    packet_s23.refresh_packets = profile_s23.refresh_packets;
+    packet_s23.refresh_last    = profile_s23.refresh_packets - 1'b1;
+    packet_s23.refresh_timed   = profile_s23.refresh_time != '0;
+    packet_s23.ir_format       = profile_s23.ir_format;
+    packet_s23.ir_dyn_format   = profile_s23.ir_dyn_format;
+    packet_s23.carries_offsets = prep.format_offsets;
+    packet_s23.sn_width        = sn_width_s23;
+    packet_s23.ts_width        = ts_width_s23;
+    packet_s23.static_ok       = prep.format_eligible;
+
+    // a master sequence moves its anchor with every packet, so its step is one
+    packet_s23.sn              = master_s23 ? '0 : prep.sn;
+    packet_s23.ts              = master_s23 ? '0 : prep.ts_scaled[CTX_VALUE_W-1:0];
+    sn_delta                   = master_s23 ? ctx_value_t'(1) : prep.sn;
+    for (int unsigned format = 0; format < FORMATS; format++) begin
+      packet_s23.sn_offset[format] = sn_delta + sn_p_s23[format];
+      packet_s23.ts_offset[format] = packet_s23.ts + ts_p_s23[format];
+    end
+    packet_s23.sn_negated = master_s23 ? '1 : -prep.sn;
+    packet_s23.ts_negated = -packet_s23.ts;
+
+    packet_s23.dts = master_s23 ? '0 : prep.dts;
+    packet_s23.ip_id = prep.ipv6 ? '0 : prep.ip_id;
+    packet_s23.did = (master_s23 || prep.ipv6) ? '0 : prep.did;
+    packet_s23.ip_id_before = prep.ip_id - 1'b1;
+    packet_s23.ip_id_after = prep.ipv6 ? '0 : prep.ip_id + 1'b1;
+    packet_s23.residue = master_s23 ? '0 : prep.residue;
+
+    packet_s23.tos = prep.dynamic.tos;
+    packet_s23.ttl = prep.dynamic.ttl;
+    packet_s23.df = prep.dynamic.df;
+    packet_s23.checksum_present = prep.dynamic.checksum_present;
+    packet_s23.padding = prep.dynamic.padding;
+    packet_s23.payload_type = prep.dynamic.payload_type;
+    packet_s23.growth_format = prep.growth_format;
+    packet_s23.growth_ir = prep.growth_ir;
+    packet_s23.growth_ir_dyn = prep.growth_ir_dyn;
+
+    packet_s23.now = engine_comp_time_s23;
+    packet_s23.now_less_period = {1'b0, engine_comp_time_s23} - {1'b0, profile_s23.refresh_time};
+    // the packet at S24 is the one ahead at S25 next cycle; its time is the last
+    // refresh time if it turns out to be an IR of this context
+    packet_s23.due_after_ahead = packet_s23.refresh_timed &&
+        period_due(packet_s23.now_less_period, engine_comp_time_s23, time_s24);
+  end
+
+  // s23: the word read from the state memory, with its gaps
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      prep_comp_packet_s24 <= packet_s23;
+      prep_comp_typed_s24  <= comp_typed(engine_comp_word_s23);
+      prep_comp_body_s24   <= comp_body(engine_comp_word_s23, master_s23);
+      time_s24             <= engine_comp_time_s23;
+    end
+  end
+
+endmodule

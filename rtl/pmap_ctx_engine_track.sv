@@ -1,0 +1,165 @@
+module pmap_ctx_engine_track
+  import pmap_ctx_pkg::*;
+(
+    input  ctx_track_t row_track,
+    input  logic       block_fresh,
+    input  logic       block_complete,
+    input  logic       block_empty_next,
+    input  ctx_value_t value,
+    input  ctx_value_t value_delta,
+    input  ctx_value_t value_delta_negated,
+    input  logic       move_anchor,
+    output ctx_track_t next_track
+);
+
+  // ends of the windows a joining value can leave
+  typedef enum logic [2:0] {
+    END_PREVIOUS_LOW  = 3'd0,
+    END_PREVIOUS_HIGH = 3'd1,
+    END_CURRENT_LOW   = 3'd2,
+    END_CURRENT_HIGH  = 3'd3,
+    END_VALUE         = 3'd4
+  } end_e;
+
+  // the row's own range is the fit test's, not the join's
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_gaps_t gaps;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign gaps = row_track.gaps;
+
+  // every difference the join needs, each one add from the row's gaps
+  ctx_value_t value_less_current_low;
+  ctx_value_t value_less_current_high;
+  ctx_value_t value_less_previous_low;
+  ctx_value_t value_less_previous_high;
+  ctx_value_t current_low_less_previous_low;
+  ctx_value_t current_high_less_previous_high;
+  ctx_value_t previous_high_less_previous_low;
+  ctx_value_t previous_high_less_current_low;
+  ctx_value_t current_high_less_previous_low;
+  ctx_value_t current_high_less_current_low;
+  ctx_value_t previous_high_less_value;
+  ctx_value_t current_high_less_value;
+
+  assign value_less_current_low = value_delta + gaps.current_low;
+  assign value_less_current_high = value_delta + gaps.current_high;
+  assign value_less_previous_low = value_delta + gaps.previous_low;
+  assign value_less_previous_high = value_delta + gaps.previous_high;
+  assign current_low_less_previous_low = gaps.previous_low - gaps.current_low;
+  assign current_high_less_previous_high = gaps.previous_high - gaps.current_high;
+  assign previous_high_less_previous_low = gaps.previous_low - gaps.previous_high;
+  assign previous_high_less_current_low = gaps.current_low - gaps.previous_high;
+  assign current_high_less_previous_low = gaps.previous_low - gaps.current_high;
+  assign current_high_less_current_low = gaps.current_low - gaps.current_high;
+  assign previous_high_less_value = value_delta_negated - gaps.previous_high;
+  assign current_high_less_value = value_delta_negated - gaps.current_high;
+
+  // current block after the join
+  end_e current_low_end;
+  end_e current_high_end;
+
+  assign current_low_end = (block_fresh || !above(
+      value_less_current_low
+  )) ? END_VALUE : END_CURRENT_LOW;
+  assign current_high_end = (block_fresh || above(
+      value_less_current_high
+  )) ? END_VALUE : END_CURRENT_HIGH;
+
+  // previous block and conservative range after the join
+  end_e previous_low_end;
+  end_e previous_high_end;
+  end_e low_end;
+  end_e high_end;
+  logic current_low_above;
+  logic current_high_above;
+
+  assign previous_low_end = block_complete ? current_low_end : END_PREVIOUS_LOW;
+  assign previous_high_end = block_complete ? current_high_end : END_PREVIOUS_HIGH;
+
+  assign current_low_above = (current_low_end == END_VALUE) ? above(
+      value_less_previous_low
+  ) : above(
+      current_low_less_previous_low
+  );
+  assign current_high_above = (current_high_end == END_VALUE) ? above(
+      value_less_previous_high
+  ) : above(
+      current_high_less_previous_high
+  );
+
+  always_comb begin
+    if (block_empty_next) begin
+      low_end  = previous_low_end;
+      high_end = previous_high_end;
+    end else begin
+      low_end  = current_low_above ? END_PREVIOUS_LOW : current_low_end;
+      high_end = current_high_above ? current_high_end : END_PREVIOUS_HIGH;
+    end
+  end
+
+  // values and gaps of each end against the new anchor
+  function automatic ctx_value_t end_value(input end_e end_select);
+    case (end_select)
+      END_PREVIOUS_LOW:  return row_track.previous.low;
+      END_PREVIOUS_HIGH: return row_track.previous.high;
+      END_CURRENT_LOW:   return row_track.current.low;
+      END_CURRENT_HIGH:  return row_track.current.high;
+      END_VALUE:         return value;
+      default:           return value;
+    endcase
+  endfunction
+
+  function automatic ctx_value_t end_gap(input end_e end_select);
+    if (move_anchor) begin
+      case (end_select)
+        END_PREVIOUS_LOW:  return value_less_previous_low;
+        END_PREVIOUS_HIGH: return value_less_previous_high;
+        END_CURRENT_LOW:   return value_less_current_low;
+        END_CURRENT_HIGH:  return value_less_current_high;
+        END_VALUE:         return '0;
+        default:           return '0;
+      endcase
+    end
+    case (end_select)
+      END_PREVIOUS_LOW:  return gaps.previous_low;
+      END_PREVIOUS_HIGH: return gaps.previous_high;
+      END_CURRENT_LOW:   return gaps.current_low;
+      END_CURRENT_HIGH:  return gaps.current_high;
+      END_VALUE:         return value_delta_negated;
+      default:           return value_delta_negated;
+    endcase
+  endfunction
+
+  // span by the ends chosen; a high end never comes from a low and the reverse
+  function automatic ctx_value_t end_span(input end_e high_select, input end_e low_select);
+    case ({
+      high_select, low_select
+    })
+      {END_PREVIOUS_HIGH, END_PREVIOUS_LOW} : return previous_high_less_previous_low;
+      {END_PREVIOUS_HIGH, END_CURRENT_LOW} :  return previous_high_less_current_low;
+      {END_PREVIOUS_HIGH, END_VALUE} :        return previous_high_less_value;
+      {END_CURRENT_HIGH, END_PREVIOUS_LOW} :  return current_high_less_previous_low;
+      {END_CURRENT_HIGH, END_CURRENT_LOW} :   return current_high_less_current_low;
+      {END_CURRENT_HIGH, END_VALUE} :         return current_high_less_value;
+      {END_VALUE, END_PREVIOUS_LOW} :         return value_less_previous_low;
+      {END_VALUE, END_CURRENT_LOW} :          return value_less_current_low;
+      default:                                return '0;
+    endcase
+  endfunction
+
+  always_comb begin
+    next_track.current.low        = end_value(current_low_end);
+    next_track.current.high       = end_value(current_high_end);
+    next_track.previous.low       = end_value(previous_low_end);
+    next_track.previous.high      = end_value(previous_high_end);
+    next_track.gaps.current_low   = end_gap(current_low_end);
+    next_track.gaps.current_high  = end_gap(current_high_end);
+    next_track.gaps.previous_low  = end_gap(previous_low_end);
+    next_track.gaps.previous_high = end_gap(previous_high_end);
+    next_track.gaps.low           = end_gap(low_end);
+    next_track.gaps.high          = end_gap(high_end);
+    next_track.gaps.span          = end_span(high_end, low_end);
+  end
+
+endmodule

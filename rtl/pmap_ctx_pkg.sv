@@ -1,0 +1,470 @@
+package pmap_ctx_pkg;
+
+  import pmap_pkg::*;
+  import pmap_decompress_pkg::*;
+
+  // stages of the engine
+  localparam int unsigned CTX_FIRST_STAGE = 20;
+  localparam int unsigned CTX_READ_STAGE = 21;
+  localparam int unsigned CTX_DATA_STAGE = 23;
+  localparam int unsigned CTX_LOOP_STAGE = 24;
+  localparam int unsigned CTX_WRITE_STAGE = 25;
+  localparam int unsigned CTX_LAST_STAGE = 28;
+  localparam int unsigned CTX_FORWARD_DEPTH = CTX_LAST_STAGE - CTX_WRITE_STAGE;
+
+  // state word
+  localparam int unsigned CTX_STATE_W = CTX_STATE_WORDS * 32;
+  localparam int unsigned CTX_VALUE_W = 16;
+  localparam int unsigned CTX_REPEAT_W = 5;
+  localparam int unsigned CTX_FAILURE_W = 4;
+  localparam int unsigned CTX_STASH_FLAG_BIT = CTX_ID_W - 1;
+  localparam int unsigned CTX_CHECKSUM_BIT = 24;
+
+  // speculation rows
+  localparam int unsigned CTX_DECOMP_ROWS = 5;
+  localparam int unsigned CTX_ROW_KEEP = 4;
+  localparam int unsigned CTX_COMP_ROWS = 3;
+
+  // crc column fields in the order of the image
+  localparam int unsigned CTX_COLUMN_SN = 0;
+  localparam int unsigned CTX_COLUMN_DTS = 1;
+  localparam int unsigned CTX_COLUMN_DID = 2;
+  localparam int unsigned CTX_COLUMN_TS_HIGH = 3;
+  localparam int unsigned CTX_COLUMN_TS_LOW = 4;
+
+  // The start state of a master sequence holds last SN 0xFFFF, so the packet that
+  // starts it gets SN 0 from the same rule as every later packet.
+  localparam logic [CTX_VALUE_W-1:0] CTX_START_LAST_SN = '1;
+
+  typedef logic [CTX_VALUE_W-1:0] ctx_value_t;
+  typedef logic [CTX_STATE_W-1:0] ctx_word_t;
+  typedef logic [CTX_REPEAT_W-1:0] ctx_repeat_t;
+  typedef logic [CTX_KEY_WORDS*32-1:0] ctx_key_t;
+
+  typedef enum logic [2:0] {
+    CTX_OP_IDLE        = 3'd0,
+    CTX_OP_COMPRESS    = 3'd1,
+    CTX_OP_DECOMP_IR   = 3'd2,
+    CTX_OP_DECOMP_DYN  = 3'd3,
+    CTX_OP_DECOMP_COMP = 3'd4,
+    CTX_OP_INSERT      = 3'd5,
+    CTX_OP_READOUT     = 3'd6
+  } ctx_op_e;
+
+  typedef enum logic [1:0] {
+    MACHINE_NONE     = 2'd0,
+    MACHINE_STATIC   = 2'd1,
+    MACHINE_FULL     = 2'd2,
+    MACHINE_RESERVED = 2'd3
+  } ctx_machine_e;
+
+  // decompressor verdict; a pass names its candidate
+  typedef enum logic [2:0] {
+    VERDICT_PASS_PRIMARY = 3'd0,
+    VERDICT_PASS_WRAP    = 3'd1,
+    VERDICT_PASS_PREV    = 3'd2,
+    VERDICT_PASS_STRIDE  = 3'd3,
+    VERDICT_FAIL         = 3'd4,
+    VERDICT_KEEP         = 3'd5
+  } ctx_verdict_e;
+
+  // one operation as the engine sees it at every stage
+  typedef struct packed {
+    ctx_op_e              op;
+    logic                 learned;
+    logic                 read;
+    logic                 write;
+    ctx_id_t              ctx_id;
+    logic                 bank;
+    logic [PROFILE_W-1:0] profile;
+  } ctx_slot_t;
+
+  typedef ctx_slot_t [CTX_LAST_STAGE:CTX_FIRST_STAGE] ctx_slots_t;
+
+  // profile fields the engine reads
+  typedef struct packed {
+    logic [1:0]          kind;
+    logic                ipv6;
+    ctx_repeat_t         loss_window;
+    logic [3:0]          failure_limit;
+    ctx_value_t          refresh_packets;
+    ctx_value_t          refresh_time;
+    logic [FORMAT_W-1:0] ir_format;
+    logic [FORMAT_W-1:0] ir_dyn_format;
+    logic [FORMATS-1:0]  format_mask;
+    logic [4:0]          sn_width_min;
+    logic [4:0]          ts_width_min;
+  } ctx_profile_t;
+
+  // compressor state word
+  typedef struct packed {
+    ctx_value_t high;
+    ctx_value_t low;
+  } ctx_window_t;
+
+  // the fields a packet's type decides
+  typedef struct packed {
+    ctx_machine_e state;
+    ctx_repeat_t  update_repeat;
+    ctx_repeat_t  offset_repeat;
+    ctx_value_t   refresh_time;
+  } ctx_comp_typed_t;
+
+  // anchor minus each window end, anchor minus the conservative range ends, and its span
+  typedef struct packed {
+    ctx_value_t current_low;
+    ctx_value_t current_high;
+    ctx_value_t previous_low;
+    ctx_value_t previous_high;
+    ctx_value_t low;
+    ctx_value_t high;
+    ctx_value_t span;
+  } ctx_gaps_t;
+
+  typedef struct packed {
+    ctx_window_t current;
+    ctx_window_t previous;
+    ctx_gaps_t   gaps;
+  } ctx_track_t;
+
+  // every field a packet's type does not decide, with the derived gaps
+  typedef struct packed {
+    ctx_repeat_t block_count;
+    logic        df;
+    logic        padding;
+    logic        checksum_present;
+    logic [6:0]  payload_type;
+    ctx_value_t  refresh_count;
+    ctx_track_t  sn;
+    ctx_track_t  ts;
+    ctx_value_t  dts;
+    ctx_value_t  did;
+    ctx_value_t  residue;
+    logic [7:0]  tos;
+    logic [7:0]  ttl;
+    ctx_value_t  ip_id_next;
+  } ctx_comp_body_t;
+
+  // decompressor state word
+  typedef struct packed {
+    ctx_machine_e             state;
+    logic [CTX_FAILURE_W-1:0] failures;
+  } ctx_decomp_ctrl_t;
+
+  typedef struct packed {
+    decomp_refs_t refs;
+    logic         df;
+    logic         padding;
+    logic         checksum_present;
+    logic [6:0]   payload_type;
+    logic [31:0]  residue;
+    ctx_value_t   stride;
+    logic [7:0]   tos;
+    logic [7:0]   ttl;
+  } ctx_decomp_row_t;
+
+  // a final state as it is forwarded from S26 to S28
+  typedef struct packed {
+    ctx_word_t  word;
+    ctx_gaps_t  sn_gaps;
+    ctx_gaps_t  ts_gaps;
+    ctx_value_t ip_id_next;
+  } ctx_final_t;
+
+
+  // compressor packet record from S24 on, prepared at S23
+  typedef struct packed {
+    logic                     master;
+    logic                     ipv6;
+    ctx_repeat_t              loss_window;
+    ctx_value_t               refresh_packets;
+    ctx_value_t               refresh_last;
+    logic                     refresh_timed;
+    logic [FORMAT_W-1:0]      ir_format;
+    logic [FORMAT_W-1:0]      ir_dyn_format;
+    logic [FORMATS-1:0]       static_ok;
+    logic [FORMATS-1:0]       carries_offsets;
+    logic [FORMATS-1:0][4:0]  sn_width;
+    logic [FORMATS-1:0][5:0]  ts_width;
+    ctx_value_t [FORMATS-1:0] sn_offset;
+    ctx_value_t [FORMATS-1:0] ts_offset;
+    ctx_value_t               sn;
+    ctx_value_t               ts;
+    ctx_value_t               sn_negated;
+    ctx_value_t               ts_negated;
+    ctx_value_t               dts;
+    ctx_value_t               did;
+    ctx_value_t               ip_id;
+    ctx_value_t               ip_id_before;
+    ctx_value_t               ip_id_after;
+    ctx_value_t               residue;
+    logic [7:0]               tos;
+    logic [7:0]               ttl;
+    logic                     df;
+    logic                     checksum_present;
+    logic                     padding;
+    logic [6:0]               payload_type;
+    logic [FORMATS-1:0]       growth_format;
+    logic                     growth_ir;
+    logic                     growth_ir_dyn;
+    ctx_value_t               now;
+    logic [CTX_VALUE_W:0]     now_less_period;
+    logic                     due_after_ahead;
+  } ctx_comp_packet_t;
+
+  // (now - last) mod 2^16 >= period, given now - period as a signed 17-bit value
+  function automatic logic period_due(input logic [CTX_VALUE_W:0] now_less_period,
+                                      input ctx_value_t now, input ctx_value_t last);
+    logic [CTX_VALUE_W+1:0] balance;
+    logic                   borrow;
+    balance = {now_less_period[CTX_VALUE_W], now_less_period} - {2'b00, last};
+    borrow  = now < last;
+    return !balance[CTX_VALUE_W+1] || (borrow && balance[CTX_VALUE_W]);
+  endfunction
+
+  // table fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ctx_profile_t profile_fields(input profile_raw_t raw);
+    ctx_profile_t profile;
+    profile.kind            = raw[1:0];
+    profile.ipv6            = raw[2];
+    profile.loss_window     = raw[8+:CTX_REPEAT_W];
+    profile.failure_limit   = raw[16+:4];
+    profile.refresh_packets = raw[32+:16];
+    profile.refresh_time    = raw[48+:16];
+    profile.ir_format       = raw[4*32+:FORMAT_W];
+    profile.ir_dyn_format   = raw[4*32+4+:FORMAT_W];
+    profile.format_mask     = raw[4*32+16+:FORMATS];
+    profile.sn_width_min    = raw[5*32+:5];
+    profile.ts_width_min    = raw[5*32+8+:5];
+    return profile;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // serial order: b is above a when (b - a) mod 2^16 is below 2^15
+  function automatic logic above(input ctx_value_t difference);
+    return !difference[CTX_VALUE_W-1];
+  endfunction
+
+  // state word layouts; the derived gaps are not part of the word
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ctx_word_t comp_word(input ctx_comp_typed_t typed, input ctx_comp_body_t body);
+    ctx_word_t word;
+    word          = '0;
+    word[1:0]     = typed.state;
+    word[8:4]     = typed.update_repeat;
+    word[13:9]    = typed.offset_repeat;
+    word[18:14]   = body.block_count;
+    word[22]      = body.df;
+    word[23]      = body.padding;
+    word[24]      = body.checksum_present;
+    word[31:25]   = body.payload_type;
+    word[32+:16]  = body.refresh_count;
+    word[48+:16]  = typed.refresh_time;
+    word[64+:32]  = body.sn.current;
+    word[96+:32]  = body.sn.previous;
+    word[128+:32] = body.ts.current;
+    word[160+:32] = body.ts.previous;
+    word[192+:16] = body.dts;
+    word[208+:16] = body.did;
+    word[224+:16] = body.residue;
+    word[240+:8]  = body.tos;
+    word[248+:8]  = body.ttl;
+    return word;
+  endfunction
+
+  function automatic ctx_comp_typed_t comp_typed(input ctx_word_t word);
+    ctx_comp_typed_t typed;
+    typed.state         = ctx_machine_e'(word[1:0]);
+    typed.update_repeat = word[8:4];
+    typed.offset_repeat = word[13:9];
+    typed.refresh_time  = word[48+:16];
+    return typed;
+  endfunction
+
+  // gaps of one field's windows against an anchor, from the window values
+  function automatic ctx_gaps_t window_gaps(input ctx_window_t current, input ctx_window_t previous,
+                                            input ctx_value_t anchor, input logic current_used);
+    ctx_gaps_t  gaps;
+    logic       low_current;
+    logic       high_current;
+    ctx_value_t span_previous;
+    ctx_value_t span_high_previous;
+    ctx_value_t span_low_previous;
+    ctx_value_t span_current;
+    gaps.current_low   = anchor - current.low;
+    gaps.current_high  = anchor - current.high;
+    gaps.previous_low  = anchor - previous.low;
+    gaps.previous_high = anchor - previous.high;
+    low_current        = current_used && !above(current.low - previous.low);
+    high_current       = current_used && above(current.high - previous.high);
+    span_previous      = previous.high - previous.low;
+    span_high_previous = previous.high - current.low;
+    span_low_previous  = current.high - previous.low;
+    span_current       = current.high - current.low;
+    gaps.low           = low_current ? gaps.current_low : gaps.previous_low;
+    gaps.high          = high_current ? gaps.current_high : gaps.previous_high;
+    if (high_current) begin
+      gaps.span = low_current ? span_current : span_low_previous;
+    end else begin
+      gaps.span = low_current ? span_high_previous : span_previous;
+    end
+    return gaps;
+  endfunction
+
+  // every field a type does not decide, with its gaps, from a word
+  function automatic ctx_comp_body_t comp_body(input ctx_word_t word, input logic master);
+    ctx_comp_body_t body;
+    body.block_count = word[18:14];
+    body.df = word[22];
+    body.padding = word[23];
+    body.checksum_present = word[24];
+    body.payload_type = word[31:25];
+    body.refresh_count = word[32+:16];
+    body.sn.current = word[64+:32];
+    body.sn.previous = word[96+:32];
+    body.ts.current = word[128+:32];
+    body.ts.previous = word[160+:32];
+    body.dts = word[192+:16];
+    body.did = word[208+:16];
+    body.residue = word[224+:16];
+    body.tos = word[240+:8];
+    body.ttl = word[248+:8];
+    body.sn.gaps = window_gaps(body.sn.current, body.sn.previous, master ? body.residue : '0,
+                               body.block_count != '0);
+    body.ts.gaps = window_gaps(body.ts.current, body.ts.previous, '0, body.block_count != '0);
+    body.ip_id_next = body.residue + body.did + 1'b1;
+    return body;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic ctx_word_t decomp_word(input ctx_decomp_ctrl_t control,
+                                            input ctx_decomp_row_t row);
+    ctx_word_t word;
+    word          = '0;
+    word[1:0]     = control.state;
+    word[7:4]     = control.failures;
+    word[22]      = row.df;
+    word[23]      = row.padding;
+    word[24]      = row.checksum_present;
+    word[31:25]   = row.payload_type;
+    word[32+:16]  = row.refs.sn_ref;
+    word[48+:16]  = row.refs.sn_ref_prev;
+    word[64+:32]  = row.refs.ts_ref;
+    word[96+:32]  = row.refs.ts_ref_prev;
+    word[128+:16] = row.refs.dts;
+    word[144+:16] = row.refs.did;
+    word[160+:16] = row.refs.dts_prev;
+    word[176+:16] = row.refs.did_prev;
+    word[192+:32] = row.residue;
+    word[224+:16] = row.stride;
+    word[240+:8]  = row.tos;
+    word[248+:8]  = row.ttl;
+    return word;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ctx_decomp_ctrl_t decomp_ctrl(input ctx_word_t word);
+    ctx_decomp_ctrl_t control;
+    control.state    = ctx_machine_e'(word[1:0]);
+    control.failures = word[7:4];
+    return control;
+  endfunction
+
+  function automatic ctx_decomp_row_t decomp_row(input ctx_word_t word);
+    ctx_decomp_row_t row;
+    row.df               = word[22];
+    row.padding          = word[23];
+    row.checksum_present = word[24];
+    row.payload_type     = word[31:25];
+    row.refs.sn_ref      = word[32+:16];
+    row.refs.sn_ref_prev = word[48+:16];
+    row.refs.ts_ref      = word[64+:32];
+    row.refs.ts_ref_prev = word[96+:32];
+    row.refs.dts         = word[128+:16];
+    row.refs.did         = word[144+:16];
+    row.refs.dts_prev    = word[160+:16];
+    row.refs.did_prev    = word[176+:16];
+    row.residue          = word[192+:32];
+    row.stride           = word[224+:16];
+    row.tos              = word[240+:8];
+    row.ttl              = word[248+:8];
+    return row;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // failure of every candidate
+  function automatic ctx_decomp_ctrl_t failed(input ctx_decomp_ctrl_t control,
+                                              input logic [3:0] failure_limit);
+    ctx_decomp_ctrl_t next;
+    next          = control;
+    next.failures = (control.failures == '1) ? control.failures : control.failures + 1'b1;
+    if ((failure_limit != '0) && (next.failures >= failure_limit)) begin
+      next.state = MACHINE_STATIC;
+    end
+    return next;
+  endfunction
+
+  // references after a pass on one candidate
+  function automatic ctx_decomp_row_t passed(
+      input ctx_decomp_row_t row, input decomp_candidate_t candidate, input logic [1:0] moved);
+    ctx_decomp_row_t next;
+    next                  = row;
+    next.refs.sn_ref      = candidate.sn;
+    next.refs.sn_ref_prev = row.refs.sn_ref;
+    next.refs.ts_ref      = candidate.ts_scaled;
+    next.refs.ts_ref_prev = row.refs.ts_ref;
+    next.refs.dts         = candidate.dts;
+    next.refs.did         = candidate.did;
+    next.refs.dts_prev    = moved[0] ? row.refs.dts : row.refs.dts_prev;
+    next.refs.did_prev    = moved[1] ? row.refs.did : row.refs.did_prev;
+    return next;
+  endfunction
+
+  // everything an IR or IR-DYN carries; the previous references equal the new ones
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ctx_decomp_row_t sent_row(input decomp_fields_t fields);
+    ctx_decomp_row_t row;
+    row.refs.sn_ref      = fields.sn;
+    row.refs.sn_ref_prev = fields.sn;
+    row.refs.ts_ref      = fields.ts_scaled;
+    row.refs.ts_ref_prev = fields.ts_scaled;
+    row.refs.dts         = fields.dynamic.dts;
+    row.refs.did         = fields.dynamic.did;
+    row.refs.dts_prev    = fields.dynamic.dts;
+    row.refs.did_prev    = fields.dynamic.did;
+    row.df               = fields.dynamic.df;
+    row.padding          = fields.dynamic.padding;
+    row.checksum_present = fields.dynamic.checksum_present;
+    row.payload_type     = fields.dynamic.payload_type;
+    row.residue          = fields.dynamic.residue;
+    row.stride           = fields.dynamic.stride;
+    row.tos              = fields.dynamic.tos;
+    row.ttl              = fields.dynamic.ttl;
+    return row;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic crc_outcome_e verdict_outcome(input ctx_verdict_e verdict);
+    case (verdict)
+      VERDICT_PASS_PRIMARY: return CRC_PASS;
+      VERDICT_PASS_WRAP:    return CRC_REPAIR_WRAP;
+      VERDICT_PASS_PREV:    return CRC_REPAIR_PREV;
+      VERDICT_PASS_STRIDE:  return CRC_REPAIR_STRIDE;
+      VERDICT_FAIL:         return CRC_FAIL;
+      VERDICT_KEEP:         return CRC_NOT_CHECKED;
+      default:              return CRC_NOT_CHECKED;
+    endcase
+  endfunction
+
+  function automatic logic verdict_pass(input ctx_verdict_e verdict);
+    return (verdict == VERDICT_PASS_PRIMARY) || (verdict == VERDICT_PASS_WRAP) ||
+        (verdict == VERDICT_PASS_PREV) || (verdict == VERDICT_PASS_STRIDE);
+  endfunction
+
+  // row a younger packet decodes against for this verdict
+  function automatic logic [2:0] verdict_row(input ctx_verdict_e verdict);
+    return verdict_pass(verdict) ? 3'(verdict) : 3'(CTX_ROW_KEEP);
+  endfunction
+
+endpackage
