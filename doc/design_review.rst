@@ -23,7 +23,8 @@ context path that is not yet written, so no row claims a check that does not run
      - Data corruption
      - A packet that learned its entry starts from a fresh start state and ignores both the RAM word
        and the forwarding window.
-     - planned: ``top_learn_reuse``, planned: proof that nothing is compressed from the none state
+     - ``test-lookup`` and ``test-ctx_engine`` (learned packets into used IDs start afresh), planned:
+       ``top_learn_reuse``, planned: proof that nothing is compressed from the none state
    * - 2
      - The far end reuses CID c for flow B, sends an IR and a compressed packet two cycles later.
        The
@@ -32,7 +33,7 @@ context path that is not yet written, so no row claims a check that does not run
      - Data corruption
      - Every decompression IR rewrites its key word as an insert, tracked in flight, and younger
        packets see the newest word. The IR's CRC is finished by S19.
-     - planned: ``top_cid_reuse``
+     - ``test-lookup`` (IR rewrites seen by younger packets), planned: ``top_cid_reuse``
    * - 3
      - A timeout wrote nothing, so after 65,536 epochs (1.87 s) an idle entry looks freshly touched.
        A returning flow hits stale state, a key can match in two ways and the timeout is counted
@@ -76,8 +77,10 @@ context path that is not yet written, so no row claims a check that does not run
      - The update spans S24 and S25 with one step of speculation on the same-context packet ahead:
        twenty decodes at S24, twenty CRC compares selected by the predecessor's registered verdict
        at S25.
-     - planned: ``top_decomp_back_to_back``, planned: forwarding proof, planned: ``make synth``
-       timing of the context engine
+     - ``test-ctx_engine`` (each of the five predecessor outcomes, repairs on the last candidates
+       followed at once by another packet), planned: ``top_decomp_back_to_back``, planned:
+       forwarding proof. An unplaced timing estimate of the loop misses 1.739 ns (README known
+       issues)
    * - 8
      - The sweep covers 16,384 locations but there are 16,416 contexts, so stash entries never time
        out and a full stash stays full.

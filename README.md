@@ -27,10 +27,10 @@ the control plane with banked tables and atomic commit. Pass-through traffic, pa
 drops, reset in mid-packet and table commits under traffic are checked against the transaction model
 at the top level.
 
-The context path is built unit by unit and is not yet connected in the top. The lookup, the CRC unit
-(connected for its constant generator only) and the decompressor's unpack, decode and rebuild stages
-each pass their own unit tests. The context engine and the compressor are not yet built. Until they
-are, stages S16 to S34 of the top are a register delay, and a flow that the classifier sets to
+The context path is built unit by unit and is not yet connected in the top. The lookup, the context
+engine, the compressor, the decompressor's unpack, decode and rebuild stages, and the CRC unit
+(connected for its constant generator only) each pass their own unit tests. Until they are
+connected, stages S16 to S34 of the top are a register delay, and a flow that the classifier sets to
 compress or decompress leaves unchanged.
 
 | Unit | RTL | Unit test | In the top |
@@ -39,8 +39,8 @@ compress or decompress leaves unchanged.
 | `pmap_parser` | yes | `test-parser` | yes |
 | `pmap_classifier` | yes | `test-classifier` | yes |
 | `pmap_lookup` | yes | `test-lookup` | no |
-| `pmap_ctx_engine` | no | | no |
-| `pmap_compress` | no | | no |
+| `pmap_ctx_engine` | yes | `test-ctx_engine` | no |
+| `pmap_compress` | yes | `test-compress` | no |
 | `pmap_decompress` (unpack, decode, rebuild) | yes | `test-decompress` | no |
 | `pmap_crc` | yes | `test-crc` | constant generator only |
 | `pmap_deparser` | yes | `test-deparser` | yes |
@@ -94,10 +94,23 @@ estimated by their designers with unplaced Yosys and OpenSTA runs at the slow co
 
 ## Known issues
 
-- The context engine is not yet built, and the lookup, compressor, decompressor and CRC lanes are
-  not connected in the top. A flow that the classifier sets to compress or decompress leaves
-  unchanged with its metadata, and none of the compression targets (context state, CRC repair,
-  loss bursts, count-based refresh, timeouts at the top) is measured yet.
+- The lookup, context engine, compressor, decompressor and CRC lanes are not connected in the top.
+  A flow that the classifier sets to compress or decompress leaves unchanged with its metadata, and
+  none of the compression targets (context state, CRC repair, loss bursts, count-based refresh,
+  timeouts at the top) is measured yet.
+- The context engine's update loops do not close at 1.739 ns in an unplaced Yosys and OpenSTA
+  estimate at the slow corner: 2.09 ns for the compressor (a row-select flop with a fan-out of 129)
+  and 4.44 ns for the decompressor (the registered verdict, fan-out 762, and the decode adds at S24).
+  The decompressor's prepare stage is also about three adds deep. This is the first attempt.
+- The decompressor's CRC base term is requested at S20, before the context's UDP checksum flag is
+  read at S23, so a compressed packet on a context with that flag set would get a base term over the
+  wrong image and fail its CRC. The unit test feeds the correct term; the top needs a fix (a base
+  lane per flag value, or a change of the CRC image) before the path is connected.
+- `pmap_decompress_rebuild` multiplies the loop's result in the cycle it arrives; it must be
+  registered first when the path is connected.
+- The compressor, decompressor and context engine packages each decode the format table words
+  with their own copy of the same function; they move into the shared package when the path is
+  connected.
 - Frames of 65 and 66 bytes with a 64-byte growth allowance miss the bare byte rate of 100 Gb/s
   (188.0 and 188.7 Mpps against 192.3 and 189.4), the band the specification lists as a known
   limit. They meet the Ethernet packet rate. (`make throughput`)
