@@ -334,4 +334,6 @@ compressor state are those its windows give, and that the forwarding select is o
 
 ``test-ctx_engine`` (``dv/unit/ctx_engine``) drives 60,000 operations per seed on six context IDs,
 two in the stash, with random stalls, and compares every result, control field and state write with
-sequential models written from the specification, with the CRC computed bit by bit.
+sequential models written from the specification, with the CRC computed bit by bit. A second phase of
+4,000 operations then switches to formats that send SN whole and drives sequence jumps that invert
+the window ordering, so the whole-width rule is exercised on its own.

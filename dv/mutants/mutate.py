@@ -6,7 +6,8 @@ operator list, and appends rows to mutants.tsv. Rows are never rewritten; a row 
 only by hand, when it does not build or its line is gone.
 run: applies each row to a copy of the tree and runs the row's test there. A failing test (the
 testbench's checks or its cycle watchdog) kills the mutant; a build error or a wall-clock time-out
-does not.
+does not. A survivor whose waiver column starts with "eqy:" is proved equivalent to the original
+with eqy on every run; at most two other survivors may be waived, each with its reason.
 """
 import argparse
 import concurrent.futures
@@ -182,6 +183,39 @@ def run_one(row, timeout):
     return row, "killed", ""
 
 
+def prove_equivalent(row):
+    """Proves a surviving row equivalent with eqy: gold is the file, gate its mutated copy."""
+    work = os.path.join(ROOT, "build", "mutants", f"eqy{row['id']}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    source = os.path.join(ROOT, row["file"])
+    with open(source) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return False
+    top = re.search(r"^module\s+(\w+)", "".join(lines), re.M).group(1)
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    gate = os.path.join(work, os.path.basename(source))
+    with open(gate, "w") as handle:
+        handle.writelines(lines)
+    packages = []
+    with open(os.path.join(ROOT, "rtl", f"unit_{row['unit']}.f")) as handle:
+        for entry in handle:
+            entry = entry.strip()
+            if entry.endswith("pkg.sv"):
+                packages.append(os.path.join(ROOT, entry))
+    config = os.path.join(work, "equiv.eqy")
+    with open(config, "w") as handle:
+        for side, path in (("gold", source), ("gate", gate)):
+            handle.write(f"[{side}]\nread_slang {' '.join(packages)} {path} --top {top}\nprep -top {top}\n\n")
+        handle.write("[strategy sby]\nuse sby\ndepth 1\nengine smtbmc bitwuzla\n")
+    result = subprocess.run(["eqy", "-f", config, "-d", os.path.join(work, "run")],
+                            capture_output=True, text=True, cwd=work, env=dict(os.environ, TMPDIR="/tmp"))
+    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+
+
 def run(jobs, timeout, ids):
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     if not rows:
@@ -190,13 +224,20 @@ def run(jobs, timeout, ids):
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, outcome, _ in pool.map(lambda r: run_one(r, timeout), rows):
+            # a survivor marked for eqy counts only when the proof passes now
+            if outcome == "survived" and row["waiver"].startswith("eqy:"):
+                outcome = "equivalent" if prove_equivalent(row) else "survived"
             outcomes[row["id"]] = outcome
-            waived = " (waived: " + row["waiver"] + ")" if row["waiver"] and outcome == "survived" else ""
-            print(f"mutant {row['id']} {row['unit']} {row['class']} {row['file']}:{row['line']} {outcome}{waived}")
+            note = ""
+            if row["waiver"] and outcome in ("survived", "equivalent"):
+                note = " (" + row["waiver"] + ")"
+            print(f"mutant {row['id']} {row['unit']} {row['class']} {row['file']}:{row['line']} {outcome}{note}")
     killed = sum(1 for o in outcomes.values() if o == "killed")
-    waived = sum(1 for row in rows if row["waiver"] and outcomes[row["id"]] == "survived")
-    failed = len(rows) - killed - waived
-    print(f"mutants: {killed} killed, {waived} waived, {failed} not killed")
+    equivalent = sum(1 for o in outcomes.values() if o == "equivalent")
+    waived = sum(1 for row in rows
+                 if row["waiver"] and not row["waiver"].startswith("eqy:") and outcomes[row["id"]] == "survived")
+    failed = len(rows) - killed - equivalent - waived
+    print(f"mutants: {killed} killed, {equivalent} proved equivalent by eqy, {waived} waived, {failed} not killed")
     return 0 if failed == 0 and waived <= 2 else 1
 
 

@@ -290,6 +290,7 @@ package pmap_ctx_engine_ref_pkg;
     bit growth;
     int state;
     bit inverted_window;
+    bit whole_inverted;
   } comp_outcome_t;
 
   function automatic bit serial_above(int b, int a);
@@ -319,6 +320,11 @@ package pmap_ctx_engine_ref_pkg;
     a = (value - high + p) & MASK16;
     b = (value - low + p) & MASK16;
     return (a > b) && (a <= (1 << k) - 1);
+  endfunction
+
+  // a above b, which every narrower width rejects and the whole width still accepts
+  function automatic bit ends_inverted(int value, int p, int low, int high);
+    return ((value - high + p) & MASK16) > ((value - low + p) & MASK16);
   endfunction
 
   // conservative range of one field
@@ -426,6 +432,7 @@ package pmap_ctx_engine_ref_pkg;
 
     outcome.format = 0;
     outcome.inverted_window = 0;
+    outcome.whole_inverted = 0;
     if ((state.state == STATE_NONE) || refresh) begin
       outcome.packet_type = TYPE_IR;
     end else if (state.state == STATE_STATIC) begin
@@ -462,6 +469,8 @@ package pmap_ctx_engine_ref_pkg;
         if (fits) begin
           outcome.packet_type = TYPE_COMPRESSED;
           outcome.format = index;
+          outcome.whole_inverted = (format.k_sn >= 16) &&
+              ends_inverted(sn, sign8(format.p_sn), sn_low, sn_high);
           break;
         end
       end

@@ -9,6 +9,11 @@ module pmap_ctx_engine_tb;
   typedef pmap_compress_pkg::ctx_comp_result_t result_t;
 
   localparam int SLOTS_DEFAULT = 60000;
+  localparam int WIDE_SLOTS_DEFAULT = 4000;
+  localparam int WIDE_GAP = 8;
+  localparam int WIDE_GOAL = 100;
+  localparam int WIDE_NARROW_FORMATS = 6;
+  localparam int SN_WHOLE = 16;
   localparam int PROFILE_IP_ONLY = 0;
   localparam int ERROR_LIMIT = 12;
   localparam int LOOP_DEPTH = 6;
@@ -97,10 +102,16 @@ module pmap_ctx_engine_tb;
 
   // ---------------------------------------------------------------- configuration
 
-  profile_t    profiles    [2][  PROFILES];
-  format_t     formats     [2][   FORMATS];
-  crc_config_t crc_configs [2][CRC_WIDTHS];
-  crc_value_t  column_table[2][CRC_WIDTHS] [COLUMN_REACH][8];
+  profile_t                         profiles           [2][  PROFILES];
+  format_t                          formats            [2][   FORMATS];
+  crc_config_t                      crc_configs        [2][CRC_WIDTHS];
+  crc_value_t                       column_table       [2][CRC_WIDTHS] [COLUMN_REACH][8];
+
+  // tables of the whole-width phase, driven once the random phase has drained
+  profile_raw_t [1:0][PROFILES-1:0] wide_profile_table;
+  format_raw_t  [1:0][ FORMATS-1:0] wide_format_table;
+  int                               wide_start;
+  bit                               wide_phase;
 
   function automatic int pick(int low, int high);
     return $urandom_range(high, low);
@@ -177,6 +188,63 @@ module pmap_ctx_engine_tb;
                 crc_column(setting, distance, bit_index);
           end
         end
+      end
+    end
+  endfunction
+
+  // Narrow formats come first and whole-width SN formats fill the rest, half of the profiles
+  // admitting only the whole width. Every whole-width format has k_ts 0 or 32, so only its SN
+  // decides, and most offsets are negative, which puts a above b even for a master sequence.
+  function automatic void make_wide_tables();
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int index = 0; index < PROFILES; index++) begin
+        profile_t profile;
+        profile.kind = index % 3;
+        profile.ipv6 = 1'((index / 3) % 2);
+        profile.loss_window = pick(1, 6);
+        profile.failure_limit = pick(0, 4);
+        profile.refresh_packets = chance(70) ? 0 : pick(20, 60);
+        profile.refresh_time = 0;
+        profile.ir_format = pick(0, 15);
+        profile.ir_dyn_format = pick(0, 15);
+        profile.format_mask = chance(60) ? MASK16 : (pick(0, 65535) | 32'hFFC0);
+        profile.sn_width_min = chance(50) ? SN_WHOLE : pick(1, 4);
+        profile.ts_width_min = 0;
+        profiles[bank][index] = profile;
+        wide_profile_table[bank][index] = profile_raw(profile);
+      end
+      for (int index = 0; index < FORMATS; index++) begin
+        format_t format;
+        bit      rtp_format;
+        format.packet_type = 0;
+        format.crc_index = pick(0, 3);
+        format.carries_length = chance(85);
+        format.p_ts = (pick(0, 4) - 1) & 32'hFF;
+        if (index < WIDE_NARROW_FORMATS) begin
+          rtp_format = chance(50);
+          format.k_sn = pick(2, 10);
+          format.p_sn = (pick(0, 4) - 1) & 32'hFF;
+          format.carries_ip_id = chance(50);
+        end else begin
+          rtp_format = index[0];
+          format.k_sn = SN_WHOLE;
+          format.carries_ip_id = index[1];
+          case (pick(
+              0, 7
+          ))
+            0: format.p_sn = 32'hFE;
+            1: format.p_sn = (-pick(3, 40)) & 32'hFF;
+            2: format.p_sn = 32'h80;
+            3: format.p_sn = (-pick(41, 127)) & 32'hFF;
+            4: format.p_sn = chance(50) ? 32'hFF : 32'h00;
+            5: format.p_sn = pick(1, 127);
+            default: format.p_sn = pick(0, 255);
+          endcase
+        end
+        format.carries_marker = rtp_format;
+        format.k_ts = rtp_format ? 32 : 0;
+        formats[bank][index] = format;
+        wide_format_table[bank][index] = format_raw(format);
       end
     end
   endfunction
@@ -267,6 +335,7 @@ module pmap_ctx_engine_tb;
   int       cover_types            [             3];
   int       cover_growth;
   int       cover_inverted;
+  int       cover_whole_inverted;
   int       cover_restart;
   int       cover_learn_reuse;
   int       cover_readout;
@@ -404,6 +473,26 @@ module pmap_ctx_engine_tb;
     if (chance(8)) contexts[pool].now = (contexts[pool].now + pick(1, 3)) & MASK16;
   endfunction
 
+  // SN steps back inside the range or jumps by a quarter to three quarters of the number space,
+  // so that v - high + p passes v - low + p; TS and IP ID follow to keep the offsets unchanged
+  function automatic void advance_wide_flow(pool_t pool);
+    int step;
+    case (pick(
+        0, 9
+    ))
+      0, 1, 2, 3: step = 1;
+      4, 5: step = 65536 - pick(1, 6);
+      6: step = pick(2, 12);
+      7: step = pick(16384, 32767);
+      8: step = pick(32768, 49151);
+      default: step = 32768;
+    endcase
+    contexts[pool].sn = (contexts[pool].sn + step) & MASK16;
+    contexts[pool].ts += 32'(step);
+    contexts[pool].ip_id = (contexts[pool].ip_id + step) & MASK16;
+    if (chance(8)) contexts[pool].now = (contexts[pool].now + pick(1, 3)) & MASK16;
+  endfunction
+
   function automatic void comp_slot(slot_c slot, pool_t pool, bit learned);
     comp_packet_t packet;
     profile_t     profile;
@@ -413,6 +502,8 @@ module pmap_ctx_engine_tb;
     if (learned) begin
       if (contexts[pool].known) cover_learn_reuse++;
       start_comp_flow(pool);
+    end else if (wide_phase) begin
+      advance_wide_flow(pool);
     end else begin
       advance_comp_flow(pool);
     end
@@ -497,6 +588,7 @@ module pmap_ctx_engine_tb;
     end
     if (slot.comp.growth) cover_growth++;
     if (slot.comp.inverted_window) cover_inverted++;
+    if (slot.comp.whole_inverted) cover_whole_inverted++;
     cover_types[slot.comp.packet_type]++;
     contexts[pool].word  = slot.expect_word;
     contexts[pool].known = 1;
@@ -868,6 +960,37 @@ module pmap_ctx_engine_tb;
     end
   endfunction
 
+  // Bubbles first, so that no random operation reads the tables after they change. Every
+  // context then restarts as a compression flow on the whole-width tables.
+  function automatic void generate_wide_slots(int count);
+    bit started[POOL];
+    for (int index = 0; index < WIDE_GAP; index++) begin
+      slot_c slot;
+      slot = new_slot();
+      slot.id = '0;
+      slots.push_back(slot);
+    end
+    wide_start = slots.size();
+    wide_phase = 1;
+    make_wide_tables();
+    for (int index = 0; index < POOL; index++) started[index] = 0;
+    for (int index = 0; index < count; index++) begin
+      slot_c slot;
+      pool_t pool;
+      slot = new_slot();
+      pool = chance(45) ? last_pool : pool_t'(pick(0, POOL - 1));
+      if (chance(3)) begin
+        readout_slot(slot, pool);
+      end else begin
+        comp_slot(slot, pool, !started[pool] || chance(1));
+        started[pool] = 1;
+      end
+      last_pool = pool;
+      slot.id   = ID_POOL[pool];
+      slots.push_back(slot);
+    end
+  endfunction
+
   // ---------------------------------------------------------------- drive and check
 
   int enabled;
@@ -883,6 +1006,10 @@ module pmap_ctx_engine_tb;
     slot_c at_s19;
     slot_c at_s23;
     pipe_en <= enable;
+    if (wide_phase && (enabled >= wide_start)) begin
+      ctrl_profile_table <= wide_profile_table;
+      ctrl_format_table  <= wide_format_table;
+    end
     at_s15 = slot_at(enabled + PRIOR_DEPTH);
     at_s19 = slot_at(enabled);
     at_s23 = slot_at(enabled - POST_DEPTH);
@@ -1081,16 +1208,20 @@ module pmap_ctx_engine_tb;
   // ---------------------------------------------------------------- run
 
   int slot_count;
+  int wide_count;
   int enable_percent;
 
   initial begin
     bit coverage_ok;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("slots=%d", slot_count)) slot_count = SLOTS_DEFAULT;
+    if (!$value$plusargs("wide=%d", wide_count)) wide_count = WIDE_SLOTS_DEFAULT;
     void'($urandom(seed));
     enable_percent = 60 + (seed % 3) * 15;
     errors = 0;
     last_pool = 0;
+    wide_phase = 0;
+    wide_start = 0;
     for (int index = 0; index < POOL; index++) begin
       contexts[index].mode = MODE_FREE;
       contexts[index].known = 0;
@@ -1100,6 +1231,7 @@ module pmap_ctx_engine_tb;
     end
     make_tables();
     generate_slots(slot_count);
+    if (wide_count > 0) generate_wide_slots(wide_count);
 
     rst_n   = 1'b0;
     pipe_en = 1'b0;
@@ -1109,7 +1241,7 @@ module pmap_ctx_engine_tb;
     #1 rst_n = 1'b1;
     drive(1'b0);
 
-    while (enabled < slot_count + LOOP_DEPTH + 2) begin
+    while (enabled < slots.size() + LOOP_DEPTH + 2) begin
       bit enable;
       enable = chance(enable_percent) || chance(30);
       #1 drive(enable);
@@ -1133,6 +1265,7 @@ module pmap_ctx_engine_tb;
         (cover_learn_reuse == 0) || (cover_repair_then_next == 0) || (cover_inverted == 0)) begin
       coverage_ok = 0;
     end
+    if ((wide_count > 0) && (cover_whole_inverted < WIDE_GOAL)) coverage_ok = 0;
 
     $display(
         "slots %0d writes %0d; comp distance 1-4: %0d %0d %0d %0d; decomp distance 1-4: %0d %0d %0d %0d",
@@ -1149,10 +1282,10 @@ module pmap_ctx_engine_tb;
              cover_ahead[OUTCOME_STRIDE], cover_ahead[OUTCOME_FAIL],
              cover_ahead[OUTCOME_KEEP_INDEX], cover_ahead[OUTCOME_SENT_INDEX]);
     $display(
-        "types compressed/ir-dyn/ir: %0d %0d %0d; growth %0d inverted %0d restart %0d relearn %0d repair-then-next %0d readouts %0d inserts %0d stash %0d",
+        "types compressed/ir-dyn/ir: %0d %0d %0d; growth %0d inverted %0d whole-inverted %0d restart %0d relearn %0d repair-then-next %0d readouts %0d inserts %0d stash %0d",
         cover_types[TYPE_COMPRESSED], cover_types[TYPE_IR_DYN], cover_types[TYPE_IR], cover_growth,
-        cover_inverted, cover_restart, cover_learn_reuse, cover_repair_then_next, cover_readout,
-        cover_insert, cover_stash);
+        cover_inverted, cover_whole_inverted, cover_restart, cover_learn_reuse,
+        cover_repair_then_next, cover_readout, cover_insert, cover_stash);
     if (errors != 0) begin
       $display("FAIL ctx_engine seed=%0d errors=%0d", seed, errors);
     end else if (!coverage_ok) begin
