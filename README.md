@@ -84,7 +84,7 @@ Every figure below was measured on the pass-through path, the only one connected
 | Same, growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles, at most 5 | `throughput` |
 | Proofs | | 17 SymbiYosys tasks, unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base | `formal` |
-| Deliberate test bugs | 30 in all | 27 drawn so far, 25 killed, 2 waived as equivalent (reasons in `dv/mutants/mutants.tsv`) | `mutants` |
+| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 30 drawn (18 control), 27 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 31,200 generic cells before mapping | `elab` |
 
 Synthesis and layout (`make synth`, `make pnr`) have not been run on the integrated top, so there is
@@ -133,5 +133,5 @@ estimated by their designers with unplaced Yosys and OpenSTA runs at the slow co
   bytes, and the header length is settled inside the update loop.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
-- A CI run takes about 15 minutes on 8 cores, over the ten-minute aim, mostly in the top-level build
+- A CI run takes about 12 minutes on 8 cores, over the ten-minute aim, mostly in the top-level build
   and the mutants.
