@@ -55,7 +55,7 @@ compress or decompress leaves unchanged.
 The test command, which `.ci/run` calls after installing scapy:
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
 | Target | What it runs |
