@@ -216,9 +216,17 @@ What runs where
    * - ``make model``
      - rumur
      - Murphi model of the lookup and context pipeline in ``dv/model``. Outside CI.
-   * - formal, coverage, mutants
-     - SymbiYosys, Verilator
-     - Join CI once every unit runs at the top level. Mutants join unit by unit.
+   * - ``make formal``
+     - SymbiYosys
+     - Proofs at small sizes of the pipeline delay, egress, slot frame and time base; the same
+       properties run as bound assertions in ``test-formal-sva``. In CI.
+   * - ``make mutants``
+     - Verilator, eqy
+     - The deliberate one-line faults of ``dv/mutants/mutants.tsv``, each run against its unit test
+       on a copy of the tree. A unit's rows join when its own tests first pass. In CI.
+   * - coverage
+     - Verilator
+     - Joins CI once every unit runs at the top level.
    * - ``make synth``
      - Yosys, OpenROAD
      - Full-size synthesis and timing on ASAP7. Outside CI.
