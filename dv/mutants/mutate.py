@@ -94,7 +94,7 @@ def unit_files(unit):
             entry = entry.strip()
             if entry.endswith(".sv") and "checker" not in entry and "pkg" not in entry and "bind" not in entry:
                 path = os.path.basename(entry)
-                if path.startswith(f"pmap_{unit}") or unit in ("ram_1r1w",):
+                if path.startswith(f"pmap_{unit}"):
                     files.append(os.path.join("rtl", path))
     return files
 
@@ -148,6 +148,16 @@ def draw(unit, test, count, seed):
         print(f"drew {row['id']} {row['unit']} {row['class']} {row['file']}:{row['line']}")
 
 
+def apply_row(lines, row):
+    """Returns the file's lines with the row's fault applied, or None when its line is gone."""
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return None
+    original = lines[number - 1]
+    indent = original[: len(original) - len(original.lstrip())]
+    return lines[: number - 1] + [indent + row["new"] + "\n"] + lines[number:]
+
+
 def run_one(row, timeout):
     work = os.path.join(ROOT, "build", "mutants", f"m{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
@@ -160,27 +170,24 @@ def run_one(row, timeout):
             shutil.copy(source, work)
     target = os.path.join(work, row["file"])
     with open(target) as handle:
-        lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "line-gone", ""
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
+        lines = apply_row(handle.readlines(), row)
+    if lines is None:
+        return row, "line-gone"
     with open(target, "w") as handle:
         handle.writelines(lines)
     try:
         result = subprocess.run(["make", "-C", work, "--no-print-directory", row["test"]],
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return row, "timeout", ""
+        return row, "timeout"
     log = result.stdout + result.stderr
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(log)
     if result.returncode == 0:
-        return row, "survived", ""
+        return row, "survived"
     if re.search(r"^%Error", log, re.M) and not re.search(r"^(PASS|FAIL)\b", log, re.M):
-        return row, "no-build", ""
-    return row, "killed", ""
+        return row, "no-build"
+    return row, "killed"
 
 
 def prove_equivalent(row):
@@ -190,13 +197,11 @@ def prove_equivalent(row):
     os.makedirs(work)
     source = os.path.join(ROOT, row["file"])
     with open(source) as handle:
-        lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        original = handle.readlines()
+    lines = apply_row(original, row)
+    if lines is None:
         return False
-    top = re.search(r"^module\s+(\w+)", "".join(lines), re.M).group(1)
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
+    top = re.search(r"^module\s+(\w+)", "".join(original), re.M).group(1)
     gate = os.path.join(work, os.path.basename(source))
     with open(gate, "w") as handle:
         handle.writelines(lines)
@@ -223,7 +228,7 @@ def run(jobs, timeout, ids):
         return 1
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, outcome, _ in pool.map(lambda r: run_one(r, timeout), rows):
+        for row, outcome in pool.map(lambda r: run_one(r, timeout), rows):
             # a survivor marked for eqy counts only when the proof passes now
             if outcome == "survived" and row["waiver"].startswith("eqy:"):
                 outcome = "equivalent" if prove_equivalent(row) else "survived"
