@@ -1107,20 +1107,28 @@ own field values in this order. Multi-byte fields are most significant byte firs
 #. Source address, then destination address (4 bytes each for IPv4, 16 for IPv6).
 #. IPv6 only: flow label (3 bytes, right-aligned).
 #. UDP and UDP-RTP: source port, then destination port (2 bytes each).
-#. UDP-RTP: SSRC (4 bytes).
-#. TOS or traffic class (1), TTL or hop limit (1).
-#. Flags byte: bit 0 DF, bit 1 UDP checksum present, bit 2 RTP padding, other bits zero.
-#. UDP-RTP: payload type (1), marker (1 byte, 0 or 1), timestamp stride (2), residue (4).
+#. UDP-RTP: SSRC (4 bytes), then the marker (1 byte, 0 or 1).
 #. ``SN`` (2), ``DTS`` (2), ``DID`` (2).
 #. ``TS_scaled`` (4), when the packet carries it (IR, IR-DYN, a format with ``k_ts > 0``).
 #. IP length field (2), when the packet carries it (IR, IR-DYN, a format that carries the length).
-#. UDP checksum (2), when the UDP checksum present flag is set.
+#. UDP checksum (2), in every image. It is the packet's UDP checksum when the UDP checksum present
+   flag is set, and zero otherwise or for the IP-only kind.
+#. Dynamic tail (10 bytes, in every image): timestamp residue (4), timestamp stride (2), payload
+   type (1), TOS or traffic class (1), TTL or hop limit (1), flags byte (bit 0 DF, bit 1 UDP
+   checksum present, bit 2 RTP padding, other bits zero). Residue, stride and payload type are zero
+   for kinds other than UDP-RTP.
 
 The image always includes ``DTS`` and ``DID``, whether or not the format carries the timestamp or the
 IP ID. A decompressor that missed a change of either offset therefore fails the CRC instead of
 rebuilding a wrong timestamp or IP ID. For an IR every field comes from the IR itself, so its CRC
 does not depend on any context. For IR-DYN and compressed packets the static fields come from the
-context's key word.
+context's key word. A compressed packet takes the dynamic tail and the UDP checksum present flag
+from the context state.
+
+The last twelve bytes of every image sit at fixed distances from its end (the flags byte last), so
+the part of a compressed packet's CRC that depends on the context state is a fixed linear map of the
+tail and the checksum. The decompressor requests the rest of the image from the CRC unit before it
+reads the context state, and adds the context's part in the update stages.
 
 The CRC uses the CRC registers of the width the format entry selects (`CRC registers`_). The image
 is processed byte by byte in order, each byte most significant bit first, or least significant bit
