@@ -16,6 +16,7 @@ module pmap_lookup_front
     input  maint_t                                    class_lookup_maint_s15,
     input  profile_raw_t          [1:0][PROFILES-1:0] ctrl_profile_table,
     input  lookup_decomp_length_t                     decomp_lookup_length_s15,
+    input  logic                                      compress_lookup_fit_s15,
     output lookup_item_t                              front_item_s16,
     output lookup_item_t                              front_item_s18,
     output lookup_item_t                              front_item_s19,
@@ -94,8 +95,9 @@ module pmap_lookup_front
   always_comb begin
     op_s15 = OP_NONE;
     if (lookup_packet_s15) begin
+      // a packet that does not fit its profile passes before the lookup and learns nothing
       if (class_lookup_ctrl_s15.mode == MODE_COMPRESS) begin
-        op_s15 = OP_COMPRESS;
+        op_s15 = compress_lookup_fit_s15 ? OP_COMPRESS : OP_NONE;
       end else if ((class_lookup_ctrl_s15.mode == MODE_DECOMPRESS) &&
                    class_lookup_phv_s15.comp_valid &&
                    (comp_type_s15 != COMP_TYPE_UNUSED)) begin

@@ -65,6 +65,7 @@ module pmap_lookup_tb;
       .class_lookup_phv_s15            (class_lookup_phv_s15),
       .class_lookup_maint_s15          (class_lookup_maint_s15),
       .decomp_lookup_length_s15        (decomp_lookup_length_s15),
+      .compress_lookup_fit_s15         (1'b1),
       .crc_lookup_ir_fail_s19          (crc_lookup_ir_fail_s19),
       .ctrl_profile_table              (ctrl_profile_table),
       .timebase_epoch                  (timebase_epoch),
