@@ -8,6 +8,7 @@ rtl/pmap_classifier_checker.sv
 rtl/pmap_crc_constgen_checker.sv
 rtl/pmap_crc_lane_checker.sv
 rtl/pmap_crc_checker.sv
+rtl/pmap_decompress_image_checker.sv
 rtl/pmap_deparser_checker.sv
 rtl/pmap_realigner_checker.sv
 rtl/pmap_realigner_port_checker.sv

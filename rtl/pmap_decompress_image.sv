@@ -3,27 +3,27 @@ module pmap_decompress_image
   import pmap_crc_pkg::*;
   import pmap_decompress_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           pipe_en,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            pipe_en,
     // the image reads the packet's validity, mode and bank, and the IR's embedded headers
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pkt_ctrl_t                      class_lookup_ctrl_s15,
-    input  phv_t                           class_lookup_phv_s15,
-    input  decomp_fields_t                 decomp_ctx_fields_s15,
+    input  pkt_ctrl_t                       class_lookup_ctrl_s15,
+    input  phv_t                            class_lookup_phv_s15,
+    input  decomp_fields_t                  decomp_ctx_fields_s15,
     /* verilator lint_on UNUSEDSIGNAL */
-    output crc_request_t                   decompress_crc_ir_request_s16,
+    output crc_request_t                    decompress_crc_ir_request_s16,
     // the result's valid bit is the checker's
     /* verilator lint_off UNUSEDSIGNAL */
-    input  crc_result_t                    crc_decompress_ir_result_s19,
+    input  crc_result_t                     crc_decompress_ir_result_s19,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                           decomp_lookup_ir_fail_s19,
+    output logic                            decomp_lookup_ir_fail_s19,
     // only the bank of the control and the context and key word of the result are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pkt_ctrl_t                      lookup_ctx_ctrl_s19,
+    input  pkt_ctrl_t                       lookup_ctx_ctrl_s19,
     input  pmap_lookup_pkg::lookup_result_t lookup_ctx_result_s19,
     /* verilator lint_on UNUSEDSIGNAL */
-    output crc_request_t                   decompress_crc_base_request_s20
+    output crc_request_t                    decompress_crc_base_request_s20
 );
 
   localparam int unsigned SEQUENCE_BYTES = 6;
@@ -152,7 +152,7 @@ module pmap_decompress_image
       at += 8;
     end
     if (udp_kind(kind)) begin
-      {image[at], image[at+1]} = fields.src_port;
+      {image[at], image[at+1]}   = fields.src_port;
       {image[at+2], image[at+3]} = fields.dst_port;
       at += 4;
     end
@@ -169,14 +169,16 @@ module pmap_decompress_image
   function automatic image_bytes_t whole_image(input decomp_static_t fields, input logic marker,
                                                input trailer_bytes_t trailer);
     image_bytes_t image;
-    case ({fields.kind, fields.ipv6})
-      {KIND_UDP, 1'b0}: image = layout(KIND_UDP, 1'b0, fields, marker, trailer);
-      {KIND_UDP, 1'b1}: image = layout(KIND_UDP, 1'b1, fields, marker, trailer);
-      {KIND_RTP, 1'b0}: image = layout(KIND_RTP, 1'b0, fields, marker, trailer);
-      {KIND_RTP, 1'b1}: image = layout(KIND_RTP, 1'b1, fields, marker, trailer);
-      {KIND_IP, 1'b1}, {KIND_INVALID, 1'b1}: image = layout(KIND_IP, 1'b1, fields, marker, trailer);
-      default: image = layout(KIND_IP, 1'b0, fields, marker, trailer);
-    endcase
+    if (fields.kind == KIND_RTP) begin
+      image = fields.ipv6 ? layout(KIND_RTP, 1'b1, fields, marker, trailer) :
+          layout(KIND_RTP, 1'b0, fields, marker, trailer);
+    end else if (fields.kind == KIND_UDP) begin
+      image = fields.ipv6 ? layout(KIND_UDP, 1'b1, fields, marker, trailer) :
+          layout(KIND_UDP, 1'b0, fields, marker, trailer);
+    end else begin
+      image = fields.ipv6 ? layout(KIND_IP, 1'b1, fields, marker, trailer) :
+          layout(KIND_IP, 1'b0, fields, marker, trailer);
+    end
     image[0] = {fields.kind, fields.ipv6, 5'd0};
     return image;
   endfunction
@@ -194,6 +196,7 @@ module pmap_decompress_image
       CRC_INDEX_3:  return crc_value_t'(32'h0000_0007);
       CRC_INDEX_7:  return crc_value_t'(32'h0000_007F);
       CRC_INDEX_8:  return crc_value_t'(32'h0000_00FF);
+      CRC_INDEX_32: return crc_value_t'(32'hFFFF_FFFF);
       default:      return crc_value_t'(32'hFFFF_FFFF);
     endcase
   endfunction
@@ -239,8 +242,9 @@ module pmap_decompress_image
       trailer_fields_s15.ts_scaled = decomp_ctx_fields_s15.ts_scaled;
       trailer_fields_s15.carries_length = 1'b1;
       trailer_fields_s15.ip_length = decomp_ctx_fields_s15.ip_length;
-      if (udp_kind(decomp_ctx_fields_s15.dynamic.kind) &&
-          decomp_ctx_fields_s15.dynamic.checksum_present) begin
+      if (udp_kind(
+              decomp_ctx_fields_s15.dynamic.kind
+          ) && decomp_ctx_fields_s15.dynamic.checksum_present) begin
         trailer_fields_s15.udp_checksum = decomp_ctx_fields_s15.udp_checksum;
       end
       if (rtp_s15) begin
@@ -356,8 +360,9 @@ module pmap_decompress_image
 
   assign base_s19 = base_candidate_s19 && lookup_ctx_result_s19.ctx_valid;
   assign key_static_s19 = static_fields(lookup_ctx_result_s19.key);
-  assign base_image_s19 =
-      whole_image(key_static_s19, base_part_s19.marker, base_part_s19.trailer.bytes);
+  assign base_image_s19 = whole_image(
+      key_static_s19, base_part_s19.marker, base_part_s19.trailer.bytes
+  );
   assign base_length_s19 = whole_length(key_static_s19, base_part_s19.trailer.length);
 
   // s20: base request

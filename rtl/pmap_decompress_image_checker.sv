@@ -42,13 +42,13 @@ module pmap_decompress_image_checker
                                           (fields_s15.packet_type == PACKET_COMPRESSED));
 
   // own view of the stages
-  logic                                  ir_s16;
-  logic              [              7:0] ir_kind_byte_s16;
-  logic                                  ir_crc32_s16;
-  logic              [IR_CHECK_STAGES-1:0] ir_chain;
-  logic              [    BASE_STAGES-1:0] other_chain;
-  logic                                  base_s20;
-  logic              [              7:0] base_kind_byte_s20;
+  logic                       ir_s16;
+  logic [                7:0] ir_kind_byte_s16;
+  logic                       ir_crc32_s16;
+  logic [IR_CHECK_STAGES-1:0] ir_chain;
+  logic [    BASE_STAGES-1:0] other_chain;
+  logic                       base_s20;
+  logic [                7:0] base_kind_byte_s20;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,10 +81,22 @@ module pmap_decompress_image_checker
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic ir_length_good;
+  logic base_length_good;
+  logic ir_image_good;
+  logic base_image_good;
+
+  assign ir_length_good = image_in_length(ir_request_s16);
+  assign base_length_good = image_in_length(base_request_s20);
+  assign ir_image_good = ir_length_good && (ir_request_s16.image[7:0] == ir_kind_byte_s16);
+  assign base_image_good = base_length_good && (base_request_s20.image[7:0] == base_kind_byte_s20);
+
   ir_request_only_for_ir :
   assert property (ir_request_s16.valid == ir_s16)
-  else $error("pmap_decompress_image: IR request valid %0b for an IR %0b", ir_request_s16.valid,
-              ir_s16);
+  else
+    $error(
+        "pmap_decompress_image: IR request valid %0b for an IR %0b", ir_request_s16.valid, ir_s16
+    );
 
   ir_request_width :
   assert property (ir_request_s16.valid |->
@@ -92,10 +104,13 @@ module pmap_decompress_image_checker
   else $error("pmap_decompress_image: IR request of width index %0d", ir_request_s16.select);
 
   ir_request_image :
-  assert property (ir_request_s16.valid |-> image_in_length(ir_request_s16) &&
-                   (ir_request_s16.image[7:0] == ir_kind_byte_s16))
-  else $error("pmap_decompress_image: IR image of %0d bytes or kind byte %h", ir_request_s16.length,
-              ir_request_s16.image[7:0]);
+  assert property (ir_request_s16.valid |-> ir_image_good)
+  else
+    $error(
+        "pmap_decompress_image: IR image of %0d bytes or kind byte %h",
+        ir_request_s16.length,
+        ir_request_s16.image[7:0]
+    );
 
   ir_result_present :
   assert property (ir_chain[IR_CHECK_STAGES-1] |-> ir_result_s19.valid)
@@ -107,14 +122,21 @@ module pmap_decompress_image_checker
 
   base_request_only_with_context :
   assert property (base_request_s20.valid == base_s20)
-  else $error("pmap_decompress_image: base request valid %0b for a packet with a context %0b",
-              base_request_s20.valid, base_s20);
+  else
+    $error(
+        "pmap_decompress_image: base request valid %0b for a packet with a context %0b",
+        base_request_s20.valid,
+        base_s20
+    );
 
   base_request_image :
-  assert property (base_request_s20.valid |-> image_in_length(base_request_s20) &&
-                   (base_request_s20.image[7:0] == base_kind_byte_s20))
-  else $error("pmap_decompress_image: base image of %0d bytes or kind byte %h",
-              base_request_s20.length, base_request_s20.image[7:0]);
+  assert property (base_request_s20.valid |-> base_image_good)
+  else
+    $error(
+        "pmap_decompress_image: base image of %0d bytes or kind byte %h",
+        base_request_s20.length,
+        base_request_s20.image[7:0]
+    );
 
 endmodule
 

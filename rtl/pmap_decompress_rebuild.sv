@@ -37,15 +37,13 @@ module pmap_decompress_rebuild
     logic            ipv6;
     logic [6:0]      header_bytes;
     logic [6:0]      replace_bytes;
+    logic [6:0]      replace_checksum_bytes;
   } slot_t;
 
-  // s25: packet kind, replaced length, timestamp products, IP ID
-  decomp_static_t         static_s25;
-  decomp_carried_t        carried_s25;
-  slot_t                  slot_s25;
-  logic            [31:0] product_low_s25;
-  logic            [15:0] product_high_s25;
-  logic            [15:0] ip_id_s25;
+  // s25: packet kind and the replaced lengths
+  decomp_static_t  static_s25;
+  decomp_carried_t carried_s25;
+  slot_t           slot_s25;
 
   assign static_s25  = static_fields(ctx_decomp_key_s25);
   assign carried_s25 = carried_fields(ctx_decomp_fields_s25);
@@ -69,65 +67,68 @@ module pmap_decompress_rebuild
       slot_s25.kind = static_s25.kind;
       slot_s25.ipv6 = static_s25.ipv6;
     end
-    slot_s25.header_bytes  = rebuilt_length(slot_s25.kind, slot_s25.ipv6);
+    slot_s25.header_bytes = rebuilt_length(slot_s25.kind, slot_s25.ipv6);
     slot_s25.replace_bytes = carried_s25.length;
-    if ((carried_s25.packet_type == PACKET_COMPRESSED) &&
-        ctx_decomp_result_s25.checksum_present) begin
-      slot_s25.replace_bytes = carried_s25.length + 7'(CHECKSUM_FIELD_BYTES);
-    end
-
-    // a zero stride counts as one, selected after the multiplies
-    product_low_s25 = 32'(ctx_decomp_result_s25.stride) *
-        32'(ctx_decomp_result_s25.ts_scaled[15:0]);
-    product_high_s25 = ctx_decomp_result_s25.stride * ctx_decomp_result_s25.ts_scaled[31:16];
-    ip_id_s25 = ctx_decomp_result_s25.sn + ctx_decomp_result_s25.did;
+    slot_s25.replace_checksum_bytes = carried_s25.length + 7'(CHECKSUM_FIELD_BYTES);
   end
 
-  // s26
-  logic         valid_s26;
-  slot_t        slot_s26;
-  logic  [31:0] product_low_s26;
-  logic  [15:0] product_high_s26;
-  logic  [15:0] ip_id_s26;
+  // The loop result settles late in S25, so it is registered before any arithmetic.
+  logic  valid_s26;
+  slot_t slot_s26;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s26 <= 1'b0;
-    end else if (pipe_en) begin
-      valid_s26 <= ctx_decomp_ctrl_s25.valid;
-    end
+  pmap_pipe_delay #(
+      .STAGES(1),
+      .WIDTH ($bits(slot_t))
+  ) u_result_register (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pipe_en  (pipe_en),
+      .in_valid (ctx_decomp_ctrl_s25.valid),
+      .in_data  (slot_s25),
+      .out_valid(valid_s26),
+      .out_data (slot_s26)
+  );
+
+  // s26: IP ID, replaced region, payload length and timestamp products
+  logic        [15:0] ip_id_s26;
+  logic        [ 6:0] replace_bytes_s26;
+  hdr_offset_t        replace_end_s26;
+  frame_len_t         payload_s26;
+  logic        [31:0] product_low_s26;
+  logic        [15:0] product_high_s26;
+  logic        [31:0] addend_low_s26;
+  logic        [15:0] addend_high_s26;
+
+  always_comb begin
+    ip_id_s26 = slot_s26.result.sn + slot_s26.result.did;
+    replace_bytes_s26 = ((slot_s26.carried.packet_type == PACKET_COMPRESSED) &&
+                         slot_s26.result.checksum_present) ?
+        slot_s26.replace_checksum_bytes : slot_s26.replace_bytes;
+    replace_end_s26 = slot_s26.phv.comp_offset + hdr_offset_t'(replace_bytes_s26);
+    payload_s26 = slot_s26.ctrl.frame_length - frame_len_t'(slot_s26.phv.comp_offset) -
+        frame_len_t'(replace_bytes_s26);
   end
 
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      slot_s26         <= slot_s25;
-      product_low_s26  <= product_low_s25;
-      product_high_s26 <= product_high_s25;
-      ip_id_s26        <= ip_id_s25;
-    end
-  end
-
-  // s26: timestamp, replaced region, payload length
-  logic [31:0] timestamp_s26;
-  hdr_offset_t replace_end_s26;
-  frame_len_t payload_s26;
+  assign product_low_s26  = 32'(slot_s26.result.stride) * 32'(slot_s26.result.ts_scaled[15:0]);
+  assign product_high_s26 = slot_s26.result.stride * slot_s26.result.ts_scaled[31:16];
 
   always_comb begin
     if (slot_s26.result.stride == '0) begin
-      timestamp_s26 = slot_s26.result.residue + slot_s26.result.ts_scaled;
+      addend_low_s26  = slot_s26.result.ts_scaled;
+      addend_high_s26 = '0;
     end else begin
-      timestamp_s26 = slot_s26.result.residue + product_low_s26 + {product_high_s26, 16'd0};
+      addend_low_s26  = product_low_s26;
+      addend_high_s26 = product_high_s26;
     end
-    replace_end_s26 = slot_s26.phv.comp_offset + hdr_offset_t'(slot_s26.replace_bytes);
-    payload_s26 = slot_s26.ctrl.frame_length - frame_len_t'(slot_s26.phv.comp_offset) -
-        frame_len_t'(slot_s26.replace_bytes);
   end
 
   // s27
   logic               valid_s27;
   slot_t              slot_s27;
   logic        [15:0] ip_id_s27;
-  logic        [31:0] timestamp_s27;
+  logic        [31:0] addend_low_s27;
+  logic        [15:0] addend_high_s27;
+  logic        [ 6:0] replace_bytes_s27;
   hdr_offset_t        replace_end_s27;
   frame_len_t         payload_s27;
 
@@ -141,15 +142,21 @@ module pmap_decompress_rebuild
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      slot_s27        <= slot_s26;
-      ip_id_s27       <= ip_id_s26;
-      timestamp_s27   <= timestamp_s26;
-      replace_end_s27 <= replace_end_s26;
-      payload_s27     <= payload_s26;
+      slot_s27          <= slot_s26;
+      ip_id_s27         <= ip_id_s26;
+      addend_low_s27    <= addend_low_s26;
+      addend_high_s27   <= addend_high_s26;
+      replace_bytes_s27 <= replace_bytes_s26;
+      replace_end_s27   <= replace_end_s26;
+      payload_s27       <= payload_s26;
     end
   end
 
-  // s27: length fields, carried or inferred, and the rebuilt frame length
+  // s27: timestamp, length fields, carried or inferred, and the rebuilt frame length
+  logic [31:0] timestamp_s27;
+
+  assign timestamp_s27 = slot_s27.result.residue + addend_low_s27 + {addend_high_s27, 16'd0};
+
   logic [15:0] ip_length_s27;
   logic [15:0] udp_length_s27;
   new_length_t new_length_s27;
@@ -167,7 +174,7 @@ module pmap_decompress_rebuild
       udp_length_s27 = 16'(slot_s27.header_bytes) - 16'(IPV4_BYTES) + 16'(payload_s27);
     end
     new_length_s27 = new_length_t'(slot_s27.ctrl.frame_length) +
-        new_length_t'(slot_s27.header_bytes) - new_length_t'(slot_s27.replace_bytes);
+        new_length_t'(slot_s27.header_bytes) - new_length_t'(replace_bytes_s27);
   end
 
   // s28; the lengths in the slot were consumed at s27

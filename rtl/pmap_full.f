@@ -2,6 +2,8 @@ rtl/pmap_pkg.sv
 rtl/pmap_ctrl_pkg.sv
 rtl/pmap_realigner_pkg.sv
 rtl/pmap_crc_pkg.sv
+rtl/pmap_lookup_pkg.sv
+rtl/pmap_decompress_pkg.sv
 rtl/pmap_ram_1r1w.sv
 rtl/pmap_reset_sync.sv
 rtl/pmap_pipe_delay.sv
@@ -27,4 +29,5 @@ rtl/pmap_realigner_shift.sv
 rtl/pmap_realigner_port.sv
 rtl/pmap_realigner.sv
 rtl/pmap_egress.sv
+rtl/pmap_decompress_image.sv
 rtl/pmap_top.sv

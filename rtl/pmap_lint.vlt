@@ -7,6 +7,8 @@ lint_off -rule SYNCASYNCNET -file "*rtl/pmap_reset_sync.sv"
 // package constants are shared with the testbenches and the software header
 lint_off -rule UNUSEDPARAM -file "*rtl/pmap_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/pmap_crc_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/pmap_lookup_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/pmap_decompress_pkg.sv"
 
 // observation signals read by the bound checkers only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_realigner.sv" -match "*shift_egress_*_d5*"
