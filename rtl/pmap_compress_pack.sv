@@ -43,6 +43,11 @@ module pmap_compress_pack
     logic [SN_W-1:0]     sn;
   } slot_t;
 
+  // the longest image is IPv6 UDP-RTP with the timestamp and the length
+  if (image_static_length(COMP_KIND_RTP, 1'b1) + TAIL_BYTES > CRC_IMAGE_BYTES) begin : g_image_fits
+    $error("pmap_compress_pack: CRC image longer than the lane");
+  end
+
   // s26: packet type, format entry and the CRC image
   pkt_ctrl_t              ctrl;
   phv_t                   phv;
@@ -87,8 +92,16 @@ module pmap_compress_pack
     tail_fields.did = result.did;
     tail_fields.ts_scaled = side.prep.ts_scaled;
     tail_fields.ip_length = phv.ip.length;
-    tail_fields.udp_checksum = phv.udp.checksum;
-    tail_fields.checksum_present = side.prep.dynamic.checksum_present;
+    tail_fields.dynamic = side.prep.dynamic;
+    if (side.prep.dynamic.checksum_present) begin
+      tail_fields.udp_checksum = phv.udp.checksum;
+    end
+    if (rtp) begin
+      tail_fields.residue = side.prep.residue;
+      tail_fields.stride  = side.stride;
+    end else begin
+      tail_fields.dynamic.payload_type = '0;
+    end
 
     case (result.packet_type)
       COMP_TYPE_IR: begin
@@ -126,10 +139,7 @@ module pmap_compress_pack
     static_fields.src_port = phv.udp.src_port;
     static_fields.dst_port = phv.udp.dst_port;
     static_fields.ssrc = phv.rtp.ssrc;
-    static_fields.dynamic = side.prep.dynamic;
     static_fields.marker = side.prep.marker;
-    static_fields.stride = side.stride;
-    static_fields.residue = side.prep.residue;
 
     // the sequence part follows the static part, whose length depends on the kind only
     tail = image_tail(tail_fields);

@@ -8,6 +8,7 @@ module pmap_compress_pack_checker
     input logic                                pipe_en,
     // s26 request and packet
     input logic                                request_valid_s26,
+    input logic           [  CRC_LENGTH_W-1:0] request_length_s26,
     input tag_t                                tag_s26,
     input logic                                valid_s26,
     input logic                                encode_s26,
@@ -76,6 +77,12 @@ module pmap_compress_pack_checker
   assign sn_width = 32'(k_sn_s26);
   assign ts_width = 32'(k_ts_s26);
   assign ip_id_width = carries_ip_id_s26 ? IP_ID_BITS : 0;
+
+  // the image fits the CRC lane
+  image_within_lane :
+  assert property (request_valid_s26 |-> (request_length_s26 != '0) &&
+                   (32'(request_length_s26) <= CRC_IMAGE_BYTES))
+  else $error("pmap_compress_pack: CRC image of %0d bytes", request_length_s26);
 
   // the loop must pick an entry the table allows
   chosen_format_valid :
@@ -175,34 +182,35 @@ module pmap_compress_pack_checker
 endmodule
 
 bind pmap_compress_pack pmap_compress_pack_checker u_pmap_compress_pack_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .pipe_en          (pipe_en),
-    .request_valid_s26(request_valid_s26),
-    .tag_s26          (slot_s26.ctrl.tag),
-    .valid_s26        (valid_s26),
-    .encode_s26       (slot_s26.encode),
-    .type_s26         (slot_s26.packet_type),
-    .k_sn_s26         (slot_s26.k_sn),
-    .k_ts_s26         (slot_s26.k_ts),
-    .carries_ip_id_s26(slot_s26.carries_ip_id),
-    .crc_select_s26   (slot_s26.crc_select),
-    .sn_part          (sn_part),
-    .ts_part          (ts_part),
-    .ip_id_part       (ip_id_part),
-    .valid_s27        (valid_s27),
-    .encode_s27       (slot_s27.encode),
-    .type_s27         (slot_s27.packet_type),
-    .format_s27       (slot_s27.format_sent),
-    .prep_s27         (slot_s27.side.prep),
-    .growth_fail      (growth_fail),
-    .comp_length_s27  (comp_length_s27),
-    .valid_s29        (valid_s29),
-    .encode_s29       (slot_s29.encode),
-    .tag_s29          (slot_s29.ctrl.tag),
-    .crc_result_s29   (crc_compress_out_result_s29),
-    .header_s29       (header_s29),
-    .header_final     (header_final),
-    .crc_shift_s29    (crc_shift_s29),
-    .crc_select_s29   (slot_s29.crc_select)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .pipe_en           (pipe_en),
+    .request_valid_s26 (request_valid_s26),
+    .request_length_s26(request_length_s26),
+    .tag_s26           (slot_s26.ctrl.tag),
+    .valid_s26         (valid_s26),
+    .encode_s26        (slot_s26.encode),
+    .type_s26          (slot_s26.packet_type),
+    .k_sn_s26          (slot_s26.k_sn),
+    .k_ts_s26          (slot_s26.k_ts),
+    .carries_ip_id_s26 (slot_s26.carries_ip_id),
+    .crc_select_s26    (slot_s26.crc_select),
+    .sn_part           (sn_part),
+    .ts_part           (ts_part),
+    .ip_id_part        (ip_id_part),
+    .valid_s27         (valid_s27),
+    .encode_s27        (slot_s27.encode),
+    .type_s27          (slot_s27.packet_type),
+    .format_s27        (slot_s27.format_sent),
+    .prep_s27          (slot_s27.side.prep),
+    .growth_fail       (growth_fail),
+    .comp_length_s27   (comp_length_s27),
+    .valid_s29         (valid_s29),
+    .encode_s29        (slot_s29.encode),
+    .tag_s29           (slot_s29.ctrl.tag),
+    .crc_result_s29    (crc_compress_out_result_s29),
+    .header_s29        (header_s29),
+    .header_final      (header_final),
+    .crc_shift_s29     (crc_shift_s29),
+    .crc_select_s29    (slot_s29.crc_select)
 );

@@ -270,38 +270,41 @@ package pmap_compress_pkg;
   endfunction
 
   // CRC image
-  localparam int unsigned TAIL_BYTES = 14;
+  localparam int unsigned SEQUENCE_BYTES = 6;
+  localparam int unsigned TS_FIELD_BYTES = 4;
+  localparam int unsigned DYNAMIC_TAIL_BYTES = 10;
+  localparam int unsigned TAIL_BYTES = SEQUENCE_BYTES + TS_FIELD_BYTES + LENGTH_FIELD_BYTES +
+      CHECKSUM_FIELD_BYTES + DYNAMIC_TAIL_BYTES;
   typedef logic [CRC_IMAGE_BYTES-1:0][7:0] image_bytes_t;
   typedef logic [TAIL_BYTES-1:0][7:0] tail_bytes_t;
   typedef logic [HEADER_BITS-1:0] header_bits_t;
   typedef logic [FIELD_BITS-1:0] field_bits_t;
 
-  // the fields of one packet's image, before the sequence part
+  // the fields of one packet's image that sit at places fixed by kind and version
   typedef struct packed {
-    logic [7:0]           protocol;
-    logic [127:0]         src_addr;
-    logic [127:0]         dst_addr;
-    logic [19:0]          flow_label;
-    logic [15:0]          src_port;
-    logic [15:0]          dst_port;
-    logic [31:0]          ssrc;
-    comp_dynamic_t        dynamic;
-    logic                 marker;
-    logic [STRIDE_W-1:0]  stride;
-    logic [RESIDUE_W-1:0] residue;
+    logic [7:0]   protocol;
+    logic [127:0] src_addr;
+    logic [127:0] dst_addr;
+    logic [19:0]  flow_label;
+    logic [15:0]  src_port;
+    logic [15:0]  dst_port;
+    logic [31:0]  ssrc;
+    logic         marker;
   } image_static_t;
 
-  // sequence part and the optional fields at the end of the image
+  // sequence part, optional fields, checksum and dynamic tail
   typedef struct packed {
-    logic [SN_W-1:0]     sn;
-    logic [OFFSET_W-1:0] dts;
-    logic [OFFSET_W-1:0] did;
-    logic [TS_W-1:0]     ts_scaled;
-    logic [15:0]         ip_length;
-    logic [15:0]         udp_checksum;
-    logic                carries_ts;
-    logic                carries_length;
-    logic                checksum_present;
+    logic [SN_W-1:0]      sn;
+    logic [OFFSET_W-1:0]  dts;
+    logic [OFFSET_W-1:0]  did;
+    logic [TS_W-1:0]      ts_scaled;
+    logic [15:0]          ip_length;
+    logic [15:0]          udp_checksum;
+    logic [RESIDUE_W-1:0] residue;
+    logic [STRIDE_W-1:0]  stride;
+    comp_dynamic_t        dynamic;
+    logic                 carries_ts;
+    logic                 carries_length;
   } image_tail_t;
 
   function automatic int unsigned image_static_length(input comp_kind_e kind, input logic ipv6);
@@ -311,11 +314,7 @@ package pmap_compress_pkg;
       length += 4;
     end
     if (kind == COMP_KIND_RTP) begin
-      length += 4;
-    end
-    length += 3;
-    if (kind == COMP_KIND_RTP) begin
-      length += 8;
+      length += 5;
     end
     return length;
   endfunction
@@ -361,27 +360,12 @@ package pmap_compress_pkg;
       for (int unsigned index = 0; index < 4; index++) begin
         image[at+index] = fields.ssrc[8*(3-index)+:8];
       end
-      at += 4;
-    end
-    image[at] = fields.dynamic.tos;
-    image[at+1] = fields.dynamic.ttl;
-    image[at+2] = {
-      5'd0, fields.dynamic.padding, fields.dynamic.checksum_present, fields.dynamic.df
-    };
-    at += 3;
-    if (rtp) begin
-      image[at]   = {1'b0, fields.dynamic.payload_type};
-      image[at+1] = {7'd0, fields.marker};
-      image[at+2] = fields.stride[15:8];
-      image[at+3] = fields.stride[7:0];
-      image[at+4] = '0;
-      image[at+5] = '0;
-      image[at+6] = fields.residue[15:8];
-      image[at+7] = fields.residue[7:0];
+      image[at+4] = {7'd0, fields.marker};
     end
     return image;
   endfunction
 
+  // The caller zeroes the fields a kind does not have, and the checksum when it is absent.
   function automatic tail_bytes_t image_tail(input image_tail_t fields);
     tail_bytes_t tail;
     int unsigned at;
@@ -392,29 +376,41 @@ package pmap_compress_pkg;
     tail[3] = fields.dts[7:0];
     tail[4] = fields.did[15:8];
     tail[5] = fields.did[7:0];
-    at = 6;
+    at = SEQUENCE_BYTES;
     if (fields.carries_ts) begin
       for (int unsigned index = 0; index < 4; index++) begin
         tail[at+index] = fields.ts_scaled[8*(3-index)+:8];
       end
-      at += 4;
+      at += TS_FIELD_BYTES;
     end
     if (fields.carries_length) begin
       tail[at]   = fields.ip_length[15:8];
       tail[at+1] = fields.ip_length[7:0];
-      at += 2;
+      at += LENGTH_FIELD_BYTES;
     end
-    if (fields.checksum_present) begin
-      tail[at]   = fields.udp_checksum[15:8];
-      tail[at+1] = fields.udp_checksum[7:0];
-    end
+    tail[at]   = fields.udp_checksum[15:8];
+    tail[at+1] = fields.udp_checksum[7:0];
+    at += CHECKSUM_FIELD_BYTES;
+
+    // dynamic tail
+    tail[at] = '0;
+    tail[at+1] = '0;
+    tail[at+2] = fields.residue[15:8];
+    tail[at+3] = fields.residue[7:0];
+    tail[at+4] = fields.stride[15:8];
+    tail[at+5] = fields.stride[7:0];
+    tail[at+6] = {1'b0, fields.dynamic.payload_type};
+    tail[at+7] = fields.dynamic.tos;
+    tail[at+8] = fields.dynamic.ttl;
+    tail[at+9] = {5'd0, fields.dynamic.padding, fields.dynamic.checksum_present, fields.dynamic.df};
     return tail;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned image_tail_length(input image_tail_t fields);
-    return 6 + (fields.carries_ts ? 4 : 0) + (fields.carries_length ? 2 : 0) +
-        (fields.checksum_present ? 2 : 0);
+    return SEQUENCE_BYTES + (fields.carries_ts ? TS_FIELD_BYTES : 0) +
+        (fields.carries_length ? LENGTH_FIELD_BYTES : 0) + CHECKSUM_FIELD_BYTES +
+        DYNAMIC_TAIL_BYTES;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -13,6 +13,9 @@ package pmap_compress_ref_pkg;
   localparam int CRC_INDEX_32 = 3;
   localparam int CRC_WIDTH[4] = '{3, 7, 8, 32};
 
+  // IPv6 UDP-RTP carrying the timestamp and the length
+  localparam int LONGEST_IMAGE_BYTES = 70;
+
   // table entries as the testbench chose them
   typedef struct {
     int kind;
@@ -276,22 +279,22 @@ package pmap_compress_ref_pkg;
       push16(image, fields.src_port);
       push16(image, fields.dst_port);
     end
-    if (rtp) push32(image, fields.ssrc);
-    push8(image, fields.tos);
-    push8(image, fields.ttl);
-    push8(image, {5'd0, fields.padding, fields.checksum_present, fields.df});
     if (rtp) begin
-      push8(image, {1'b0, fields.payload_type});
+      push32(image, fields.ssrc);
       push8(image, {7'd0, fields.marker});
-      push16(image, fields.stride);
-      push32(image, fields.residue);
     end
     push16(image, fields.sn);
     push16(image, fields.dts);
     push16(image, fields.did);
     if (carries_ts) push32(image, fields.ts_scaled);
     if (carries_length) push16(image, fields.ip_length);
-    if (fields.checksum_present) push16(image, fields.udp_checksum);
+    push16(image, (udp_kind && fields.checksum_present) ? fields.udp_checksum : 16'd0);
+    push32(image, rtp ? fields.residue : 32'd0);
+    push16(image, rtp ? fields.stride : 16'd0);
+    push8(image, rtp ? {1'b0, fields.payload_type} : 8'd0);
+    push8(image, fields.tos);
+    push8(image, fields.ttl);
+    push8(image, {5'd0, fields.padding, fields.checksum_present, fields.df});
     return image;
   endfunction
 

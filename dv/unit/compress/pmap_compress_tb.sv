@@ -162,6 +162,7 @@ module pmap_compress_tb;
   int     count_fit_checks;
   int     count_prep_checks;
   int     count_requests;
+  int     count_longest_image;
   int     count_outputs;
   int     count_type            [3];
   int     count_kind            [3] [2];
@@ -900,6 +901,10 @@ module pmap_compress_tb;
     end
     if (!slot.encode) return;
     count_requests++;
+    if (slot.image.size() > CRC_IMAGE_BYTES) begin
+      report_error($sformatf("tag %0d CRC image of %0d bytes", slot.ctrl15.tag, slot.image.size()));
+    end
+    if (slot.image.size() == LONGEST_IMAGE_BYTES) count_longest_image++;
     if ((seen.bank !== slot.bank) || (int'(seen.select) != slot.select) ||
         (int'(seen.length) != slot.image.size())) begin
       report_error($sformatf(
@@ -1189,14 +1194,14 @@ module pmap_compress_tb;
     end
     if (count_profile_pass < 40 || count_growth_pass < 10 || count_padded < 40 ||
         count_inferable < 40 || count_no_length < 10 || commits < 4 || resets < 1 ||
-        count_stall_cycles < 100) begin
+        count_stall_cycles < 100 || count_longest_image < 5) begin
       enough = 0;
       problems = {
         problems,
         $sformatf(
             {
               " profile=%0d growth=%0d padded=%0d inferable=%0d nolength=%0d",
-              " commits=%0d resets=%0d stalls=%0d"
+              " commits=%0d resets=%0d stalls=%0d longest=%0d"
             },
             count_profile_pass,
             count_growth_pass,
@@ -1205,15 +1210,16 @@ module pmap_compress_tb;
             count_no_length,
             commits,
             resets,
-            count_stall_cycles
+            count_stall_cycles,
+            count_longest_image
         )
       };
     end
     if (!enough) report_error({"too few cases of:", problems});
     $display("compress seed %0d: %0d cycles (%0d enabled), %0d slots, %0d outputs, %0d commits",
              seed, cycle, enabled_cycles, count_slots, count_outputs, commits);
-    $display("  fit checks %0d, prep checks %0d, CRC requests %0d", count_fit_checks,
-             count_prep_checks, count_requests);
+    $display("  fit checks %0d, prep checks %0d, CRC requests %0d, longest images %0d",
+             count_fit_checks, count_prep_checks, count_requests, count_longest_image);
     $display("  IR %0d, IR-DYN %0d, compressed %0d; profile passes %0d, growth passes %0d",
              count_type[TYPE_IR], count_type[TYPE_IR_DYN], count_type[TYPE_COMPRESSED],
              count_profile_pass, count_growth_pass);
