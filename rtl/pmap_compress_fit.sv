@@ -16,7 +16,21 @@ module pmap_compress_fit
 );
 
   localparam int unsigned BANKS = 2;
-  localparam int unsigned PARTIAL_SUM_W = CHECKSUM_SUM_W - 1;
+
+  // the ten header words sum below 2^20, so carries out of the top bit are dropped
+  typedef struct packed {
+    logic [CHECKSUM_SUM_W-1:0] sum;
+    logic [CHECKSUM_SUM_W-1:0] carry;
+  } carry_save_t;
+
+  function automatic carry_save_t compress_three(input logic [CHECKSUM_SUM_W-1:0] first,
+                                                 input logic [CHECKSUM_SUM_W-1:0] second,
+                                                 input logic [CHECKSUM_SUM_W-1:0] third);
+    carry_save_t result;
+    result.sum   = first ^ second ^ third;
+    result.carry = ((first & second) | (first & third) | (second & third)) << 1;
+    return result;
+  endfunction
 
   typedef struct packed {
     logic ipv4_shape;
@@ -61,36 +75,51 @@ module pmap_compress_fit
     end
   end
 
-  // s13: layer shape and the two halves of the IPv4 header sum
+  // s13: layer shape and the IPv4 header words in carry-save form
   /* verilator lint_off UNUSEDSIGNAL */
-  phv_t                                    phv;
+  phv_t                                                  phv;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [CHECKSUM_WORDS-1:0][15:0] header_word;
-  logic         [ PARTIAL_SUM_W-1:0]       sum_first;
-  logic         [ PARTIAL_SUM_W-1:0]       sum_second;
-  layer_facts_t                            facts;
-  hdr_offset_t                             ip_end;
-  logic         [              15:0]       ip_payload;
+  logic         [CHECKSUM_WORDS-1:0][CHECKSUM_SUM_W-1:0] header_word;
+  logic         [CHECKSUM_SUM_W-1:0]                     save_sum;
+  logic         [CHECKSUM_SUM_W-1:0]                     save_carry;
+  layer_facts_t                                          facts;
+  hdr_offset_t                                           ip_end;
+  logic         [              15:0]                     ip_payload;
 
   assign phv = parser_class_phv_s12;
 
+  // The ten words are reduced by 3:2 compressors and S14 does the only carry-propagate add,
+  // because five ripple adds after the input delay miss the clock.
   always_comb begin
-    header_word[0] = {IPV4_VERSION, phv.ip.ihl, phv.ip.tos};
-    header_word[1] = phv.ip.length;
-    header_word[2] = phv.ip.ip_id;
-    header_word[3] = {phv.ip.flags, phv.ip.fragment};
-    header_word[4] = {phv.ip.ttl, phv.ip.protocol};
-    header_word[5] = phv.ip.checksum;
-    header_word[6] = phv.ip.src_addr[31:16];
-    header_word[7] = phv.ip.src_addr[15:0];
-    header_word[8] = phv.ip.dst_addr[31:16];
-    header_word[9] = phv.ip.dst_addr[15:0];
-    sum_first = '0;
-    sum_second = '0;
-    for (int unsigned index = 0; index < CHECKSUM_HALF; index++) begin
-      sum_first  = sum_first + PARTIAL_SUM_W'(header_word[index]);
-      sum_second = sum_second + PARTIAL_SUM_W'(header_word[CHECKSUM_HALF+index]);
+    carry_save_t level_one   [3];
+    carry_save_t level_two   [2];
+    carry_save_t level_three;
+    carry_save_t level_four;
+    carry_save_t level_five;
+
+    header_word[0] = CHECKSUM_SUM_W'({IPV4_VERSION, phv.ip.ihl, phv.ip.tos});
+    header_word[1] = CHECKSUM_SUM_W'(phv.ip.length);
+    header_word[2] = CHECKSUM_SUM_W'(phv.ip.ip_id);
+    header_word[3] = CHECKSUM_SUM_W'({phv.ip.flags, phv.ip.fragment});
+    header_word[4] = CHECKSUM_SUM_W'({phv.ip.ttl, phv.ip.protocol});
+    header_word[5] = CHECKSUM_SUM_W'(phv.ip.checksum);
+    header_word[6] = CHECKSUM_SUM_W'(phv.ip.src_addr[31:16]);
+    header_word[7] = CHECKSUM_SUM_W'(phv.ip.src_addr[15:0]);
+    header_word[8] = CHECKSUM_SUM_W'(phv.ip.dst_addr[31:16]);
+    header_word[9] = CHECKSUM_SUM_W'(phv.ip.dst_addr[15:0]);
+
+    // ten operands down to seven, five, four, three and two
+    for (int unsigned index = 0; index < 3; index++) begin
+      level_one[index] =
+          compress_three(header_word[3*index], header_word[3*index+1], header_word[3*index+2]);
     end
+    level_two[0] = compress_three(level_one[0].sum, level_one[0].carry, level_one[1].sum);
+    level_two[1] = compress_three(level_one[1].carry, level_one[2].sum, level_one[2].carry);
+    level_three = compress_three(level_two[0].sum, level_two[0].carry, level_two[1].sum);
+    level_four = compress_three(level_three.sum, level_three.carry, level_two[1].carry);
+    level_five = compress_three(level_four.sum, level_four.carry, header_word[9]);
+    save_sum = level_five.sum;
+    save_carry = level_five.carry;
 
     ip_end = phv.ip_offset + hdr_offset_t'(phv.ip.version6 ? IPV6_BYTES : IPV4_BYTES);
     ip_payload = phv.ip.version6 ? phv.ip.length : phv.ip.length - 16'(IPV4_BYTES);
@@ -103,14 +132,14 @@ module pmap_compress_fit
         (phv.rtp.version == RTP_VERSION) && !phv.rtp.extension && (phv.rtp.csrc_count == '0);
   end
 
-  logic         [PARTIAL_SUM_W-1:0] sum_first_s13;
-  logic         [PARTIAL_SUM_W-1:0] sum_second_s13;
-  layer_facts_t                     facts_s13;
+  logic         [CHECKSUM_SUM_W-1:0] save_sum_s13;
+  logic         [CHECKSUM_SUM_W-1:0] save_carry_s13;
+  layer_facts_t                      facts_s13;
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      sum_first_s13  <= sum_first;
-      sum_second_s13 <= sum_second;
+      save_sum_s13   <= save_sum;
+      save_carry_s13 <= save_carry;
       facts_s13      <= facts;
     end
   end
@@ -121,7 +150,7 @@ module pmap_compress_fit
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      sum_s14   <= CHECKSUM_SUM_W'(sum_first_s13) + CHECKSUM_SUM_W'(sum_second_s13);
+      sum_s14   <= save_sum_s13 + save_carry_s13;
       facts_s14 <= facts_s13;
     end
   end

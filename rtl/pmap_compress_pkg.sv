@@ -33,7 +33,6 @@ package pmap_compress_pkg;
   localparam int unsigned IPV4_MF_BIT = 0;
   localparam int unsigned IPV4_RESERVED_BIT = 2;
   localparam int unsigned CHECKSUM_WORDS = IPV4_BYTES / 2;
-  localparam int unsigned CHECKSUM_HALF = CHECKSUM_WORDS / 2;
   localparam int unsigned CHECKSUM_SUM_W = 20;
   localparam logic [15:0] CHECKSUM_GOOD = 16'hFFFF;
 
