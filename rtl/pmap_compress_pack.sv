@@ -45,7 +45,7 @@ module pmap_compress_pack
 
   // the longest image is IPv6 UDP-RTP with the timestamp and the length
   if (image_static_length(COMP_KIND_RTP, 1'b1) + TAIL_BYTES > CRC_IMAGE_BYTES) begin : g_image_fits
-    $error("pmap_compress_pack: CRC image longer than the lane");
+    $fatal(1, "pmap_compress_pack: CRC image longer than the lane");
   end
 
   // s26: packet type, format entry and the CRC image
