@@ -44,10 +44,12 @@ test:
 	 echo "$$pass passed, $$fail failed"; \
 	 [ "$$pass" -gt 0 ] && [ "$$fail" -eq 0 ]
 
-# slang waivers: package constants, types and functions are shared with the testbenches and the
-# software header, and unused signals are Verilator's check, where each waiver names its signals
+# slang waivers: package constants, types and functions are shared with the testbenches, the
+# bound checkers and the software header, and unused signals are Verilator's check, where each
+# waiver names its signals
 SLANG_LINT = --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef \
-  -Wno-unused-package-subroutine -Wno-unused-but-set-variable
+  -Wno-unused-package-subroutine \
+  -Wno-unused-but-set-variable
 
 lint:
 	$(VERILATOR) $(VFLAGS_LINT) rtl/pmap_lint.vlt -f rtl/pmap_full.f --top-module pmap_top

@@ -4,6 +4,8 @@ rtl/pmap_realigner_pkg.sv
 rtl/pmap_crc_pkg.sv
 rtl/pmap_lookup_pkg.sv
 rtl/pmap_decompress_pkg.sv
+rtl/pmap_compress_pkg.sv
+rtl/pmap_ctx_pkg.sv
 rtl/pmap_ram_1r1w.sv
 rtl/pmap_reset_sync.sv
 rtl/pmap_pipe_delay.sv
@@ -19,6 +21,30 @@ rtl/pmap_ingress.sv
 rtl/pmap_parser_layer.sv
 rtl/pmap_parser.sv
 rtl/pmap_classifier.sv
+rtl/pmap_lookup_hash.sv
+rtl/pmap_lookup_front.sv
+rtl/pmap_lookup_context.sv
+rtl/pmap_lookup_table.sv
+rtl/pmap_lookup_stash.sv
+rtl/pmap_lookup_decide.sv
+rtl/pmap_lookup_sweep.sv
+rtl/pmap_lookup.sv
+rtl/pmap_decompress_prepare.sv
+rtl/pmap_decompress_decode.sv
+rtl/pmap_decompress_unpack.sv
+rtl/pmap_decompress_image.sv
+rtl/pmap_decompress_rebuild.sv
+rtl/pmap_compress_reciprocal.sv
+rtl/pmap_compress_fit.sv
+rtl/pmap_compress_prepare.sv
+rtl/pmap_compress_pack.sv
+rtl/pmap_compress.sv
+rtl/pmap_ctx_engine_track.sv
+rtl/pmap_ctx_engine_fit.sv
+rtl/pmap_ctx_engine_comp_prep.sv
+rtl/pmap_ctx_engine_comp.sv
+rtl/pmap_ctx_engine_decomp.sv
+rtl/pmap_ctx_engine.sv
 rtl/pmap_crc_constgen.sv
 rtl/pmap_crc_lane.sv
 rtl/pmap_crc_columns.sv
@@ -29,5 +55,4 @@ rtl/pmap_realigner_shift.sv
 rtl/pmap_realigner_port.sv
 rtl/pmap_realigner.sv
 rtl/pmap_egress.sv
-rtl/pmap_decompress_image.sv
 rtl/pmap_top.sv

@@ -16,12 +16,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_realigner.sv" -match "*shift_egress
 // fields of the plan register that only the first beat decision uses upstream
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_realigner_port.sv" -match "*plan_q*"
 
-// tables, time base and crc lanes for the context path, whose lookup, context
-// engine and action units are not yet connected in the top
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_top.sv" -match "*ctrl_profile_table*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_top.sv" -match "*ctrl_format_table*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_top.sv" -match "*class_lookup_maint_s15*"
+// observation signals read by the bound checkers only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_lookup.sv" -match "*table_ram_wr_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_lookup.sv" -match "*table_overlay_word_s18*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_lookup.sv" -match "*decide_live_*_s19*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_lookup.sv" -match "*decide_first_agrees_s19*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_lookup.sv" -match "*decide_ahead_timed_out_s19*"
+
+// a maintenance word ends at the lookup, and the engine reads the lookup result instead
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_top.sv" -match "*lookup_ctx_maint_s19*"
+
+// the lookup forms its key from the header vector, and the classifier's own key output is
+// compared by the classifier testbench only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_top.sv" -match "*class_lookup_key_s15*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_top.sv" -match "*timebase_stash_visit_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_top.sv" -match "*timebase_lookup_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_top.sv" -match "*crc_*_result_s*"

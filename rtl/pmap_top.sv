@@ -1,6 +1,14 @@
 module pmap_top
   import pmap_pkg::*;
   import pmap_crc_pkg::*;
+  import pmap_lookup_pkg::lookup_result_t;
+  import pmap_lookup_pkg::lookup_decomp_length_t;
+  import pmap_decompress_pkg::decomp_fields_t;
+  import pmap_decompress_pkg::decomp_result_t;
+  import pmap_compress_pkg::ctx_comp_prep_t;
+  import pmap_compress_pkg::ctx_comp_result_t;
+  import pmap_ctx_pkg::ctx_key_t;
+  import pmap_ctx_pkg::ctx_word_t;
 (
     input logic clk,
     input logic rst_n,
@@ -70,8 +78,8 @@ module pmap_top
   localparam int unsigned EN_BACK = 2;
   localparam int unsigned EN_CONTROL = 3;
 
-  // stages between the classifier and the deparser
-  localparam int unsigned ACTION_STAGES = 19;
+  // stages from the engine's results to the deparser
+  localparam int unsigned ACTION_SELECT_STAGES = 9;
 
   logic rst_n_sync;
 
@@ -113,8 +121,8 @@ module pmap_top
 
   // context readout
   logic ctx_ctrl_readout_valid;
-  logic [CTX_KEY_WORDS*32-1:0] ctx_ctrl_readout_key;
-  logic [CTX_STATE_WORDS*32-1:0] ctx_ctrl_readout_state;
+  ctx_key_t ctx_ctrl_readout_key;
+  ctx_word_t ctx_ctrl_readout_state;
   logic ctx_ctrl_readout_error;
 
   // ingress outputs
@@ -153,15 +161,42 @@ module pmap_top
   crc_columns_request_t ctx_crc_columns_request_s23;
   crc_columns_result_t crc_ctx_columns_result_s24;
 
-  // action stages
-  typedef struct packed {
-    pkt_ctrl_t ctrl;
-    phv_t      phv;
-  } action_word_t;
+  // decompressor unpack and crc images
+  decomp_fields_t decomp_ctx_fields_s15;
+  lookup_decomp_length_t decomp_lookup_length_s15;
+  logic decomp_lookup_ir_fail_s19;
 
-  action_word_t class_action_word_s15;
-  action_word_t action_deparser_word_s34;
-  logic action_deparser_valid_s34;
+  // lookup results
+  pkt_ctrl_t lookup_ctx_ctrl_s19;
+  phv_t lookup_ctx_phv_s19;
+  maint_t lookup_ctx_maint_s19;
+  lookup_result_t lookup_ctx_result_s19;
+  logic lookup_ctrl_timeout_valid;
+
+  // compressor preparation
+  logic compress_lookup_fit_s15;
+  ctx_comp_prep_t compress_ctx_prep_s23;
+
+  // context engine results
+  pkt_ctrl_t ctx_compress_ctrl_s25;
+  phv_t ctx_compress_phv_s25;
+  ctx_comp_result_t ctx_compress_result_s25;
+  pkt_ctrl_t ctx_decomp_ctrl_s25;
+  phv_t ctx_decomp_phv_s25;
+  decomp_result_t ctx_decomp_result_s25;
+  decomp_fields_t ctx_decomp_fields_s25;
+  ctx_key_t ctx_decomp_key_s25;
+
+  // action unit outputs
+  pkt_ctrl_t compress_action_ctrl_s34;
+  phv_t compress_action_phv_s34;
+  edit_t compress_action_edit_s34;
+  pkt_ctrl_t decomp_action_ctrl_s34;
+  phv_t decomp_action_phv_s34;
+  edit_t decomp_action_edit_s34;
+  logic action_decomp_select_s25;
+  logic action_decomp_select_s34;
+  logic action_select_valid_s34;
   pkt_ctrl_t action_deparser_ctrl_s34;
   phv_t action_deparser_phv_s34;
   edit_t action_deparser_edit_s34;
@@ -196,7 +231,6 @@ module pmap_top
   logic [EPOCH_W:0] lookup_timebase_copy_wr_data;
   logic lookup_timebase_invalidate_valid;
   maint_t lookup_timebase_invalidate;
-  logic timebase_ctrl_timeout_valid;
   logic lookup_ctrl_learn_valid;
   logic lookup_ctrl_learn_port;
   logic lookup_ctrl_no_room_valid;
@@ -289,7 +323,7 @@ module pmap_top
       .ingress_ctrl_admit_valid   (ingress_ctrl_admit_valid),
       .ingress_ctrl_admit_port    (ingress_ctrl_admit_port),
       .realigner_ctrl_event_s48   (realigner_ctrl_event_s48),
-      .timebase_ctrl_timeout_valid(timebase_ctrl_timeout_valid),
+      .timebase_ctrl_timeout_valid(lookup_ctrl_timeout_valid),
       .lookup_ctrl_learn_valid    (lookup_ctrl_learn_valid),
       .lookup_ctrl_learn_port     (lookup_ctrl_learn_port),
       .lookup_ctrl_no_room_valid  (lookup_ctrl_no_room_valid),
@@ -389,48 +423,170 @@ module pmap_top
       .class_lookup_key_s15   (class_lookup_key_s15)
   );
 
-  // lookup, context and action stages
-  assign class_action_word_s15.ctrl = class_lookup_ctrl_s15;
-  assign class_action_word_s15.phv  = class_lookup_phv_s15;
+  // decompressor unpack, S13 to S15
+  pmap_decompress_unpack u_decompress_unpack (
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .pipe_en                 (egress_pipe_en[EN_MIDDLE]),
+      .parser_class_ctrl_s12   (parser_class_ctrl_s12),
+      .parser_class_phv_s12    (parser_class_phv_s12),
+      .ctrl_format_table       (ctrl_format_table),
+      .decomp_ctx_fields_s15   (decomp_ctx_fields_s15),
+      .decomp_lookup_length_s15(decomp_lookup_length_s15)
+  );
+
+  // decompressor crc images, IR at S16 and base term at S20
+  pmap_decompress_image u_decompress_image (
+      .clk                            (clk),
+      .rst_n                          (rst_n_sync),
+      .pipe_en                        (egress_pipe_en[EN_MIDDLE]),
+      .class_lookup_ctrl_s15          (class_lookup_ctrl_s15),
+      .class_lookup_phv_s15           (class_lookup_phv_s15),
+      .decomp_ctx_fields_s15          (decomp_ctx_fields_s15),
+      .decompress_crc_ir_request_s16  (decompress_crc_ir_request_s16),
+      .crc_decompress_ir_result_s19   (crc_decompress_ir_result_s19),
+      .decomp_lookup_ir_fail_s19      (decomp_lookup_ir_fail_s19),
+      .lookup_ctx_ctrl_s19            (lookup_ctx_ctrl_s19),
+      .lookup_ctx_result_s19          (lookup_ctx_result_s19),
+      .decompress_crc_base_request_s20(decompress_crc_base_request_s20)
+  );
+
+  // context lookup, S13 to S19
+  pmap_lookup u_lookup (
+      .clk                             (clk),
+      .rst_n                           (rst_n_sync),
+      .pipe_en                         (egress_pipe_en[EN_MIDDLE]),
+      .parser_class_ctrl_s12           (parser_class_ctrl_s12),
+      .parser_class_phv_s12            (parser_class_phv_s12),
+      .parser_class_maint_s12          (parser_class_maint_s12),
+      .class_lookup_ctrl_s15           (class_lookup_ctrl_s15),
+      .class_lookup_phv_s15            (class_lookup_phv_s15),
+      .class_lookup_maint_s15          (class_lookup_maint_s15),
+      .decomp_lookup_length_s15        (decomp_lookup_length_s15),
+      .compress_lookup_fit_s15         (compress_lookup_fit_s15),
+      .crc_lookup_ir_fail_s19          (decomp_lookup_ir_fail_s19),
+      .ctrl_profile_table              (ctrl_profile_table),
+      .timebase_epoch                  (timebase_epoch),
+      .timebase_sweep_ptr              (timebase_sweep_ptr),
+      .timebase_stash_visit_valid      (timebase_stash_visit_valid),
+      .timebase_stash_visit_index      (timebase_stash_visit_index),
+      .timebase_lookup_visit_valid     (timebase_lookup_visit_valid),
+      .timebase_lookup_visit_location  (timebase_lookup_visit_location),
+      .timebase_lookup_visit_entry     (timebase_lookup_visit_entry),
+      .timebase_lookup_clear_valid     (timebase_lookup_clear_valid),
+      .timebase_lookup_clear_bucket    (timebase_lookup_clear_bucket),
+      .lookup_timebase_copy_wr_en      (lookup_timebase_copy_wr_en),
+      .lookup_timebase_copy_wr_addr    (lookup_timebase_copy_wr_addr),
+      .lookup_timebase_copy_wr_data    (lookup_timebase_copy_wr_data),
+      .lookup_timebase_invalidate_valid(lookup_timebase_invalidate_valid),
+      .lookup_timebase_invalidate      (lookup_timebase_invalidate),
+      .timebase_lookup_invalidate_ready(timebase_lookup_invalidate_ready),
+      .lookup_ctx_ctrl_s19             (lookup_ctx_ctrl_s19),
+      .lookup_ctx_phv_s19              (lookup_ctx_phv_s19),
+      .lookup_ctx_maint_s19            (lookup_ctx_maint_s19),
+      .lookup_ctx_result_s19           (lookup_ctx_result_s19),
+      .lookup_ctrl_learn_valid         (lookup_ctrl_learn_valid),
+      .lookup_ctrl_learn_port          (lookup_ctrl_learn_port),
+      .lookup_ctrl_no_room_valid       (lookup_ctrl_no_room_valid),
+      .lookup_ctrl_timeout_valid       (lookup_ctrl_timeout_valid)
+  );
+
+  // stateful context engine, S20 to S28
+  pmap_ctx_engine u_ctx_engine (
+      .clk                           (clk),
+      .rst_n                         (rst_n_sync),
+      .pipe_en                       (egress_pipe_en[EN_MIDDLE]),
+      .ctrl_profile_table            (ctrl_profile_table),
+      .ctrl_format_table             (ctrl_format_table),
+      .decomp_ctx_fields_s15         (decomp_ctx_fields_s15),
+      .lookup_ctx_ctrl_s19           (lookup_ctx_ctrl_s19),
+      .lookup_ctx_phv_s19            (lookup_ctx_phv_s19),
+      .lookup_ctx_result_s19         (lookup_ctx_result_s19),
+      .compress_ctx_prep_s23         (compress_ctx_prep_s23),
+      .crc_decompress_base_result_s23(crc_decompress_base_result_s23),
+      .ctx_crc_columns_request_s23   (ctx_crc_columns_request_s23),
+      .crc_ctx_columns_result_s24    (crc_ctx_columns_result_s24),
+      .ctx_compress_ctrl_s25         (ctx_compress_ctrl_s25),
+      .ctx_compress_phv_s25          (ctx_compress_phv_s25),
+      .ctx_compress_result_s25       (ctx_compress_result_s25),
+      .ctx_decomp_ctrl_s25           (ctx_decomp_ctrl_s25),
+      .ctx_decomp_phv_s25            (ctx_decomp_phv_s25),
+      .ctx_decomp_result_s25         (ctx_decomp_result_s25),
+      .ctx_decomp_fields_s25         (ctx_decomp_fields_s25),
+      .ctx_decomp_key_s25            (ctx_decomp_key_s25),
+      .ctx_ctrl_readout_valid        (ctx_ctrl_readout_valid),
+      .ctx_ctrl_readout_key          (ctx_ctrl_readout_key),
+      .ctx_ctrl_readout_state        (ctx_ctrl_readout_state),
+      .ctx_ctrl_readout_error        (ctx_ctrl_readout_error)
+  );
+
+  // compress action unit, preparation S13 to S23 and packing S26 to S34
+  pmap_compress u_compress (
+      .clk                         (clk),
+      .rst_n                       (rst_n_sync),
+      .pipe_en                     (egress_pipe_en[EN_MIDDLE]),
+      .ctrl_profile_table          (ctrl_profile_table),
+      .ctrl_format_table           (ctrl_format_table),
+      .ctrl_bank_active            (ctrl_bank_active),
+      .ctrl_crc_generate_start     (ctrl_crc_generate_start),
+      .parser_class_phv_s12        (parser_class_phv_s12),
+      .class_lookup_ctrl_s15       (class_lookup_ctrl_s15),
+      .class_lookup_phv_s15        (class_lookup_phv_s15),
+      .compress_lookup_fit_s15     (compress_lookup_fit_s15),
+      .compress_ctx_prep_s23       (compress_ctx_prep_s23),
+      .ctx_compress_ctrl_s25       (ctx_compress_ctrl_s25),
+      .ctx_compress_phv_s25        (ctx_compress_phv_s25),
+      .ctx_compress_result_s25     (ctx_compress_result_s25),
+      .compress_crc_out_request_s26(compress_crc_out_request_s26),
+      .crc_compress_out_result_s29 (crc_compress_out_result_s29),
+      .compress_action_ctrl_s34    (compress_action_ctrl_s34),
+      .compress_action_phv_s34     (compress_action_phv_s34),
+      .compress_action_edit_s34    (compress_action_edit_s34)
+  );
+
+  // decompressor header rebuild, S26 to S34
+  pmap_decompress_rebuild u_decompress_rebuild (
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .pipe_en               (egress_pipe_en[EN_MIDDLE]),
+      .ctx_decomp_ctrl_s25   (ctx_decomp_ctrl_s25),
+      .ctx_decomp_phv_s25    (ctx_decomp_phv_s25),
+      .ctx_decomp_result_s25 (ctx_decomp_result_s25),
+      .ctx_decomp_fields_s25 (ctx_decomp_fields_s25),
+      .ctx_decomp_key_s25    (ctx_decomp_key_s25),
+      .decomp_action_ctrl_s34(decomp_action_ctrl_s34),
+      .decomp_action_phv_s34 (decomp_action_phv_s34),
+      .decomp_action_edit_s34(decomp_action_edit_s34)
+  );
+
+  // action select: a decompression flow takes the rebuild, every other slot the packing
+  assign action_decomp_select_s25 = ctx_decomp_ctrl_s25.valid &&
+      (ctx_decomp_ctrl_s25.maint_op == MAINT_NONE) && (ctx_decomp_ctrl_s25.mode == MODE_DECOMPRESS);
 
   pmap_pipe_delay #(
-      .STAGES(ACTION_STAGES),
-      .WIDTH ($bits(action_word_t))
-  ) u_action_delay (
+      .STAGES(ACTION_SELECT_STAGES),
+      .WIDTH (1)
+  ) u_action_select (
       .clk      (clk),
       .rst_n    (rst_n_sync),
       .pipe_en  (egress_pipe_en[EN_MIDDLE]),
-      .in_valid (class_lookup_ctrl_s15.valid),
-      .in_data  (class_action_word_s15),
-      .out_valid(action_deparser_valid_s34),
-      .out_data (action_deparser_word_s34)
+      .in_valid (ctx_decomp_ctrl_s25.valid),
+      .in_data  (action_decomp_select_s25),
+      .out_valid(action_select_valid_s34),
+      .out_data (action_decomp_select_s34)
   );
 
   always_comb begin
-    action_deparser_ctrl_s34 = action_deparser_word_s34.ctrl;
-    action_deparser_ctrl_s34.valid = action_deparser_valid_s34;
-    action_deparser_phv_s34 = action_deparser_word_s34.phv;
-    action_deparser_edit_s34 = '0;
-    action_deparser_edit_s34.kind = EDIT_KEEP;
+    if (action_select_valid_s34 && action_decomp_select_s34) begin
+      action_deparser_ctrl_s34 = decomp_action_ctrl_s34;
+      action_deparser_phv_s34  = decomp_action_phv_s34;
+      action_deparser_edit_s34 = decomp_action_edit_s34;
+    end else begin
+      action_deparser_ctrl_s34 = compress_action_ctrl_s34;
+      action_deparser_phv_s34  = compress_action_phv_s34;
+      action_deparser_edit_s34 = compress_action_edit_s34;
+    end
   end
-
-  assign lookup_timebase_copy_wr_en = 1'b0;
-  assign lookup_timebase_copy_wr_addr = '0;
-  assign lookup_timebase_copy_wr_data = '0;
-  assign lookup_timebase_invalidate_valid = 1'b0;
-  assign lookup_timebase_invalidate = '0;
-  assign timebase_ctrl_timeout_valid = 1'b0;
-  assign lookup_ctrl_learn_valid = 1'b0;
-  assign lookup_ctrl_learn_port = 1'b0;
-  assign lookup_ctrl_no_room_valid = 1'b0;
-  assign ctx_ctrl_readout_valid = 1'b0;
-  assign ctx_ctrl_readout_key = '0;
-  assign ctx_ctrl_readout_state = '0;
-  assign ctx_ctrl_readout_error = 1'b0;
-  assign decompress_crc_ir_request_s16 = '0;
-  assign decompress_crc_base_request_s20 = '0;
-  assign compress_crc_out_request_s26 = '0;
-  assign ctx_crc_columns_request_s23 = '0;
 
   // crc constants and lanes
   pmap_crc u_crc (
