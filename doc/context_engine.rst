@@ -35,12 +35,13 @@ Stages
      - Profile and format table of the packet's bank for the compressor (widths and interval
        offsets, refresh limits, loss window).
    * - S23
-     - Memory data. ID compares against the operations at S24 to S27. The UDP checksum flag of a
-       decompression context. CRC column request. Decode constants of the packet. Compressor
-       constants, and the gaps of the memory word. Drops decided before the loop.
+     - Memory data. ID compares against the operations at S24 to S27. The dynamic fields of a
+       decompression context and the last twelve bytes of its image. CRC column request. Decode
+       constants of the packet. Compressor constants, and the gaps of the memory word. Drops
+       decided before the loop.
    * - S24
-     - Forwarding select. Twenty decodes and the decompressor's failure limit, or three compressor
-       rows with their window tests and updates.
+     - Forwarding select. The context term of the CRC, twenty decodes and the decompressor's
+       failure limit, or three compressor rows with their window tests and updates.
    * - S25
      - Selection by the registered outcome of the operation ahead, the decompressor's twenty CRC
        compares and verdict, the compressor's packet type, format and growth decision. State write,
@@ -118,20 +119,70 @@ previous references take the row's, the references take the candidate's, and a c
 its old value into ``DTS_prev`` or ``DID_prev``. The changed-offset bits are registered with the
 candidates.
 
-At S25 it forms twenty CRC values, each the base term XOR the columns of the candidate's SN, DTS,
-DID and, when the format carries it, TS_scaled, and compares them with the received CRC at the
+At S25 it forms twenty CRC values, each the S25 base term XOR the columns of the candidate's SN,
+DTS, DID and, when the format carries it, TS_scaled, and compares them with the received CRC at the
 format's width. The row is ``verdict_row(verdict ahead)`` when the packet ahead is the same context,
 else the unchanged row. On a full context the first candidate that passes in that row wins,
 otherwise the verdict is a failure. A failure leaves the references and counts. An IR passes, and
 an IR-DYN passes when its base term equals its CRC.
 
-.. list-table:: CRC columns requested at S23 (distance of a field's low byte from the image end)
+CRC terms
+~~~~~~~~~
+
+The CRC of a candidate's image is the XOR of three terms, because the image length does not depend
+on the candidate or the context and the CRC is affine in the image bits.
+
+.. list-table::
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 18 12 70
+
+   * - Term
+     - Formed
+     - Content
+   * - Base
+     - S20 to S23
+     - ``crc_decompress_base_result_s23``, requested by the image builder before the state is
+       read. For a compressed packet it is the CRC of the image with SN, DTS, DID, a carried
+       TS_scaled, the UDP checksum and the whole dynamic tail set to zero, the static fields taken
+       from the key word and the marker and a carried IP length from the packet. For an IR-DYN it
+       is the CRC of its whole image from its own fields, so the IR-DYN passes when its base term
+       equals its CRC.
+   * - Context
+     - S24
+     - The columns of the context's dynamic tail and, when its UDP checksum flag is set, of the
+       packet's carried UDP checksum (``udp_checksum`` of the fields). It is XORed into the base
+       term as the base enters its S25 register.
+   * - Candidate
+     - S25
+     - The columns of the candidate's SN, DTS, DID and a carried TS_scaled.
+
+The last twelve bytes of every image lie at fixed distances from its end, and the column helper
+returns their columns with every result. Residue, stride and payload type count only when the key
+word's kind is UDP-RTP, and the checksum only when the kind is UDP or UDP-RTP, because the image holds
+zeros there otherwise.
+
+.. list-table:: Distances from the image end (of a field's low byte)
+   :header-rows: 1
+   :widths: 30 35 35
 
    * - Field
      - Format carries TS_scaled
      - Format without TS_scaled
+   * - Flags byte (DF bit 0, UDP checksum present bit 1, RTP padding bit 2)
+     - 0
+     - 0
+   * - TTL, TOS, payload type
+     - 1, 2, 3
+     - 1, 2, 3
+   * - Timestamp stride
+     - 4
+     - 4
+   * - Timestamp residue
+     - 6
+     - 6
+   * - UDP checksum
+     - 10
+     - 10
    * - TS_scaled bits 15:0
      - ``t``
      - not in the image
@@ -148,13 +199,14 @@ an IR-DYN passes when its base term equals its CRC.
      - ``t + 8``
      - ``t + 4``
 
-Here ``t`` counts the image bytes after those fields, 2 for a carried IP length and 2 more when the
-context's UDP checksum flag is set. The base term of a compressed packet must be the CRC of the specification's image with SN,
-DTS, DID and a carried TS_scaled set to zero, and that of an IR-DYN the CRC of its whole image.
+Here ``t`` is 12, or 14 when the format carries the IP length. The helper reaches 24 bytes, so SN's
+high byte at distance 23 is the farthest it is asked for.
 
-The flag is resolved at S23 without speculation, because only an IR, an IR-DYN that passes or an
-insert changes it, and each of them knows its effect by its own S23: the newest such writer at S24
-to S27 gives the flag, else the memory word does.
+The dynamic fields (DF, RTP padding, UDP checksum present, payload type, residue, stride, TOS and
+TTL) are resolved at S23 without speculation, because only an IR, an IR-DYN that passes or an
+insert changes them, and each of them knows its effect by its own S23. The newest such writer at
+S24 to S27 gives them, else the memory word does. The checksum flag also decides the drop of a
+header whose checksum runs past a known frame end.
 
 Compressor loop
 ~~~~~~~~~~~~~~~
@@ -277,7 +329,7 @@ Ports
      - Compressor preparation.
    * - ``crc_decompress_base_result_s23``
      - in
-     - Base term of the decompressor image.
+     - Base term of the decompressor image (`CRC terms`_).
    * - ``ctx_crc_columns_request_s23``, ``crc_ctx_columns_result_s24``
      - out, in
      - Column helper request and its registered result.
@@ -319,8 +371,9 @@ register at S26 back to a register at S25 or S26.
      - The same row select, the mux of the rows of the packet ahead, one 16-bit add per gap, fit
        or join select, S25 registers.
 
-The CRC compares at S25 are an XOR tree of at most 80 field bits and the base term per CRC bit,
-then a 32-bit compare, in parallel for all twenty candidates. ``pmap_decompress_prepare`` runs at
+The context term at S24 is an XOR tree of 96 registered bits and their registered columns. The CRC
+compares at S25 are an XOR tree of at most 80 field bits and the base term per CRC bit, then a 32-bit
+compare, in parallel for all twenty candidates. ``pmap_decompress_prepare`` runs at
 S23 on packet data only.
 
 Verification
@@ -334,6 +387,8 @@ compressor state are those its windows give, and that the forwarding select is o
 
 ``test-ctx_engine`` (``dv/unit/ctx_engine``) drives 60,000 operations per seed on six context IDs,
 two in the stash, with random stalls, and compares every result, control field and state write with
-sequential models written from the specification, with the CRC computed bit by bit. A second phase of
+sequential models written from the specification, with the CRC computed bit by bit over the
+specification's image. The testbench forms the base term the same way and models the column helper
+from single-bit CRCs. A second phase of
 4,000 operations then switches to formats that send SN whole and drives sequence jumps that invert
 the window ordering, so the whole-width rule is exercised on its own.

@@ -9,36 +9,39 @@ module pmap_crc_columns
     output crc_columns_result_t        columns_requester_result
 );
 
-  localparam int unsigned INDEX_W = CRC_DISTANCE_W + 1;
+  localparam int unsigned WINDOW_BYTES = 1 << CRC_DISTANCE_W;
 
-  crc_column_row_t    [           CRC_MAX_W-1:0]      rows;
-  crc_value_t         [CRC_COLUMN_REACH_BYTES:0][7:0] window;
-  crc_field_columns_t [   CRC_COLUMN_FIELDS-1:0]      columns;
+  crc_column_row_t    [        CRC_MAX_W-1:0] rows;
+  crc_byte_columns_t  [       WINDOW_BYTES:0] window;
+  crc_field_columns_t [CRC_COLUMN_FIELDS-1:0] columns;
 
-  logic                                               valid_d1;
-  crc_field_columns_t [   CRC_COLUMN_FIELDS-1:0]      columns_d1;
+  logic                                       valid_d1;
+  crc_field_columns_t [CRC_COLUMN_FIELDS-1:0] columns_d1;
+  crc_byte_columns_t  [    CRC_END_BYTES-1:0] end_columns_d1;
 
   assign rows = constgen_columns_constants[requester_columns_request.bank]
       .columns[requester_columns_request.select];
 
   // columns of the last bytes of the aligned image by distance, zero past the reach
-  for (genvar distance = 0; distance < CRC_COLUMN_REACH_BYTES; distance++) begin : g_distance
+  for (genvar distance = 0; distance <= WINDOW_BYTES; distance++) begin : g_distance
     for (genvar bit_index = 0; bit_index < 8; bit_index++) begin : g_bit
       for (genvar row = 0; row < CRC_MAX_W; row++) begin : g_row
-        assign window[distance][bit_index][row] =
-            rows[row][8*(CRC_IMAGE_BYTES-1-distance)+bit_index];
+        if (distance < CRC_COLUMN_REACH_BYTES) begin : g_reach
+          assign window[distance][bit_index][row] =
+              rows[row][8*(CRC_IMAGE_BYTES-1-distance)+bit_index];
+        end else begin : g_beyond
+          assign window[distance][bit_index][row] = 1'b0;
+        end
       end
     end
   end
 
-  assign window[CRC_COLUMN_REACH_BYTES] = '0;
-
   // field bits 7:0 lie at the requested distance, bits 15:8 one byte further back
   for (genvar field = 0; field < CRC_COLUMN_FIELDS; field++) begin : g_field
-    logic [INDEX_W-1:0] low_byte;
+    crc_distance_t low_byte;
 
-    assign low_byte = INDEX_W'(requester_columns_request.distance[field]);
-    assign columns[field] = crc_field_columns_t'({window[low_byte+1'b1], window[low_byte]});
+    assign low_byte = requester_columns_request.distance[field];
+    assign columns[field] = crc_field_columns_t'({window[{1'b0, low_byte}+1'b1], window[low_byte]});
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -51,11 +54,13 @@ module pmap_crc_columns
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      columns_d1 <= columns;
+      columns_d1     <= columns;
+      end_columns_d1 <= window[CRC_END_BYTES-1:0];
     end
   end
 
-  assign columns_requester_result.valid   = valid_d1;
-  assign columns_requester_result.columns = columns_d1;
+  assign columns_requester_result.valid       = valid_d1;
+  assign columns_requester_result.columns     = columns_d1;
+  assign columns_requester_result.end_columns = end_columns_d1;
 
 endmodule

@@ -27,12 +27,13 @@ package pmap_crc_pkg;
   localparam int unsigned CRC_PARTIAL_BITS = 64;
   localparam int unsigned CRC_PARTIALS = CRC_IMAGE_W / CRC_PARTIAL_BITS;
 
-  // column helper
+  // column helper; the last twelve bytes of every image sit at fixed distances
   localparam int unsigned CRC_FIELD_W = 16;
   localparam int unsigned CRC_COLUMN_FIELDS = 5;
-  localparam int unsigned CRC_COLUMN_REACH_BYTES = 16;
+  localparam int unsigned CRC_COLUMN_REACH_BYTES = 24;
   localparam int unsigned CRC_DISTANCE_W = $clog2(CRC_COLUMN_REACH_BYTES);
   localparam int unsigned CRC_COLUMN_STAGES = 1;
+  localparam int unsigned CRC_END_BYTES = 12;
 
   typedef enum logic [CRC_SELECT_W-1:0] {
     CRC_SELECT_3  = 2'd0,
@@ -80,10 +81,12 @@ package pmap_crc_pkg;
   } crc_columns_request_t;
 
   typedef crc_value_t [CRC_FIELD_W-1:0] crc_field_columns_t;
+  typedef crc_value_t [7:0] crc_byte_columns_t;
 
   typedef struct packed {
     logic                                       valid;
     crc_field_columns_t [CRC_COLUMN_FIELDS-1:0] columns;
+    crc_byte_columns_t [CRC_END_BYTES-1:0]      end_columns;
   } crc_columns_result_t;
 
   // constant store of one bank; a column row holds one CRC bit over the aligned image

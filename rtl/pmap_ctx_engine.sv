@@ -42,7 +42,7 @@ module pmap_ctx_engine
   localparam int unsigned KEY_KIND_LSB = 21;
   localparam int unsigned KEY_IPV6_BIT = 23;
   localparam int unsigned KEY_PROFILE_LSB = 16;
-  localparam int unsigned TAIL_FIELD_BYTES = 2;
+  localparam int unsigned LENGTH_BYTES = 2;
 
   // s19: the operation as the engine sees it
   decomp_fields_t [CTX_WRITE_STAGE:FIELDS_FIRST] fields_stage;
@@ -90,14 +90,14 @@ module pmap_ctx_engine
   end
 
   // stage registers
-  ctx_slots_t                                   slot;
-  ctx_slot_t                                    slot_s24_next;
-  pkt_ctrl_t  [CTX_WRITE_STAGE:CTX_FIRST_STAGE] ctrl_stage;
-  pkt_ctrl_t                                    ctrl_s24_next;
-  phv_t       [CTX_WRITE_STAGE:CTX_FIRST_STAGE] phv_stage;
-  ctx_key_t   [CTX_WRITE_STAGE:CTX_FIRST_STAGE] key_stage;
-  logic       [CTX_LAST_STAGE-1:CTX_LOOP_STAGE] flag_after_stage;
-  logic                                         flag_after_s23;
+  ctx_slots_t                                     slot;
+  ctx_slot_t                                      slot_s24_next;
+  pkt_ctrl_t    [CTX_WRITE_STAGE:CTX_FIRST_STAGE] ctrl_stage;
+  pkt_ctrl_t                                      ctrl_s24_next;
+  phv_t         [CTX_WRITE_STAGE:CTX_FIRST_STAGE] phv_stage;
+  ctx_key_t     [CTX_WRITE_STAGE:CTX_FIRST_STAGE] key_stage;
+  ctx_dynamic_t [CTX_LAST_STAGE-1:CTX_LOOP_STAGE] dynamic_after_stage;
+  ctx_dynamic_t                                   dynamic_after_s23;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,9 +133,9 @@ module pmap_ctx_engine
         phv_stage[stage] <= phv_stage[stage-1];
         key_stage[stage] <= key_stage[stage-1];
       end
-      flag_after_stage[CTX_LOOP_STAGE] <= flag_after_s23;
+      dynamic_after_stage[CTX_LOOP_STAGE] <= dynamic_after_s23;
       for (int unsigned stage = CTX_LOOP_STAGE + 1; stage < CTX_LAST_STAGE; stage++) begin
-        flag_after_stage[stage] <= flag_after_stage[stage-1];
+        dynamic_after_stage[stage] <= dynamic_after_stage[stage-1];
       end
     end
   end
@@ -236,35 +236,35 @@ module pmap_ctx_engine
     end
   end
 
-  // s23: a compression packet outside its profile has no preparation and takes no state;
-  // the UDP checksum flag of a decompression context, which only an IR, an
-  // IR-DYN that passes or an insert changes
+  // s23: the dynamic fields of a decompression context, which only an IR, an IR-DYN that
+  // passes or an insert changes; a compression packet outside its profile has no
+  // preparation and takes no state
   decomp_fields_t fields_s23;
   logic           dyn_pass_s23;
-  logic           flag_before_s23;
+  ctx_dynamic_t   dynamic_before_s23;
   logic           format_drop_s23;
   logic           prep_missing_s23;
 
   assign fields_s23 = fields_stage[CTX_DATA_STAGE];
 
   always_comb begin
-    flag_before_s23 = word_s23[CTX_CHECKSUM_BIT];
+    dynamic_before_s23 = decomp_dynamic(word_s23);
     for (int unsigned depth = MATCH_DEPTH; depth > 0; depth--) begin
       if (match_s23[depth-1]) begin
-        flag_before_s23 = flag_after_stage[CTX_LOOP_STAGE+depth-1];
+        dynamic_before_s23 = dynamic_after_stage[CTX_LOOP_STAGE+depth-1];
       end
     end
     case (slot_s23.op)
-      CTX_OP_DECOMP_IR: flag_after_s23 = fields_s23.dynamic.checksum_present;
+      CTX_OP_DECOMP_IR: dynamic_after_s23 = sent_dynamic(fields_s23.dynamic);
       CTX_OP_DECOMP_DYN:
-      flag_after_s23 = dyn_pass_s23 ? fields_s23.dynamic.checksum_present : flag_before_s23;
-      CTX_OP_INSERT: flag_after_s23 = 1'b0;
+      dynamic_after_s23 = dyn_pass_s23 ? sent_dynamic(fields_s23.dynamic) : dynamic_before_s23;
+      CTX_OP_INSERT: dynamic_after_s23 = '0;
       CTX_OP_IDLE, CTX_OP_COMPRESS, CTX_OP_DECOMP_COMP, CTX_OP_READOUT:
-      flag_after_s23 = flag_before_s23;
-      default: flag_after_s23 = flag_before_s23;
+      dynamic_after_s23 = dynamic_before_s23;
+      default: dynamic_after_s23 = dynamic_before_s23;
     endcase
     format_drop_s23 = (slot_s23.op == CTX_OP_DECOMP_COMP) && fields_s23.checksum_end_error &&
-        flag_before_s23;
+        dynamic_before_s23.checksum_present;
     prep_missing_s23 = (slot_s23.op == CTX_OP_COMPRESS) && !compress_ctx_prep_s23.valid;
 
     slot_s24_next = slot_s23;
@@ -290,18 +290,33 @@ module pmap_ctx_engine
     ctx_crc_columns_request_s23.valid = slot_s23.op == CTX_OP_DECOMP_COMP;
     ctx_crc_columns_request_s23.bank = slot_s23.bank;
     ctx_crc_columns_request_s23.select = crc_select_e'(fields_s23.crc_index);
-    tail = crc_distance_t'((fields_s23.carries_length ? TAIL_FIELD_BYTES : 0) +
-                           (flag_before_s23 ? TAIL_FIELD_BYTES : 0));
+    tail = crc_distance_t'(CRC_END_BYTES + (fields_s23.carries_length ? LENGTH_BYTES : 0));
     if (fields_s23.carries_ts) begin
       ctx_crc_columns_request_s23.distance[CTX_COLUMN_TS_LOW]  = tail;
-      ctx_crc_columns_request_s23.distance[CTX_COLUMN_TS_HIGH] = tail + 3'd2;
-      ctx_crc_columns_request_s23.distance[CTX_COLUMN_DID]     = tail + 3'd4;
-      ctx_crc_columns_request_s23.distance[CTX_COLUMN_DTS]     = tail + 3'd6;
-      ctx_crc_columns_request_s23.distance[CTX_COLUMN_SN]      = tail + 4'd8;
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_TS_HIGH] = tail + 5'd2;
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_DID]     = tail + 5'd4;
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_DTS]     = tail + 5'd6;
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_SN]      = tail + 5'd8;
     end else begin
       ctx_crc_columns_request_s23.distance[CTX_COLUMN_DID] = tail;
-      ctx_crc_columns_request_s23.distance[CTX_COLUMN_DTS] = tail + 3'd2;
-      ctx_crc_columns_request_s23.distance[CTX_COLUMN_SN]  = tail + 3'd4;
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_DTS] = tail + 5'd2;
+      ctx_crc_columns_request_s23.distance[CTX_COLUMN_SN]  = tail + 5'd4;
+    end
+  end
+
+  // s23: the context's part of a compressed packet's image, by the key's kind
+  ctx_image_end_t image_end_s23;
+  ctx_image_end_t image_end_s24;
+
+  assign image_end_s23 = image_end(
+      dynamic_before_s23,
+      fields_s23.udp_checksum,
+      decomp_kind_e'(key_stage[CTX_DATA_STAGE][KEY_KIND_LSB+:2])
+  );
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      image_end_s24 <= image_end_s23;
     end
   end
 
@@ -379,6 +394,7 @@ module pmap_ctx_engine
       .engine_decomp_fields_s25      (fields_stage[CTX_WRITE_STAGE]),
       .crc_ctx_columns_result_s24    (crc_ctx_columns_result_s24),
       .engine_decomp_base_s24        (base_word_s24),
+      .engine_decomp_image_end_s24   (image_end_s24),
       .crc_decompress_base_result_s23(crc_decompress_base_result_s23),
       .decomp_engine_dyn_pass_s23    (dyn_pass_s23),
       .decomp_engine_final_s25       (decomp_engine_final_s25),

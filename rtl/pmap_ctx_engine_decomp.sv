@@ -21,6 +21,7 @@ module pmap_ctx_engine_decomp
     input  crc_columns_result_t                     crc_ctx_columns_result_s24,
     /* verilator lint_on UNUSEDSIGNAL */
     input  ctx_word_t                               engine_decomp_base_s24,
+    input  ctx_image_end_t                          engine_decomp_image_end_s24,
     // the base term arrives with every slot
     /* verilator lint_off UNUSEDSIGNAL */
     input  crc_result_t                             crc_decompress_base_result_s23,
@@ -149,6 +150,20 @@ module pmap_ctx_engine_decomp
     end
   end
 
+  // s24: the context's part of the image, folded into the base term before the compares
+  crc_value_t context_term_s24;
+
+  always_comb begin
+    context_term_s24 = '0;
+    for (int unsigned distance = 0; distance < CRC_END_BYTES; distance++) begin
+      for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
+        if (engine_decomp_image_end_s24[distance][bit_index]) begin
+          context_term_s24 ^= crc_ctx_columns_result_s24.end_columns[distance][bit_index];
+        end
+      end
+    end
+  end
+
   // s24: twenty decodes
   candidate_set_t [CTX_DECOMP_ROWS-1:0] candidate_s24;
   moved_set_t     [CTX_DECOMP_ROWS-1:0] moved_s24;
@@ -193,7 +208,7 @@ module pmap_ctx_engine_decomp
       sent_s25          <= sent_row(engine_decomp_fields_s24);
       failure_limit_s25 <= failure_limit_s24;
       columns_s25       <= crc_ctx_columns_result_s24.columns;
-      base_s25          <= base_s24;
+      base_s25          <= base_s24 ^ context_term_s24;
       dyn_pass_s25      <= dyn_pass_s24;
     end
   end

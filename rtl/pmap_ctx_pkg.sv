@@ -2,6 +2,7 @@ package pmap_ctx_pkg;
 
   import pmap_pkg::*;
   import pmap_decompress_pkg::*;
+  import pmap_crc_pkg::CRC_END_BYTES;
 
   // stages of the engine
   localparam int unsigned CTX_FIRST_STAGE = 20;
@@ -18,7 +19,6 @@ package pmap_ctx_pkg;
   localparam int unsigned CTX_REPEAT_W = 5;
   localparam int unsigned CTX_FAILURE_W = 4;
   localparam int unsigned CTX_STASH_FLAG_BIT = CTX_ID_W - 1;
-  localparam int unsigned CTX_CHECKSUM_BIT = 24;
 
   // speculation rows
   localparam int unsigned CTX_DECOMP_ROWS = 5;
@@ -162,6 +162,21 @@ package pmap_ctx_pkg;
     logic [7:0]   tos;
     logic [7:0]   ttl;
   } ctx_decomp_row_t;
+
+  // dynamic fields of a decompressor context, resolved before the loop
+  typedef struct packed {
+    logic        df;
+    logic        padding;
+    logic        checksum_present;
+    logic [6:0]  payload_type;
+    logic [31:0] residue;
+    ctx_value_t  stride;
+    logic [7:0]  tos;
+    logic [7:0]  ttl;
+  } ctx_dynamic_t;
+
+  // last bytes of a CRC image, indexed by distance from its end
+  typedef logic [CRC_END_BYTES-1:0][7:0] ctx_image_end_t;
 
   // a final state as it is forwarded from S26 to S28
   typedef struct packed {
@@ -392,6 +407,53 @@ package pmap_ctx_pkg;
     return row;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ctx_dynamic_t decomp_dynamic(input ctx_word_t word);
+    ctx_dynamic_t dynamic;
+    dynamic.df               = word[22];
+    dynamic.padding          = word[23];
+    dynamic.checksum_present = word[24];
+    dynamic.payload_type     = word[31:25];
+    dynamic.residue          = word[192+:32];
+    dynamic.stride           = word[224+:16];
+    dynamic.tos              = word[240+:8];
+    dynamic.ttl              = word[248+:8];
+    return dynamic;
+  endfunction
+
+  function automatic ctx_dynamic_t sent_dynamic(input decomp_dynamic_t sent);
+    ctx_dynamic_t dynamic;
+    dynamic.df               = sent.df;
+    dynamic.padding          = sent.padding;
+    dynamic.checksum_present = sent.checksum_present;
+    dynamic.payload_type     = sent.payload_type;
+    dynamic.residue          = sent.residue;
+    dynamic.stride           = sent.stride;
+    dynamic.tos              = sent.tos;
+    dynamic.ttl              = sent.ttl;
+    return dynamic;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // UDP checksum and dynamic tail of an image; residue, stride and payload type only for
+  // UDP-RTP, the checksum only for UDP kinds with the flag set
+  function automatic ctx_image_end_t image_end(
+      input ctx_dynamic_t dynamic, input logic [15:0] udp_checksum, input decomp_kind_e kind);
+    ctx_image_end_t bytes;
+    logic           rtp;
+    logic           checksum;
+    rtp = kind == KIND_RTP;
+    checksum = dynamic.checksum_present && ((kind == KIND_UDP) || (kind == KIND_RTP));
+    bytes[0] = {5'd0, dynamic.padding, dynamic.checksum_present, dynamic.df};
+    bytes[1] = dynamic.ttl;
+    bytes[2] = dynamic.tos;
+    bytes[3] = rtp ? {1'b0, dynamic.payload_type} : '0;
+    {bytes[5], bytes[4]} = rtp ? dynamic.stride : '0;
+    {bytes[9], bytes[8], bytes[7], bytes[6]} = rtp ? dynamic.residue : '0;
+    {bytes[11], bytes[10]} = checksum ? udp_checksum : '0;
+    return bytes;
+  endfunction
 
   // failure of every candidate
   function automatic ctx_decomp_ctrl_t failed(input ctx_decomp_ctrl_t control,

@@ -79,6 +79,8 @@ module pmap_crc_tb;
     int                              fields;
     crc_distance_t                   distance     [CRC_COLUMN_FIELDS];
     logic          [CRC_FIELD_W-1:0] field_value  [CRC_COLUMN_FIELDS];
+    bit                              end_zeroed;
+    logic          [            7:0] end_value    [    CRC_END_BYTES];
     crc_value_t                      columns_term;
     longint                          accepted_at;
   endclass
@@ -99,6 +101,7 @@ module pmap_crc_tb;
   int       checked           [     LANES];
   int       field_checks;
   int       fields_zeroed;
+  int       end_checks;
   longint   cycle;
   longint   enabled_cycles;
   int       valid_percent;
@@ -197,25 +200,37 @@ module pmap_crc_tb;
     else settings[setting.select].push_back(setting);
   endfunction
 
-  // fields of the base lane's image replaced by zero, each a 16-bit field inside the image
+  // Fields of the base lane's image replaced by zero, each a 16-bit field inside the image, and
+  // in some items the last twelve bytes as well, whose columns the helper always returns.
   function automatic void choose_fields(item_c item, int length);
     bit used[CRC_IMAGE_BYTES];
     int wanted;
     int reach;
+    int nearest;
     for (int index = 0; index < CRC_IMAGE_BYTES; index++) used[index] = 0;
     item.fields = 0;
     for (int field = 0; field < CRC_COLUMN_FIELDS; field++) begin
       item.distance[field] = crc_distance_t'($urandom());
       item.field_value[field] = '0;
     end
+    item.end_zeroed = 0;
+    if ((length >= int'(CRC_END_BYTES)) && ($urandom_range(0, 99) < 40)) begin
+      item.end_zeroed = 1;
+      for (int distance = 0; distance < CRC_END_BYTES; distance++) begin
+        item.end_value[distance] = item.image[8*(length-1-distance)+:8];
+        item.image[8*(length-1-distance)+:8] = '0;
+        used[length-1-distance] = 1;
+      end
+    end
+    nearest = item.end_zeroed ? CRC_END_BYTES : 0;
     reach = (length - 2 < int'(CRC_COLUMN_REACH_BYTES) - 2) ? length - 2 :
         int'(CRC_COLUMN_REACH_BYTES) - 2;
-    if ((reach < 0) || ($urandom_range(0, 99) < 30)) return;
+    if ((reach < nearest) || ($urandom_range(0, 99) < 30)) return;
     wanted = $urandom_range(1, CRC_COLUMN_FIELDS);
     for (int attempt = 0; (attempt < FIELD_TRIES) && (item.fields < wanted); attempt++) begin
       int distance;
       int low_byte;
-      distance = $urandom_range(0, reach);
+      distance = $urandom_range(nearest, reach);
       low_byte = length - 1 - distance;
       if (used[low_byte] || used[low_byte-1]) continue;
       used[low_byte] = 1;
@@ -237,6 +252,7 @@ module pmap_crc_tb;
     item.image = vectors[vector].image;
     item.columns_term = '0;
     item.fields = 0;
+    item.end_zeroed = 0;
     for (int field = 0; field < CRC_COLUMN_FIELDS; field++) begin
       item.distance[field] = '0;
       item.field_value[field] = '0;
@@ -311,13 +327,19 @@ module pmap_crc_tb;
     return request;
   endfunction
 
-  function automatic crc_value_t columns_term(item_c item,
-                                              crc_field_columns_t [CRC_COLUMN_FIELDS-1:0] columns);
+  function automatic crc_value_t columns_term(item_c item, crc_columns_result_t result);
     crc_value_t term;
     term = '0;
     for (int field = 0; field < item.fields; field++) begin
       for (int field_bit = 0; field_bit < CRC_FIELD_W; field_bit++) begin
-        if (item.field_value[field][field_bit]) term ^= columns[field][field_bit];
+        if (item.field_value[field][field_bit]) term ^= result.columns[field][field_bit];
+      end
+    end
+    if (item.end_zeroed) begin
+      for (int distance = 0; distance < CRC_END_BYTES; distance++) begin
+        for (int bit_index = 0; bit_index < 8; bit_index++) begin
+          if (item.end_value[distance][bit_index]) term ^= result.end_columns[distance][bit_index];
+        end
       end
     end
     return term;
@@ -340,8 +362,9 @@ module pmap_crc_tb;
           if (!columns_result.valid) begin
             report_error("column result not valid one enabled cycle after its request");
           end
-          columns_waiting.columns_term = columns_term(columns_waiting, columns_result.columns);
+          columns_waiting.columns_term = columns_term(columns_waiting, columns_result);
           field_checks += columns_waiting.fields;
+          if (columns_waiting.end_zeroed) end_checks++;
           columns_waiting = null;
         end
 
@@ -641,16 +664,18 @@ module pmap_crc_tb;
       if (checked[lane] == 0) report_error($sformatf("%s lane checked nothing", lane_names[lane]));
     end
     if (field_checks == 0) report_error("no column helper checks");
+    if (end_checks == 0) report_error("no checks of the image end columns");
 
     if (errors == 0) begin
       summary = $sformatf(
-          "seed=%0d vectors=%0d checked=%0d/%0d/%0d fields=%0d",
+          "seed=%0d vectors=%0d checked=%0d/%0d/%0d fields=%0d ends=%0d",
           seed,
           vectors.size(),
           checked[0],
           checked[1],
           checked[2],
-          field_checks
+          field_checks,
+          end_checks
       );
       summary = {
         summary, $sformatf(" generations=%0d generate_cycles=%0d", generate_runs, generate_cycles)

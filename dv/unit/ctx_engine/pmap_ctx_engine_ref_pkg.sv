@@ -11,6 +11,7 @@ package pmap_ctx_engine_ref_pkg;
   localparam int TYPE_IR_DYN = 1;
   localparam int TYPE_IR = 2;
 
+  localparam int PROFILE_UDP = 1;
   localparam int PROFILE_RTP = 2;
   localparam int MASK16 = 32'h0000_FFFF;
 
@@ -28,7 +29,8 @@ package pmap_ctx_engine_ref_pkg;
 
   localparam int FORMAT_COUNT = 16;
   localparam int IMAGE_BYTES = 72;
-  localparam int COLUMN_REACH = 18;
+  localparam int COLUMN_REACH = 32;
+  localparam int END_BYTES = 12;
   localparam int PREFIX_MAX = 48;
 
   typedef logic [255:0] word_t;
@@ -665,33 +667,133 @@ package pmap_ctx_engine_ref_pkg;
     candidate_t winner;
   } decomp_outcome_t;
 
-  // the image of a compressed packet for one set of values
-  function automatic byte_q comp_image(decomp_packet_t packet, candidate_t values, bit flag,
-                                       int ip_length, int udp_checksum);
+  // dynamic fields at the end of every image
+  typedef struct {
+    bit          df;
+    bit          padding;
+    bit          checksum_present;
+    int          payload_type;
+    logic [31:0] residue;
+    int          stride;
+    int          tos;
+    int          ttl;
+  } dynamic_t;
+
+  function automatic dynamic_t state_dynamic(decomp_state_t state);
+    dynamic_t dynamic;
+    dynamic.df = state.df;
+    dynamic.padding = state.padding;
+    dynamic.checksum_present = state.checksum_present;
+    dynamic.payload_type = state.payload_type;
+    dynamic.residue = state.residue;
+    dynamic.stride = state.stride;
+    dynamic.tos = state.tos;
+    dynamic.ttl = state.ttl;
+    return dynamic;
+  endfunction
+
+  function automatic dynamic_t packet_dynamic(decomp_packet_t packet);
+    dynamic_t dynamic;
+    dynamic.df = packet.df;
+    dynamic.padding = packet.padding;
+    dynamic.checksum_present = packet.checksum_present;
+    dynamic.payload_type = packet.payload_type;
+    dynamic.residue = packet.residue;
+    dynamic.stride = packet.stride;
+    dynamic.tos = packet.tos;
+    dynamic.ttl = packet.ttl;
+    return dynamic;
+  endfunction
+
+  function automatic dynamic_t zero_dynamic();
+    dynamic_t dynamic;
+    dynamic.df = 0;
+    dynamic.padding = 0;
+    dynamic.checksum_present = 0;
+    dynamic.payload_type = 0;
+    dynamic.residue = '0;
+    dynamic.stride = 0;
+    dynamic.tos = 0;
+    dynamic.ttl = 0;
+    return dynamic;
+  endfunction
+
+  function automatic void push16(ref byte_q image, input int value);
+    image.push_back(8'(value >> 8));
+    image.push_back(8'(value));
+  endfunction
+
+  // An image from its fields in the specification's order. The UDP checksum is zero when the
+  // flag is clear or for IP-only, and residue, stride and payload type are zero except for
+  // UDP-RTP. A base term passes all_zero to clear every field the context or candidate gives.
+  function automatic byte_q image_of(decomp_packet_t packet, int kind, candidate_t values,
+                                     bit carries_ts, bit carries_length, int ip_length,
+                                     int udp_checksum, dynamic_t dynamic, bit all_zero);
     byte_q image;
+    bit    rtp;
+    bit    checksum;
+    rtp = kind == PROFILE_RTP;
+    checksum = dynamic.checksum_present && ((kind == PROFILE_UDP) || rtp) && !all_zero;
     for (int index = 0; index < packet.prefix_length; index++)
     image.push_back(packet.prefix[index]);
-    image.push_back(8'(values.sn >> 8));
-    image.push_back(8'(values.sn));
-    image.push_back(8'(values.dts >> 8));
-    image.push_back(8'(values.dts));
-    image.push_back(8'(values.did >> 8));
-    image.push_back(8'(values.did));
-    if (packet.k_ts != 0) begin
-      image.push_back(values.ts_scaled[31:24]);
-      image.push_back(values.ts_scaled[23:16]);
-      image.push_back(values.ts_scaled[15:8]);
-      image.push_back(values.ts_scaled[7:0]);
+    push16(image, all_zero ? 0 : values.sn);
+    push16(image, all_zero ? 0 : values.dts);
+    push16(image, all_zero ? 0 : values.did);
+    if (carries_ts) begin
+      push16(image, all_zero ? 0 : int'(values.ts_scaled[31:16]));
+      push16(image, all_zero ? 0 : int'(values.ts_scaled[15:0]));
     end
-    if (packet.carries_length) begin
-      image.push_back(8'(ip_length >> 8));
-      image.push_back(8'(ip_length));
+    if (carries_length) push16(image, ip_length);
+    push16(image, checksum ? udp_checksum : 0);
+    if (all_zero) dynamic = zero_dynamic();
+    if (rtp) begin
+      push16(image, int'(dynamic.residue[31:16]));
+      push16(image, int'(dynamic.residue[15:0]));
+      push16(image, dynamic.stride);
+      image.push_back(8'(dynamic.payload_type));
+    end else begin
+      for (int index = 0; index < 7; index++) image.push_back(8'h00);
     end
-    if (flag) begin
-      image.push_back(8'(udp_checksum >> 8));
-      image.push_back(8'(udp_checksum));
-    end
+    image.push_back(8'(dynamic.tos));
+    image.push_back(8'(dynamic.ttl));
+    image.push_back({5'd0, dynamic.padding, dynamic.checksum_present, dynamic.df});
     return image;
+  endfunction
+
+  // the image of a compressed packet for one set of values on a context
+  function automatic byte_q comp_image(decomp_packet_t packet, int kind, candidate_t values,
+                                       decomp_state_t held, int ip_length, int udp_checksum);
+    return image_of(
+        packet,
+        kind,
+        values,
+        packet.k_ts != 0,
+        packet.carries_length,
+        ip_length,
+        udp_checksum,
+        state_dynamic(
+            held
+        ),
+        0
+    );
+  endfunction
+
+  // the base term's image: SN, DTS, DID, TS_scaled, UDP checksum and the tail cleared
+  function automatic byte_q base_image(decomp_packet_t packet, int kind, int ip_length);
+    candidate_t none;
+    none = '{0, '0, 0, 0};
+    return image_of(
+        packet, kind, none, packet.k_ts != 0, packet.carries_length, ip_length, 0, zero_dynamic(), 1
+    );
+  endfunction
+
+  // the whole image of an IR or IR-DYN from its own fields
+  function automatic byte_q sent_image(decomp_packet_t packet, int ip_length, int udp_checksum);
+    candidate_t values;
+    values = '{packet.sn, packet.ts_scaled, packet.dts, packet.did};
+    return image_of(
+        packet, packet.kind, values, 1, 1, ip_length, udp_checksum, packet_dynamic(packet), 0
+    );
   endfunction
 
   function automatic logic [31:0] ts_from_sn(int sn, int dts, logic [31:0] reference);
@@ -839,10 +941,7 @@ package pmap_ctx_engine_ref_pkg;
         for (int index = 0; index < 4; index++) begin
           logic [31:0] value;
           value = crc_compute(
-              setting,
-              comp_image(
-                  packet, set[index], held.checksum_present, ip_length, udp_checksum)
-          );
+              setting, comp_image(packet, key_kind, set[index], held, ip_length, udp_checksum));
           if ((value & mask) == (packet.crc & mask)) begin
             outcome.outcome = OUTCOME_PASS + index;
             outcome.rebuild = 1;

@@ -249,7 +249,8 @@ module pmap_ctx_engine_tb;
     end
   endfunction
 
-  // the column helper: a registered lookup of the columns of five 16-bit fields
+  // the column helper: a registered lookup of the columns of five 16-bit fields and of the
+  // last twelve image bytes
   function automatic crc_columns_result_t columns_of(crc_columns_request_t request);
     crc_columns_result_t result;
     result.valid = request.valid;
@@ -259,6 +260,12 @@ module pmap_ctx_engine_tb;
         distance = int'(request.distance[field]) + field_bit / 8;
         result.columns[field][field_bit] = (distance < CRC_COLUMN_REACH_BYTES) ?
             column_table[request.bank][request.select][distance][field_bit%8] : '0;
+      end
+    end
+    for (int distance = 0; distance < END_BYTES; distance++) begin
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        result.end_columns[distance][bit_index] =
+            column_table[request.bank][request.select][distance][bit_index];
       end
     end
     return result;
@@ -771,25 +778,25 @@ module pmap_ctx_engine_tb;
       udp_checksum = pick(0, 65535);
       setting = crc_configs[slot.ctrl.bank][packet.crc_index];
       packet.crc = crc_compute(
-          setting, comp_image(packet, truth, held.checksum_present, ip_length, udp_checksum));
+          setting, comp_image(packet, contexts[pool].kind, truth, held, ip_length, udp_checksum));
       if (scenario >= 92) packet.crc ^= 32'(pick(1, 255));
-      slot.base = crc_compute(
-          setting,
-          comp_image(
-              packet, '{0, '0, 0, 0}, held.checksum_present, ip_length, udp_checksum)
-      );
+      slot.base = crc_compute(setting, base_image(packet, contexts[pool].kind, ip_length));
       slot.fields = unpacked(packet, format_index);
       slot.fields.ip_length = 16'(ip_length);
       slot.fields.udp_checksum = 16'(udp_checksum);
       slot.op = CTX_OP_DECOMP_COMP;
     end else begin
-      byte_q image;
       if (!learned) begin
         contexts[pool].sn = (contexts[pool].sn + pick(1, 300)) & MASK16;
         contexts[pool].ts += 32'(pick(0, 5000));
         contexts[pool].ip_id = pick(0, 65535);
         if (chance(30)) contexts[pool].checksum_present = !contexts[pool].checksum_present;
         if (chance(20)) contexts[pool].tos = pick(0, 255);
+        if (chance(10)) contexts[pool].ttl = pick(0, 255);
+        if (chance(10)) contexts[pool].df = !contexts[pool].df;
+        if (chance(10)) contexts[pool].padding = !contexts[pool].padding;
+        if (chance(10)) contexts[pool].payload_type = pick(0, 127);
+        if (chance(10)) contexts[pool].residue = $urandom();
         if (chance(10)) contexts[pool].stride = pick(0, 65535);
       end
       sent_fields(packet, pool, packet_type);
@@ -797,18 +804,18 @@ module pmap_ctx_engine_tb;
         packet.kind = pick(0, 2);
         packet.ipv6 = !packet.ipv6;
       end
-      for (int index = 0; index < packet.prefix_length; index++)
-      image.push_back(packet.prefix[index]);
+      ip_length = pick(0, 65535);
+      udp_checksum = pick(0, 65535);
       setting = crc_configs[slot.ctrl.bank][packet.crc_index];
-      slot.base = crc_compute(setting, image);
+      slot.base = crc_compute(setting, sent_image(packet, ip_length, udp_checksum));
       packet.crc = slot.base;
       if ((packet_type == TYPE_IR_DYN) && chance(15)) packet.crc ^= 32'(pick(1, 255));
       dyn_crc_ok = (packet.crc & width_mask(crc_width(packet.crc_index))) ==
           (slot.base & width_mask(crc_width(packet.crc_index)));
       slot.fields = unpacked(packet, format_index);
+      slot.fields.ip_length = 16'(ip_length);
+      slot.fields.udp_checksum = 16'(udp_checksum);
       slot.op = (packet_type == TYPE_IR) ? CTX_OP_DECOMP_IR : CTX_OP_DECOMP_DYN;
-      ip_length = 0;
-      udp_checksum = 0;
       // an IR rewrites the key word with its own kind and version
       if (packet_type == TYPE_IR) begin
         contexts[pool].kind = packet.kind;
