@@ -90,8 +90,14 @@ module pmap_deparser
       comp_masked[index] = (7'(index) < edit.comp_length) ? edit.comp_bytes[8*index+:8] : '0;
     end
 
-    // a rebuilt header states the frame length through the IP length field
-    expected_full = EXPECTED_W'(phv.comp_offset) + EXPECTED_W'(phv.ip.length);
+    // A rebuilt header states the egress frame length through its IP length field. A compressed
+    // one is checked on the ingress frame, which differs from the egress frame by the edit.
+    if (edit.kind == EDIT_COMPRESSED) begin
+      expected_full = EXPECTED_W'(phv.ip_offset) + EXPECTED_W'(phv.ip.length) +
+          EXPECTED_W'(edit.comp_length) - EXPECTED_W'(replace_end - replace_start);
+    end else begin
+      expected_full = EXPECTED_W'(phv.comp_offset) + EXPECTED_W'(phv.ip.length);
+    end
     if (phv.ip.version6) begin
       expected_full = expected_full + EXPECTED_W'(IPV6_FIXED_BYTES);
     end
@@ -100,7 +106,8 @@ module pmap_deparser
     side_next.tag = ctrl.tag;
     side_next.drop = ctrl.drop;
     side_next.pbuf_start = ctrl.pbuf_start;
-    side_next.check_length = (edit.kind == EDIT_REBUILD) && phv.ip_valid;
+    side_next.check_length = ((edit.kind == EDIT_REBUILD) || (edit.kind == EDIT_COMPRESSED)) &&
+        phv.ip_valid;
     side_next.expected_length = (expected_full > EXPECTED_W'({FRAME_LEN_W{1'b1}})) ?
         '1 : frame_len_t'(expected_full);
     side_next.user.user = ctrl.user;

@@ -252,14 +252,24 @@ module pmap_deparser_tb;
     for (int index = 0; index < int'(slot.expected.new_length); index++) begin
       slot.expected.new_header[8*index+:8] = out[index];
     end
-    slot.expected.check_length = (slot.edit.kind == EDIT_REBUILD) && slot.phv.ip_valid;
-    if ((int'(slot.phv.comp_offset) + int'(slot.phv.ip.length) + (slot.phv.ip.version6 ? 40 : 0)) >
-        int'({FRAME_LEN_W{1'b1}})) begin
-      slot.expected.expected_length = '1;
-    end else begin
-      slot.expected.expected_length = frame_len_t'(int'(slot.phv.comp_offset) +
-                                                  int'(slot.phv.ip.length) +
-                                                  (slot.phv.ip.version6 ? 40 : 0));
+    // the egress frame is checked against the length the header states, moved by the edit for a
+    // compressed header, whose check is on the ingress frame
+    slot.expected.check_length = ((slot.edit.kind == EDIT_REBUILD) ||
+                                  (slot.edit.kind == EDIT_COMPRESSED)) && slot.phv.ip_valid;
+    begin
+      int stated;
+      stated = int'(slot.phv.ip.length) + (slot.phv.ip.version6 ? 40 : 0);
+      if (slot.edit.kind == EDIT_COMPRESSED) begin
+        stated += int'(slot.phv.ip_offset) + int'(slot.edit.comp_length) -
+            (int'(slot.phv.header_length) - int'(slot.phv.ip_offset));
+      end else begin
+        stated += int'(slot.phv.comp_offset);
+      end
+      if ((stated < 0) || (stated > int'({FRAME_LEN_W{1'b1}}))) begin
+        slot.expected.expected_length = '1;
+      end else begin
+        slot.expected.expected_length = frame_len_t'(stated);
+      end
     end
     slot.expected.user.user = slot.ctrl.user;
     slot.expected.user.meta.ctx_id = slot.ctrl.ctx_id;
