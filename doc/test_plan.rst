@@ -46,12 +46,14 @@ Built tests
      - Mixed traffic with random gaps and backpressure on several seeds.
    * - ``test-ingress``, ``test-egress``, ``test-timebase``, ``test-parser``, ``test-classifier``,
        ``test-deparser``, ``test-realigner``, ``test-ctrl``, ``test-regs``, ``test-crc``,
-       ``test-lookup``, ``test-decompress``, ``test-compress``, ``test-ram_1r1w``,
-       ``test-reset_sync``
+       ``test-lookup``, ``test-decompress``, ``test-decompress_image``, ``test-compress``,
+       ``test-ram_1r1w``, ``test-reset_sync``
      - Unit testbenches, each against its own reference. The realigner test runs every shift from
        -127 to +64 bytes and every frame length from 64 to 1,518 bytes. The CRC test checks every
        width against a bitwise model and the 32-bit setting against zlib's ``crc32``. The lookup
-       test checks every decision against a sequential key-table model.
+       test checks every decision against a sequential key-table model. The decompressor image test
+       checks every IR verdict and base term from the real CRC lanes against a bitwise CRC of the
+       specification's image.
    * - ``make formal``, ``test-formal-sva``
      - Constant latency of the pipeline delay, egress ordering and skid bounds, slot frame and
        credits, and the sweep, as unbounded proofs and as bound assertions.

@@ -41,7 +41,7 @@ compress or decompress leaves unchanged.
 | `pmap_lookup` | yes | `test-lookup` | no |
 | `pmap_ctx_engine` | yes | `test-ctx_engine` | no |
 | `pmap_compress` | yes | `test-compress` | no |
-| `pmap_decompress` (unpack, decode, rebuild) | yes | `test-decompress` | no |
+| `pmap_decompress` (unpack, decode, image, rebuild) | yes | `test-decompress`, `test-decompress_image` | no |
 | `pmap_crc` | yes | `test-crc` | constant generator only |
 | `pmap_deparser` | yes | `test-deparser` | yes |
 | `pmap_realigner` | yes | `test-realigner` | yes |
@@ -106,8 +106,6 @@ estimated by their designers with unplaced Yosys and OpenSTA runs at the slow co
   read at S23, so a compressed packet on a context with that flag set would get a base term over the
   wrong image and fail its CRC. The unit test feeds the correct term; the top needs a fix (a base
   lane per flag value, or a change of the CRC image) before the path is connected.
-- `pmap_decompress_rebuild` multiplies the loop's result in the cycle it arrives; it must be
-  registered first when the path is connected.
 - The compressor, decompressor and context engine packages each decode the format table words
   with their own copy of the same function; they move into the shared package when the path is
   connected.
