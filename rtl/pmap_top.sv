@@ -164,6 +164,7 @@ module pmap_top
   // decompressor unpack and crc images
   decomp_fields_t decomp_ctx_fields_s15;
   lookup_decomp_length_t decomp_lookup_length_s15;
+  pkt_ctrl_t decomp_lookup_ctrl_s15;
   logic decomp_lookup_ir_fail_s19;
 
   // lookup results
@@ -435,12 +436,28 @@ module pmap_top
       .decomp_lookup_length_s15(decomp_lookup_length_s15)
   );
 
+  // A decompression flow without a compressed header passes, and a malformed one is dropped,
+  // before the lookup can write a key for it.
+  always_comb begin
+    decomp_lookup_ctrl_s15 = class_lookup_ctrl_s15;
+    if (class_lookup_ctrl_s15.valid && (class_lookup_ctrl_s15.maint_op == MAINT_NONE) &&
+        !class_lookup_ctrl_s15.drop && (class_lookup_ctrl_s15.mode == MODE_DECOMPRESS)) begin
+      if (!decomp_ctx_fields_s15.valid) begin
+        decomp_lookup_ctrl_s15.mode   = MODE_PASS;
+        decomp_lookup_ctrl_s15.reason = REASON_PASS_PROFILE;
+      end else if (decomp_ctx_fields_s15.format_error) begin
+        decomp_lookup_ctrl_s15.drop   = 1'b1;
+        decomp_lookup_ctrl_s15.reason = REASON_DROP_FORMAT;
+      end
+    end
+  end
+
   // decompressor crc images, IR at S16 and base term at S20
   pmap_decompress_image u_decompress_image (
       .clk                            (clk),
       .rst_n                          (rst_n_sync),
       .pipe_en                        (egress_pipe_en[EN_MIDDLE]),
-      .class_lookup_ctrl_s15          (class_lookup_ctrl_s15),
+      .class_lookup_ctrl_s15          (decomp_lookup_ctrl_s15),
       .class_lookup_phv_s15           (class_lookup_phv_s15),
       .decomp_ctx_fields_s15          (decomp_ctx_fields_s15),
       .decompress_crc_ir_request_s16  (decompress_crc_ir_request_s16),
@@ -459,7 +476,7 @@ module pmap_top
       .parser_class_ctrl_s12           (parser_class_ctrl_s12),
       .parser_class_phv_s12            (parser_class_phv_s12),
       .parser_class_maint_s12          (parser_class_maint_s12),
-      .class_lookup_ctrl_s15           (class_lookup_ctrl_s15),
+      .class_lookup_ctrl_s15           (decomp_lookup_ctrl_s15),
       .class_lookup_phv_s15            (class_lookup_phv_s15),
       .class_lookup_maint_s15          (class_lookup_maint_s15),
       .decomp_lookup_length_s15        (decomp_lookup_length_s15),
@@ -530,7 +547,7 @@ module pmap_top
       .ctrl_bank_active            (ctrl_bank_active),
       .ctrl_crc_generate_start     (ctrl_crc_generate_start),
       .parser_class_phv_s12        (parser_class_phv_s12),
-      .class_lookup_ctrl_s15       (class_lookup_ctrl_s15),
+      .class_lookup_ctrl_s15       (decomp_lookup_ctrl_s15),
       .class_lookup_phv_s15        (class_lookup_phv_s15),
       .compress_lookup_fit_s15     (compress_lookup_fit_s15),
       .compress_ctx_prep_s23       (compress_ctx_prep_s23),
