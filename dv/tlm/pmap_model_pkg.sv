@@ -27,6 +27,7 @@ package pmap_model_pkg;
     int unsigned              gap;
     byte unsigned             data        [];
     logic         [TOD_W-1:0] tod_stamp;
+    logic         [TOD_W-1:0] tod_sample;
     string                    case_name;
     int                       case_index;
     int                       serial;
@@ -46,6 +47,7 @@ package pmap_model_pkg;
       case_name = source_case;
       case_index = source_index;
       tod_stamp = '0;
+      tod_sample = '0;
       admit_cycle = -1;
       serial = 0;
       tag = '0;
@@ -107,6 +109,11 @@ package pmap_model_pkg;
     meta_t                         meta;
     byte unsigned                  data               [];
 
+    // context effects, counted at release
+    bit                            learned;
+    bit                            state_written;
+    string                         note;
+
     // the egress frame is data[0 .. new_length) then source bytes from source_skip
     int                            new_length;
     int                            source_skip;
@@ -126,6 +133,9 @@ package pmap_model_pkg;
       this.meta = '0;
       this.new_length = 0;
       this.source_skip = 0;
+      this.learned = 1'b0;
+      this.state_written = 1'b0;
+      this.note = "";
     endfunction
 
     // last source beat an egress beat needs, -1 where it is built from header bytes alone
@@ -157,17 +167,20 @@ package pmap_model_pkg;
     endfunction
 
     function string describe();
+      string text;
       if (!supported) return {"not predicted: ", unsupported_reason};
       if (drop)
-        return $sformatf("drop reason %s (parse %s)", meta.reason.name(), parse_status.name());
-      return $sformatf(
-          "egress %0d bytes mode %s reason %s meta %08h (parse %s)",
-          data.size(),
-          meta.mode.name(),
-          meta.reason.name(),
-          meta,
-          parse_status.name()
-      );
+        text = $sformatf("drop reason %s (parse %s)", meta.reason.name(), parse_status.name());
+      else
+        text = $sformatf(
+            "egress %0d bytes mode %s reason %s meta %08h (parse %s)",
+            data.size(),
+            meta.mode.name(),
+            meta.reason.name(),
+            meta,
+            parse_status.name()
+        );
+      return note == "" ? text : {text, ", ", note};
     endfunction
   endclass
 
@@ -524,6 +537,7 @@ package pmap_model_pkg;
     function void count_release(pmap_expect outcome);
       int port;
       port = outcome.frame.port;
+      if (outcome.learned) port_counter[port][CNT_LEARN]++;
       if (outcome.drop) begin
         port_counter[port][drop_counter(outcome.meta.reason)]++;
         irq_status[IRQ_DROP_BIT] = 1'b1;
@@ -538,12 +552,22 @@ package pmap_model_pkg;
         default: ;
       endcase
       case (outcome.meta.reason)
-        REASON_PASS_NO_ROOM: port_counter[port][CNT_PASS_NO_ROOM]++;
+        REASON_PASS_NO_ROOM: begin
+          port_counter[port][CNT_PASS_NO_ROOM]++;
+          irq_status[IRQ_NO_ROOM_BIT] = 1'b1;
+        end
         REASON_PASS_GROWTH: port_counter[port][CNT_PASS_GROWTH]++;
         REASON_PASS_PROFILE: port_counter[port][CNT_PASS_PROFILE]++;
         REASON_PASS_CONFIG: port_counter[port][CNT_PASS_CONFIG]++;
         default: ;
       endcase
+      if (outcome.meta.mode == MODE_DECOMPRESS)
+        case (outcome.meta.crc_outcome)
+          CRC_REPAIR_WRAP: port_counter[port][CNT_REPAIR_WRAP]++;
+          CRC_REPAIR_PREV: port_counter[port][CNT_REPAIR_PREV]++;
+          CRC_REPAIR_STRIDE: port_counter[port][CNT_REPAIR_STRIDE]++;
+          default: ;
+        endcase
       if (outcome.meta.length_mismatch) begin
         port_counter[port][CNT_LENGTH_MISMATCH]++;
         irq_status[IRQ_LENGTH_MISMATCH_BIT] = 1'b1;

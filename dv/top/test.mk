@@ -39,3 +39,24 @@ test-top: $(TOP_TB_BINARY)
 	@printf '%s\n' $(TOP_TB_RUNS) | tr ':' ' ' | \
 	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) \
 	  $(TOP_TB_BUILD)
+
+# the transaction model alone: CRC check values and a compress then decompress round trip
+TESTS += test-model
+
+MODEL_TB_BUILD := build/verif/model
+MODEL_TB_BINARY := $(MODEL_TB_BUILD)/Vtb_model
+MODEL_SOURCES := dv/tlm/pmap_model_pkg.sv dv/tlm/pmap_model_crc_pkg.sv dv/tlm/pmap_model_fields_pkg.sv \
+  dv/tlm/pmap_model_context_pkg.sv
+MODEL_INCLUDES := $(wildcard dv/tlm/*.svh)
+
+$(MODEL_TB_BINARY): rtl/pmap_pkg.sv $(MODEL_SOURCES) $(MODEL_INCLUDES) $(TOP_TB_DIR)/pmap_top_tb_pkg.sv \
+  dv/tlm/tb_model.sv $(TOP_TB_DIR)/test.mk
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS_TEST) --top-module tb_model --Mdir $(@D) -Idv/tlm rtl/pmap_pkg.sv \
+	  $(MODEL_SOURCES) $(TOP_TB_DIR)/pmap_top_tb_pkg.sv dv/tlm/tb_model.sv > $(@D)/build.log 2>&1 || \
+	  (tail -n 40 $(@D)/build.log; exit 1)
+
+.PHONY: test-model
+test-model: $(MODEL_TB_BINARY)
+	@$(MODEL_TB_BINARY) > $(MODEL_TB_BUILD)/run.log 2>&1; grep -E "^(INFO|ERROR|PASS|FAIL)" $(MODEL_TB_BUILD)/run.log | head -n 40; \
+	  grep -q "^PASS model_roundtrip" $(MODEL_TB_BUILD)/run.log

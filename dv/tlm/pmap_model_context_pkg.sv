@@ -1,0 +1,391 @@
+package pmap_model_context_pkg;
+  // classes share the file, and integer arguments are used in part
+  /* verilator lint_off DECLFILENAME */
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  import pmap_pkg::*;
+  import pmap_model_pkg::*;
+  import pmap_model_crc_pkg::*;
+  import pmap_model_fields_pkg::*;
+
+  typedef struct {
+    bit          is_key;
+    int          index;
+    key_word_t   key;
+    state_word_t state;
+  } undo_t;
+
+  // one decode candidate of a compressed packet
+  typedef struct {
+    bit [15:0] sn;
+    bit [31:0] ts_scaled;
+    bit [15:0] dts;
+    bit [15:0] did;
+    bit [15:0] ip_id;
+  } candidate_t;
+
+  // the packet path with the context table, compressor and decompressor
+  class pmap_context_model extends pmap_model;
+    key_word_t   key_table  [CONTEXTS];
+    state_word_t state_table[CONTEXTS];
+
+    // the sweep as a packet at its lookup sees it; without it no entry ever times out
+    bit          timeouts_modelled;
+    bit   [15:0] sweep_epoch;
+    int unsigned sweep_pointer;
+
+    // writes of a trial prediction, undone afterwards
+    bit          trial;
+    undo_t       journal    [$];
+
+    function new();
+      super.new();
+      clear_contexts();
+      timeouts_modelled = 1'b0;
+      sweep_epoch = '0;
+      sweep_pointer = 0;
+      trial = 1'b0;
+    endfunction
+
+    function void reset();
+      super.reset();
+      clear_contexts();
+      sweep_epoch = '0;
+      sweep_pointer = 0;
+    endfunction
+
+    // reset clears the key table and leaves the state table as it was
+    function void clear_contexts();
+      foreach (key_table[i]) key_table[i] = '0;
+      journal.delete();
+    endfunction
+
+    // table access
+
+    function profile_t profile_of(int bank, int index);
+      return profile_from_words(tables.profile[bank][index]);
+    endfunction
+
+    function format_t format_of(int bank, int index);
+      return format_from_words(tables.format[bank][index]);
+    endfunction
+
+    function crc_setting_t crc_of(int bank, int index);
+      return crc_from_words(index, tables.crc[bank][index]);
+    endfunction
+
+    function logic [31:0] crc_over(int bank, int index, fields_t f, bit with_ts,
+                                   bit with_length);
+      byte unsigned image[$];
+      crc_image(image, f, with_ts, with_length);
+      return crc_compute(crc_of(bank, index), image);
+    endfunction
+
+    // key table
+
+    static function ctx_id_t context_id(int index);
+      if (index < int'(TABLE_LOCATIONS)) return ctx_id_t'(index);
+      return ctx_id_t'((1 << (CTX_ID_W - 1)) | (index - int'(TABLE_LOCATIONS)));
+    endfunction
+
+    static function int sweep_position(int index);
+      if (index < int'(TABLE_LOCATIONS)) return index;
+      return (index - int'(TABLE_LOCATIONS)) * int'(STASH_STRIDE);
+    endfunction
+
+    function void write_key(int index, key_word_t value);
+      if (trial) journal.push_back('{1'b1, index, key_table[index], '0});
+      key_table[index] = value;
+    endfunction
+
+    function void write_state(int index, state_word_t value);
+      if (trial) journal.push_back('{1'b0, index, '0, state_table[index]});
+      state_table[index] = value;
+    endfunction
+
+    function void trial_begin();
+      trial = 1'b1;
+      journal.delete();
+    endfunction
+
+    function void trial_undo();
+      while (journal.size() != 0) begin
+        undo_t entry;
+        entry = journal.pop_back();
+        if (entry.is_key) key_table[entry.index] = entry.key;
+        else state_table[entry.index] = entry.state;
+      end
+      trial = 1'b0;
+    endfunction
+
+    function bit timed_out(int index);
+      bit [15:0] visit;
+      bit [15:0] expiry;
+      if (!timeouts_modelled) return 1'b0;
+      expiry = key_table[index][KEY_EXPIRY+:16];
+      visit = sweep_position(index) < int'(sweep_pointer) ? sweep_epoch : 16'(sweep_epoch - 1);
+      return 16'(visit - expiry) < 16'h8000;
+    endfunction
+
+    function bit live(int index);
+      return key_table[index][KEY_VALID] && !timed_out(index);
+    endfunction
+
+    function void locations_of(key_word_t key, ref int location[WAYS]);
+      for (int w = 0; w < int'(WAYS); w++)
+        location[w] = w * int'(BUCKETS) + int'(bucket_of(key, w));
+    endfunction
+
+    // lowest way, then lowest stash index
+    function int lookup(key_word_t key, ref int location[WAYS]);
+      key_word_t mask;
+      mask = match_mask(key);
+      for (int w = 0; w < int'(WAYS); w++)
+        if (live(location[w]) && ((key_table[location[w]] ^ key) & mask) == '0) return location[w];
+      for (int s = 0; s < int'(STASH_DEPTH); s++) begin
+        int index;
+        index = int'(TABLE_LOCATIONS) + s;
+        if (live(index) && ((key_table[index] ^ key) & mask) == '0) return index;
+      end
+      return -1;
+    endfunction
+
+    function int free_location(ref int location[WAYS]);
+      for (int w = 0; w < int'(WAYS); w++) if (!live(location[w])) return location[w];
+      for (int s = 0; s < int'(STASH_DEPTH); s++)
+        if (!live(int'(TABLE_LOCATIONS) + s)) return int'(TABLE_LOCATIONS) + s;
+      return -1;
+    endfunction
+
+    function void touch(int index, int timeout);
+      key_word_t key;
+      key = key_table[index];
+      key[KEY_EXPIRY+:16] = 16'(sweep_epoch + 16'(timeout) +
+                                16'(sweep_position(index) < int'(sweep_pointer)));
+      write_key(index, key);
+    endfunction
+
+    function void place_key(int index, key_word_t key);
+      key[KEY_VALID] = 1'b1;
+      key[KEY_EXPIRY+:16] = key_table[index][KEY_EXPIRY+:16];
+      write_key(index, key);
+    endfunction
+
+    // control operations, called in their order among the packets
+
+    function bit control_insert(key_word_t key, int bank);
+      int location[WAYS];
+      int index;
+      key[KEY_VALID] = 1'b0;
+      key[KEY_EXPIRY+:16] = '0;
+      locations_of(key, location);
+      index = lookup(key, location);
+      if (index < 0) index = free_location(location);
+      finish_operation();
+      if (index < 0) begin
+        irq_status[IRQ_NO_ROOM_BIT] = 1'b1;
+        return 1'b0;
+      end
+      place_key(index, key);
+      touch(index, profile_of(bank, int'(key[KEY_PROFILE+:3])).timeout);
+      write_state(index, '0);
+      return 1'b1;
+    endfunction
+
+    function bit control_delete(key_word_t key);
+      int location[WAYS];
+      int index;
+      key_word_t cleared;
+      locations_of(key, location);
+      index = lookup(key, location);
+      finish_operation();
+      if (index < 0) return 1'b0;
+      cleared = key_table[index];
+      cleared[KEY_VALID] = 1'b0;
+      write_key(index, cleared);
+      return 1'b1;
+    endfunction
+
+    // false for an ID outside the table and stash
+    function bit control_readout(ctx_id_t id, output key_word_t key, output state_word_t state);
+      int index;
+      finish_operation();
+      key = '0;
+      state = '0;
+      if (id[CTX_ID_W-1]) begin
+        if (int'(id[CTX_ID_W-2:0]) >= int'(STASH_DEPTH)) return 1'b0;
+        index = int'(TABLE_LOCATIONS) + int'(id[CTX_ID_W-2:0]);
+      end else begin
+        if (int'(id) >= int'(TABLE_LOCATIONS)) return 1'b0;
+        index = int'(id);
+      end
+      key = key_table[index];
+      state = state_table[index];
+      return 1'b1;
+    endfunction
+
+    function void finish_operation();
+      global_counter[GCNT_CTX_OPS]++;
+      irq_status[IRQ_CTX_DONE_BIT] = 1'b1;
+    endfunction
+
+    // outcome helpers
+
+    function void pass_with(pmap_expect outcome, reason_e reason, int index = -1);
+      pass_through(outcome);
+      outcome.meta = '0;
+      outcome.meta.mode = MODE_PASS;
+      outcome.meta.reason = reason;
+      if (index >= 0) begin
+        outcome.meta.ctx_valid = 1'b1;
+        outcome.meta.ctx_id = context_id(index);
+      end
+    endfunction
+
+    function void drop_with(pmap_expect outcome, reason_e reason, string why = "");
+      outcome.drop = 1'b1;
+      outcome.meta = '0;
+      outcome.meta.reason = reason;
+      outcome.note = why;
+    endfunction
+
+    function void not_predicted(pmap_expect outcome, string why);
+      outcome.supported = 1'b0;
+      outcome.unsupported_reason = why;
+    endfunction
+
+    function int reserved_beats(pmap_expect outcome);
+      int growth;
+      int length;
+      growth = int'(tables.carrier_entry(outcome.bank, outcome.frame.carrier).growth_bytes);
+      if (growth > int'(MAX_GROWTH_BYTES)) growth = int'(MAX_GROWTH_BYTES);
+      length = outcome.frame.data.size();
+      if (length <= int'(WINDOW_BYTES)) return (length + growth + int'(BEAT_BYTES) - 1) / int'(BEAT_BYTES);
+      return (length + int'(BEAT_BYTES) - 1) / int'(BEAT_BYTES) + 1;
+    endfunction
+
+    // egress frame: source bytes before offset, the new header, source bytes from skip on
+    static function void splice(pmap_expect outcome, int offset, byte unsigned header[$],
+                                int skip);
+      byte unsigned source[];
+      int length;
+      source = outcome.frame.data;
+      length = offset + header.size() + (source.size() > skip ? source.size() - skip : 0);
+      outcome.data = new[length];
+      for (int i = 0; i < offset; i++) outcome.data[i] = source[i];
+      foreach (header[i]) outcome.data[offset+i] = header[i];
+      for (int i = skip; i < source.size(); i++) outcome.data[offset+header.size()+i-skip] = source[i];
+      outcome.new_length = offset + header.size();
+      outcome.source_skip = skip;
+    endfunction
+
+    static function bit length_fits(profile_t profile, int header_length, int packet_length);
+      return profile.max_header != 0 && profile.max_packet != 0 &&
+          header_length <= profile.max_header && packet_length <= profile.max_packet;
+    endfunction
+
+    // profile fit of the parsed layers: 0 fits, 1 does not fit, 2 a layout the rules do not cover
+    function int profile_fit(pmap_expect outcome, int kind, bit ipv6, output string why);
+      phv_t phv;
+      int ip_length;
+      int payload;
+      phv = outcome.phv;
+      why = "";
+      if (!phv.ip_valid || phv.ip.version6 != ipv6) begin
+        why = "no IP layer of the profile version";
+        return 1;
+      end
+      if ((kind == KIND_UDP || kind == KIND_RTP) && !phv.udp_valid) begin
+        why = "no UDP layer";
+        return 1;
+      end
+      if (kind == KIND_RTP && !phv.rtp_valid) begin
+        why = "no RTP layer";
+        return 1;
+      end
+      if (!ipv6) begin
+        byte unsigned ip[$];
+        if (phv.ip.ihl != 4'd5) begin
+          why = "IHL not 5";
+          return 1;
+        end
+        for (int i = 0; i < 20; i++) ip.push_back(frame_byte(outcome, int'(phv.ip_offset) + i));
+        if (ipv4_checksum(ip) != 16'h0) begin
+          why = "bad IPv4 header checksum";
+          return 1;
+        end
+        if (phv.ip.flags[2] || phv.ip.flags[0] || phv.ip.fragment != 0) begin
+          why = "fragment or reserved flag";
+          return 1;
+        end
+      end
+      ip_length = ipv6 ? 40 : 20;
+      payload = ipv6 ? int'(phv.ip.length) : int'(phv.ip.length) - 20;
+      if (kind == KIND_UDP || kind == KIND_RTP) begin
+        if (int'(phv.udp.length) != payload) begin
+          why = "UDP length differs from the IP payload length";
+          return 1;
+        end
+        if (int'(phv.udp_offset) != int'(phv.ip_offset) + ip_length) begin
+          why = "UDP layer not right behind the IP header";
+          return 2;
+        end
+      end
+      if (kind == KIND_RTP) begin
+        if (phv.rtp.version != 2'd2 || phv.rtp.extension || phv.rtp.csrc_count != 0) begin
+          why = "RTP version, extension or CSRC count";
+          return 1;
+        end
+        if (int'(phv.rtp_offset) != int'(phv.udp_offset) + 8) begin
+          why = "RTP layer not right behind UDP";
+          return 2;
+        end
+      end
+      return 0;
+    endfunction
+
+    static function byte unsigned frame_byte(pmap_expect outcome, int index);
+      return index < outcome.frame.data.size() ? outcome.frame.data[index] : 8'h00;
+    endfunction
+
+    // field values of the parsed original header, sequence fields left to the compressor
+    function fields_t packet_fields(pmap_expect outcome, int kind, bit ipv6, bit [15:0] stride);
+      fields_t f;
+      phv_t phv;
+      phv = outcome.phv;
+      f.kind = kind;
+      f.ipv6 = ipv6;
+      f.protocol = phv.ip.protocol;
+      f.src_addr = ipv6 ? phv.ip.src_addr : 128'(phv.ip.src_addr[31:0]);
+      f.dst_addr = ipv6 ? phv.ip.dst_addr : 128'(phv.ip.dst_addr[31:0]);
+      f.flow_label = ipv6 ? phv.ip.flow_label : '0;
+      f.tos = phv.ip.tos;
+      f.ttl = phv.ip.ttl;
+      f.df = !ipv6 && phv.ip.flags[1];
+      f.ip_id = ipv6 ? '0 : phv.ip.ip_id;
+      f.ip_length = phv.ip.length;
+      if (kind == KIND_UDP || kind == KIND_RTP) begin
+        f.src_port = phv.udp.src_port;
+        f.dst_port = phv.udp.dst_port;
+        f.udp_checksum = phv.udp.checksum;
+        f.checksum_present = phv.udp.checksum != 0;
+      end
+      if (kind == KIND_RTP) begin
+        f.ssrc = phv.rtp.ssrc;
+        f.marker = phv.rtp.marker;
+        f.payload_type = phv.rtp.payload_type;
+        f.padding = phv.rtp.padding;
+        f.sn = phv.rtp.sequence_number;
+        f.timestamp = phv.rtp.timestamp;
+        f.stride = stride;
+        f.ts_scaled = f.timestamp / stride_used(stride);
+        f.residue = f.timestamp - stride_used(stride) * f.ts_scaled;
+      end
+      return f;
+    endfunction
+
+    `include "pmap_model_compressor.svh"
+    `include "pmap_model_decompressor.svh"
+  endclass
+
+endpackage

@@ -1,0 +1,306 @@
+module tb_model;
+
+  import pmap_pkg::*;
+  import pmap_model_pkg::*;
+  import pmap_model_crc_pkg::*;
+  import pmap_model_fields_pkg::*;
+  import pmap_model_context_pkg::*;
+  import pmap_top_tb_pkg::*;
+
+  // integer arguments are used in part
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam int CARRIER_COMPRESS = 20;
+  localparam int CARRIER_DECOMPRESS = 21;
+  localparam int LOSS_WINDOW = 4;
+  localparam int PROFILE_DECOMPRESS = 4;
+  localparam int CRC_CHECK[CRC_WIDTHS] = '{'h6, 'h53, 'hD0, 'hCBF43926};
+
+  pmap_context_model model;
+  string             case_folder;
+  int                errors;
+  int                checks;
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (condition) return;
+    errors++;
+    if (errors <= 30) $display("ERROR %s", message);
+  endfunction
+
+  function automatic string hex_of(byte unsigned data[]);
+    string text;
+    text = "";
+    foreach (data[i]) text = {text, $sformatf("%02h", data[i])};
+    return text;
+  endfunction
+
+  // example CRC settings of the interface specification, by width index
+  function automatic void write_crc_settings();
+    logic [31:0] setting[CRC_WIDTHS][CRC_REG_WORDS];
+    setting[0] = '{32'h3, 32'h7, 32'h0, 32'h3};
+    setting[1] = '{32'h4F, 32'h7F, 32'h0, 32'h3};
+    setting[2] = '{32'h07, 32'hFF, 32'h0, 32'h3};
+    setting[3] = '{32'h04C1_1DB7, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h3};
+    for (int i = 0; i < int'(CRC_WIDTHS); i++)
+      for (int w = 0; w < int'(CRC_REG_WORDS); w++)
+        void'(model.write_register(REG_CRC_BASE + AXIL_ADDR_W'(i * CRC_STRIDE + 4 * w),
+                                   setting[i][w]));
+  endfunction
+
+  function automatic void write_parser_rule(int index, int state, logic [15:0] lookahead,
+                                            logic [15:0] mask, layer_e layer,
+                                            len_mode_e length_mode, int fixed_length,
+                                            int next_state, int lookahead_offset);
+    parser_entry_t entry;
+    logic [PARSER_ENTRY_WORDS*32-1:0] raw;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.key.state = PARSER_STATE_W'(state);
+    entry.key.lookahead = lookahead;
+    entry.mask.state = '1;
+    entry.mask.lookahead = mask;
+    entry.action.layer = layer;
+    entry.action.length_mode = length_mode;
+    entry.action.fixed_length = 8'(fixed_length);
+    entry.action.next_state = PARSER_STATE_W'(next_state);
+    entry.action.lookahead_offset = 6'(lookahead_offset);
+    entry.action.done = next_state == 15;
+    raw = entry;
+    for (int w = 0; w < int'(PARSER_ENTRY_WORDS); w++)
+      void'(model.write_register(REG_PARSER_BASE + AXIL_ADDR_W'(index * PARSER_STRIDE + 4 * w),
+                                 raw[32*w+:32]));
+  endfunction
+
+  // the example parser program of the interface specification
+  function automatic void write_parser();
+    write_parser_rule(0, 0, 16'h4000, 16'hF000, LAYER_IPV4, LEN_IHL, 0, 1, 8);
+    write_parser_rule(1, 0, 16'h6000, 16'hF000, LAYER_IPV6, LEN_FIXED, 40, 2, 6);
+    write_parser_rule(2, 0, 16'h8000, 16'h8000, LAYER_COMP, LEN_FIXED, 0, 4, 2);
+    write_parser_rule(3, 1, 16'h0011, 16'h00FF, LAYER_UDP, LEN_FIXED, 8, 3, 2);
+    write_parser_rule(4, 1, 16'h0000, 16'h0000, LAYER_NONE, LEN_FIXED, 0, 15, 0);
+    write_parser_rule(5, 2, 16'h1100, 16'hFF00, LAYER_UDP, LEN_FIXED, 8, 3, 2);
+    write_parser_rule(6, 2, 16'h0000, 16'h0000, LAYER_NONE, LEN_FIXED, 0, 15, 0);
+    write_parser_rule(7, 3, 16'h138C, 16'hFFFF, LAYER_RTP, LEN_FIXED, 12, 15, 0);
+    write_parser_rule(8, 3, 16'h0000, 16'h0000, LAYER_NONE, LEN_FIXED, 0, 15, 0);
+    write_parser_rule(9, 4, 16'h8000, 16'hC000, LAYER_NONE, LEN_FIXED, 16, 0, 16);
+    write_parser_rule(10, 4, 16'h0000, 16'h0000, LAYER_NONE, LEN_FIXED, 0, 15, 0);
+  endfunction
+
+  function automatic void write_class(int index, bit ipv6, int protocol, int dst_port,
+                                      int profile);
+    class_key_t key;
+    class_key_t mask;
+    class_result_t result;
+    class_entry_t entry;
+    logic [CLASS_ENTRY_WORDS*32-1:0] raw;
+    key = '0;
+    mask = '0;
+    key.carrier = CARRIER_W'(CARRIER_COMPRESS);
+    mask.carrier = '1;
+    key.ip_version6 = ipv6;
+    mask.ip_version6 = 1'b1;
+    if (protocol >= 0) begin
+      key.protocol = 8'(protocol);
+      mask.protocol = '1;
+    end
+    if (dst_port >= 0) begin
+      key.dst_port = 16'(dst_port);
+      mask.dst_port = '1;
+    end
+    result = '0;
+    result.valid = 1'b1;
+    result.mode = MODE_COMPRESS;
+    result.profile = PROFILE_W'(profile);
+    entry = '0;
+    entry.key = (CLASS_KEY_WORDS * 32)'(key);
+    entry.mask = (CLASS_KEY_WORDS * 32)'(mask);
+    entry.result = 32'(result);
+    raw = entry;
+    for (int w = 0; w < int'(CLASS_ENTRY_WORDS); w++)
+      void'(model.write_register(REG_CLASS_BASE + AXIL_ADDR_W'(index * CLASS_STRIDE + 4 * w),
+                                 raw[32*w+:32]));
+  endfunction
+
+  function automatic void write_profile(int index, int kind, bit ipv6, int refresh_packets,
+                                        int refresh_time, int stride, logic [15:0] format_mask,
+                                        int min_sn_width);
+    logic [31:0] word[PROFILE_WORDS];
+    foreach (word[w]) word[w] = '0;
+    word[0] = 32'(kind) | (32'(ipv6) << 2) | (32'(LOSS_WINDOW) << 8) | (32'(3) << 16);
+    word[1] = 32'(refresh_packets) | (32'(refresh_time) << 16);
+    word[2] = 32'(100) | (32'(stride) << 16);
+    word[3] = 32'(120) | (32'(1500) << 16);
+    word[4] = 32'h10 | (32'(format_mask) << 16);
+    word[5] = 32'(min_sn_width) | (32'(4) << 8);
+    for (int w = 0; w < int'(PROFILE_WORDS); w++)
+      void'(model.write_register(REG_PROFILE_BASE + AXIL_ADDR_W'(index * PROFILE_STRIDE + 4 * w),
+                                 word[w]));
+  endfunction
+
+  function automatic void write_format(int index, int packet_type, int crc_index,
+                                       bit length, bit marker, bit ip_id, int k_sn, int k_ts,
+                                       int p_sn, int p_ts);
+    logic [31:0] word0;
+    word0 = 32'(packet_type) | (32'(crc_index) << 2) | (32'(length) << 4) | (32'(marker) << 5) |
+        (32'(ip_id) << 6) | (32'(k_sn) << 8) | (32'(k_ts) << 16);
+    void'(model.write_register(REG_FORMAT_BASE + AXIL_ADDR_W'(index * FORMAT_STRIDE), word0));
+    void'(model.write_register(REG_FORMAT_BASE + AXIL_ADDR_W'(index * FORMAT_STRIDE + 4),
+                               32'(p_sn & 'hFF) | (32'(p_ts & 'hFF) << 8)));
+  endfunction
+
+  function automatic logic [31:0] carrier_word(mode_e mode, int profile, int growth);
+    carrier_entry_t entry;
+    entry = '0;
+    entry.enable = 1'b1;
+    entry.mode = mode;
+    entry.profile = PROFILE_W'(profile);
+    entry.parse_start = '0;
+    entry.growth_bytes = 7'(growth);
+    return 32'(entry);
+  endfunction
+
+  function automatic void program_tables();
+    write_crc_settings();
+    write_parser();
+    write_class(0, 1'b0, 17, 5004, 0);
+    write_class(1, 1'b1, 17, 5004, 1);
+    write_class(2, 1'b0, 17, -1, 2);
+    write_class(3, 1'b0, -1, -1, 3);
+    write_profile(0, KIND_RTP, 1'b0, 32, 0, 160, 16'h00FC, 4);
+    write_profile(1, KIND_RTP, 1'b1, 0, 0, 320, 16'h00DC, 4);
+    write_profile(2, KIND_UDP, 1'b0, 0, 1, 0, 16'h00A4, 4);
+    write_profile(3, KIND_IP_ONLY, 1'b0, 12, 0, 0, 16'h0024, 4);
+    write_profile(PROFILE_DECOMPRESS, KIND_RTP, 1'b0, 0, 0, 0, 16'h0, 1);
+    write_format(0, PACKET_IR, CRC_INDEX_8, 0, 0, 0, 0, 0, 0, 0);
+    write_format(1, PACKET_IR_DYN, CRC_INDEX_32, 0, 0, 0, 0, 0, 0, 0);
+    write_format(2, PACKET_COMPRESSED, 0, 0, 0, 0, 4, 0, -1, 0);
+    write_format(3, PACKET_COMPRESSED, 1, 0, 1, 0, 6, 0, -1, 0);
+    write_format(4, PACKET_COMPRESSED, 1, 0, 1, 0, 8, 8, -1, 0);
+    write_format(5, PACKET_COMPRESSED, 2, 0, 0, 1, 8, 0, -1, 0);
+    write_format(6, PACKET_COMPRESSED, 2, 1, 1, 1, 10, 16, -1, 0);
+    write_format(7, PACKET_COMPRESSED, 3, 1, 1, 1, 16, 32, 0, 0);
+    void'(model.write_register(REG_CARRIER_BASE + AXIL_ADDR_W'(4 * CARRIER_COMPRESS),
+                               carrier_word(MODE_COMPRESS, 0, 16)));
+    void'(model.write_register(REG_CARRIER_BASE + AXIL_ADDR_W'(4 * CARRIER_DECOMPRESS),
+                               carrier_word(MODE_DECOMPRESS, PROFILE_DECOMPRESS, 64)));
+    model.commit_request();
+    model.commit_flip();
+    model.commit_done();
+  endfunction
+
+  // check value of every example CRC setting, and zlib crc32 against Python's
+  function automatic void check_crc();
+    byte unsigned message[$];
+    int descriptor;
+    string line;
+    string hex;
+    int unsigned expected;
+    int strings;
+    check_string(message);
+    for (int i = 0; i < int'(CRC_WIDTHS); i++) begin
+      logic [31:0] value;
+      value = crc_compute(model.crc_of(model.bank_active, i), message);
+      check(value == 32'(CRC_CHECK[i]), $sformatf("CRC-%0d check value %0h, expected %0h",
+                                                  crc_width(i), value, CRC_CHECK[i]));
+    end
+    check(zlib_crc32(message) == 32'hCBF4_3926, "zlib crc32 check value");
+
+    descriptor = $fopen({case_folder, "/model_crc32.txt"}, "r");
+    check(descriptor != 0, "cannot read model_crc32.txt");
+    if (descriptor == 0) return;
+    strings = 0;
+    while ($fgets(line, descriptor) != 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%h %s", expected, hex) != 2) continue;
+      message.delete();
+      for (int i = 0; i + 1 < hex.len(); i += 2)
+        message.push_back(8'(hex_digit(hex[i]) * 16 + hex_digit(hex[i+1])));
+      check(zlib_crc32(message) == expected, $sformatf("crc32 of %s is %08h, expected %08h", hex,
+                                                      zlib_crc32(message), expected));
+      strings++;
+    end
+    $fclose(descriptor);
+    check(strings >= 8, $sformatf("model_crc32.txt held %0d strings", strings));
+  endfunction
+
+  // a short loss burst in every 23 frames, never longer than the loss window allows
+  function automatic bit lost(int index);
+    return index % 23 >= 19 && index % 23 < 19 + LOSS_WINDOW - 1;
+  endfunction
+
+  function automatic void round_trip();
+    pmap_frame frames[$];
+    int count;
+    int types[3];
+    int delivered;
+    int rebuilt;
+    count = read_case(case_folder, "model_flows", frames);
+    check(count > 300, $sformatf("model_flows holds %0d frames", count));
+    types = '{0, 0, 0};
+    delivered = 0;
+    rebuilt = 0;
+    foreach (frames[i]) begin
+      pmap_expect compressed;
+      pmap_expect restored;
+      pmap_frame carried;
+      frames[i].tod_sample = 64'(i) * 64'd20000;
+      compressed = model.predict(frames[i], model.bank_active);
+      check(compressed.supported && !compressed.drop &&
+            compressed.meta.mode == MODE_COMPRESS && compressed.meta.ctx_valid,
+            $sformatf("%s compressed as %s", frames[i].name(), compressed.describe()));
+      if (compressed.meta.mode != MODE_COMPRESS) continue;
+      types[compressed.data[2][7:6]]++;
+      if (lost(i)) continue;
+
+      delivered++;
+      carried = new(1, CARRIER_DECOMPRESS, 1'b1, 0, compressed.data, "carried", i);
+      carried.tod_sample = frames[i].tod_sample;
+      restored = model.predict(carried, model.bank_active);
+      check(restored.supported && !restored.drop && restored.meta.mode == MODE_DECOMPRESS &&
+            restored.meta.crc_outcome == CRC_PASS &&
+            restored.meta.format == compressed.meta.format && !restored.meta.length_mismatch,
+            $sformatf("%s (%s) decompressed as %s", frames[i].name(), compressed.note,
+                      restored.describe()));
+      if (restored.data == frames[i].data) rebuilt++;
+      else
+        check(1'b0, $sformatf("%s (%s) rebuilt\n  %s\nexpected\n  %s", frames[i].name(),
+                              compressed.note, hex_of(restored.data), hex_of(frames[i].data)));
+    end
+    $display("INFO %0d frames: %0d IR, %0d IR-DYN, %0d compressed; %0d delivered, %0d rebuilt",
+             count, types[PACKET_IR], types[PACKET_IR_DYN], types[PACKET_COMPRESSED], delivered,
+             rebuilt);
+    check(types[PACKET_IR] > 0 && types[PACKET_IR_DYN] > 0 && types[PACKET_COMPRESSED] > count / 2,
+          "the flows did not reach every packet type");
+    check(rebuilt == delivered && delivered > count / 2, "not every delivered frame was rebuilt");
+  endfunction
+
+  function automatic void misfits();
+    pmap_frame frames[$];
+    void'(read_case(case_folder, "model_misfits", frames));
+    check(frames.size() == 5, "model_misfits should hold five frames");
+    foreach (frames[i]) begin
+      pmap_expect outcome;
+      outcome = model.predict(frames[i], model.bank_active);
+      check(outcome.supported && outcome.meta.mode == MODE_PASS &&
+            outcome.meta.reason == REASON_PASS_PROFILE && outcome.data == frames[i].data,
+            $sformatf("%s gives %s, expected a pass for profile fit", frames[i].name(),
+                      outcome.describe()));
+    end
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("cases=%s", case_folder)) case_folder = "dv/tests/cases";
+    errors = 0;
+    checks = 0;
+    model  = new();
+    program_tables();
+    check_crc();
+    round_trip();
+    misfits();
+    if (errors == 0 && checks > 0) $display("PASS model_roundtrip: %0d checks", checks);
+    else $display("FAIL model_roundtrip: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule
