@@ -2,6 +2,7 @@ module tb_top;
 
   import pmap_pkg::*;
   import pmap_model_pkg::*;
+  import pmap_model_context_pkg::*;
 
   // integer arguments and sampled words are used in part
   /* verilator lint_off UNUSEDSIGNAL */

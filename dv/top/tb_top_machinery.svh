@@ -4,7 +4,7 @@
   /* verilator lint_off BLKSEQ */
 
   // run state
-  pmap_model  model;
+  pmap_context_model model;
   pmap_random rng;
   string      test_name;
   string      case_folder;
@@ -21,6 +21,7 @@
   int         gap_checks;
   longint     cycle;
   longint     enabled_cycle;
+  logic [TOD_W-1:0] tod_during;
   longint     watchdog_limit;
   bit         finished;
 
@@ -223,6 +224,7 @@
     frame = admit_pending[port].pop_front();
     frame.admit_cycle = enabled_cycle;
     frame.tag = probe_admit_tag;
+    frame.tod_sample = tod_during;
 
     // the window completes at least two cycles before S0 and never holds a fourth beat
     window = frame.beats() < WINDOW_BEATS ? frame.beats() : WINDOW_BEATS;
@@ -249,15 +251,20 @@
       flight.other_waiting = waiting.beat_cycle.size() >= needed &&
           waiting.beat_cycle[needed-1] < enabled_cycle - 2;
     end
+    // context state follows the old bank, so the new bank's prediction is a trial that is undone
     flight.old_bank = model.bank_active;
-    flight.candidates.push_back(model.predict(frame, model.bank_active));
     if (commit_window) begin
       pmap_expect other;
+      model.trial_begin();
       other = model.predict(frame, 1 - model.bank_active);
+      model.trial_undo();
+      flight.candidates.push_back(model.predict(frame, model.bank_active));
       if (!other.same_outcome(flight.candidates[0])) begin
         flight.candidates.push_back(other);
         flight.ambiguous = 1'b1;
       end
+    end else begin
+      flight.candidates.push_back(model.predict(frame, model.bank_active));
     end
     model.count_admission(frame);
     frames_admitted[port]++;
@@ -320,6 +327,10 @@
       fail($sformatf("%s is a flow the model does not predict (%s)", flight.frame.name(),
                      outcome.unsupported_reason));
     model.count_release(outcome);
+    if (flight.ambiguous && outcome.bank != flight.old_bank &&
+        (outcome.state_written || flight.candidates[0].state_written))
+      fail($sformatf("%s used the new bank in a commit and wrote context state, which the model applied from the old bank",
+                     flight.frame.name()));
     if (flight.ambiguous) begin
       ambiguous_log.push_back(flight);
       if (outcome.bank != flight.old_bank) commit_new_seen = 1'b1;
@@ -395,8 +406,8 @@
         problem = $sformatf("tuser %h, expected %h", egress_tuser[port].user, flight.frame.user());
       if (problem == "" && {meta[31:30], meta[28:0]} !=
           {outcome.meta[31:30], outcome.meta[28:0]})
-        problem = $sformatf("meta %08h, expected %08h (%s)", meta, outcome.meta,
-                            outcome.describe());
+        problem = $sformatf("meta %08h, expected %08h:%s (%s)", meta, outcome.meta,
+                            meta_difference(outcome.meta, meta), outcome.describe());
       if (problem == "" && meta.length_mismatch != (last_expected && outcome.meta.length_mismatch))
         problem = $sformatf("length_mismatch %0b on beat %0d", meta.length_mismatch,
                             flight.out_beats);
@@ -437,6 +448,7 @@
       frames_received[port]++;
       flight.delivered = flight.out_beats == outcome.beats();
       if (sink_strict[port]) check_gaps(flight);
+      if (flight.data_reported) print_case(flight);
       write_egress(flight);
       if (!egress_keep_bytes) begin
         flight.seen.delete();
@@ -444,6 +456,53 @@
       end
     end
   endtask
+
+  // metadata fields that differ, as seen (expected)
+  function automatic string meta_difference(meta_t want, meta_t seen);
+    string text;
+    text = "";
+    if (seen.ctx_id != want.ctx_id)
+      text = {text, $sformatf(" ctx_id %0h (%0h)", seen.ctx_id, want.ctx_id)};
+    if (seen.ctx_valid != want.ctx_valid)
+      text = {text, $sformatf(" ctx_valid %0b (%0b)", seen.ctx_valid, want.ctx_valid)};
+    if (seen.format != want.format)
+      text = {text, $sformatf(" format %0d (%0d)", seen.format, want.format)};
+    if (seen.crc_outcome != want.crc_outcome)
+      text = {text, $sformatf(" crc_outcome %s (%s)", seen.crc_outcome.name(),
+                              want.crc_outcome.name())};
+    if (seen.reason != want.reason)
+      text = {text, $sformatf(" reason %s (%s)", seen.reason.name(), want.reason.name())};
+    if (seen.mode != want.mode)
+      text = {text, $sformatf(" mode %s (%s)", seen.mode.name(), want.mode.name())};
+    if (seen.reserved != want.reserved)
+      text = {text, $sformatf(" reserved %0d (%0d)", seen.reserved, want.reserved)};
+    return text;
+  endfunction
+
+  function automatic string bytes_hex(byte unsigned data[$], int limit);
+    string text;
+    text = "";
+    for (int i = 0; i < data.size() && i < limit; i++) text = {text, $sformatf("%02h", data[i])};
+    if (data.size() > limit) text = {text, "..."};
+    return text;
+  endfunction
+
+  // a mismatched frame as a short case: ingress, expected and seen egress, headers only
+  localparam int unsigned CASE_BYTES = 96;
+
+  function automatic void print_case(pmap_flight flight);
+    byte unsigned frame_data[$];
+    byte unsigned expected[$];
+    if (errors > message_limit) return;
+    frame_data = flight.frame.data;
+    expected = flight.chosen.data;
+    $display("CASE %s tod %h: frame %s", flight.frame.name(), flight.frame.tod_sample,
+             bytes_hex(frame_data, CASE_BYTES));
+    $display("CASE   expected meta %08h %s: %s", flight.chosen.meta, flight.chosen.describe(),
+             bytes_hex(expected, CASE_BYTES));
+    $display("CASE   seen     meta %08h (%0d bytes): %s", flight.last_meta, flight.seen.size(),
+             bytes_hex(flight.seen, CASE_BYTES));
+  endfunction
 
   // beyond the header window an ingress gap reappears on egress wherever the egress beat before
   // it left as soon as its source was present
@@ -591,6 +650,7 @@
   // every clock edge, in pipeline order
   always @(posedge clk) begin : tick
     bit accepted[PORTS];
+    tod_during = tod;
     cycle++;
     if (watchdog_limit > 0 && cycle > watchdog_limit) begin
       fail($sformatf("watchdog: no end after %0d cycles", watchdog_limit));

@@ -3,8 +3,9 @@ TESTS += test-top
 TOP_TB_DIR := dv/top
 TOP_TB_BUILD := build/verif/top
 TOP_TB_BINARY := $(TOP_TB_BUILD)/Vtb_top
-TOP_TB_SOURCES := dv/tlm/pmap_model_pkg.sv $(TOP_TB_DIR)/pmap_top_tb_pkg.sv $(TOP_TB_DIR)/tb_top.sv
-TOP_TB_INCLUDES := $(wildcard $(TOP_TB_DIR)/*.svh)
+TOP_TB_SOURCES := dv/tlm/pmap_model_pkg.sv dv/tlm/pmap_model_crc_pkg.sv dv/tlm/pmap_model_fields_pkg.sv \
+  dv/tlm/pmap_model_context_pkg.sv $(TOP_TB_DIR)/pmap_top_tb_pkg.sv $(TOP_TB_DIR)/tb_top.sv
+TOP_TB_INCLUDES := $(wildcard $(TOP_TB_DIR)/*.svh dv/tlm/*.svh)
 TOP_TB_JOBS ?= 4
 
 # test and seed pairs
@@ -30,7 +31,7 @@ TOP_TB_RUNS := \
 $(TOP_TB_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) \
   $(TOP_TB_DIR)/test.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_TEST) --top-module tb_top --Mdir $(@D) -I$(TOP_TB_DIR) \
+	$(VERILATOR) $(VFLAGS_TEST) --top-module tb_top --Mdir $(@D) -I$(TOP_TB_DIR) -Idv/tlm \
 	  -f rtl/pmap_full.f -f rtl/pmap_checkers.f $(TOP_TB_SOURCES) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 # every run is independent, so they share the machine
@@ -45,8 +46,7 @@ TESTS += test-model
 
 MODEL_TB_BUILD := build/verif/model
 MODEL_TB_BINARY := $(MODEL_TB_BUILD)/Vtb_model
-MODEL_SOURCES := dv/tlm/pmap_model_pkg.sv dv/tlm/pmap_model_crc_pkg.sv dv/tlm/pmap_model_fields_pkg.sv \
-  dv/tlm/pmap_model_context_pkg.sv
+MODEL_SOURCES := $(filter dv/tlm/%,$(TOP_TB_SOURCES))
 MODEL_INCLUDES := $(wildcard dv/tlm/*.svh)
 
 $(MODEL_TB_BINARY): rtl/pmap_pkg.sv $(MODEL_SOURCES) $(MODEL_INCLUDES) $(TOP_TB_DIR)/pmap_top_tb_pkg.sv \
