@@ -34,6 +34,10 @@ package pmap_model_context_pkg;
     bit   [15:0] sweep_epoch;
     int unsigned sweep_pointer;
 
+    // entries with the valid bit set, and whether the timeout count is exact
+    bit          valid_entry[int];
+    bit          timeouts_uncertain;
+
     // writes of a trial prediction, undone afterwards
     bit          trial;
     undo_t       journal    [$];
@@ -57,7 +61,10 @@ package pmap_model_context_pkg;
     // reset clears the key table and leaves the state table as it was
     function void clear_contexts();
       foreach (key_table[i]) key_table[i] = '0;
+      valid_entry.delete();
       journal.delete();
+      timeouts_modelled = 1'b0;
+      timeouts_uncertain = 1'b0;
     endfunction
 
     // table access
@@ -96,6 +103,8 @@ package pmap_model_context_pkg;
     function void write_key(int index, key_word_t value);
       if (trial) journal.push_back('{1'b1, index, key_table[index], '0});
       key_table[index] = value;
+      if (value[KEY_VALID]) valid_entry[index] = 1'b1;
+      else valid_entry.delete(index);
     endfunction
 
     function void write_state(int index, state_word_t value);
@@ -112,8 +121,11 @@ package pmap_model_context_pkg;
       while (journal.size() != 0) begin
         undo_t entry;
         entry = journal.pop_back();
-        if (entry.is_key) key_table[entry.index] = entry.key;
-        else state_table[entry.index] = entry.state;
+        if (entry.is_key) begin
+          key_table[entry.index] = entry.key;
+          if (entry.key[KEY_VALID]) valid_entry[entry.index] = 1'b1;
+          else valid_entry.delete(entry.index);
+        end else state_table[entry.index] = entry.state;
       end
       trial = 1'b0;
     endfunction
@@ -125,6 +137,48 @@ package pmap_model_context_pkg;
       expiry = key_table[index][KEY_EXPIRY+:16];
       visit = sweep_position(index) < int'(sweep_pointer) ? sweep_epoch : 16'(sweep_epoch - 1);
       return 16'(visit - expiry) < 16'h8000;
+    endfunction
+
+    // The sweep view in sweep positions since epoch 0, pointer 0. Every entry whose timing-out
+    // visit lies in the past is invalidated and counted. An invalidate waits for a maintenance
+    // slot, so where the visit is recent the count is left open rather than guessed.
+    localparam longint INVALIDATE_MARGIN = 128;
+
+    function void sweep_to(longint position);
+      int expired[$];
+      sweep_epoch = 16'(position / longint'(TABLE_LOCATIONS));
+      sweep_pointer = int'(position % longint'(TABLE_LOCATIONS));
+      timeouts_modelled = 1'b1;
+      if (trial) return;
+      foreach (valid_entry[index]) if (timed_out(index)) expired.push_back(index);
+      foreach (expired[i]) begin
+        key_word_t cleared;
+        longint visit_epoch;
+        longint visit;
+        bit [15:0] last_visit;
+        last_visit = sweep_position(expired[i]) < int'(sweep_pointer) ? sweep_epoch :
+            16'(sweep_epoch - 1);
+        visit_epoch = position / longint'(TABLE_LOCATIONS) -
+            (sweep_position(expired[i]) < int'(sweep_pointer) ? 0 : 1) -
+            longint'(16'(last_visit - key_table[expired[i]][KEY_EXPIRY+:16]));
+        visit = visit_epoch * longint'(TABLE_LOCATIONS) + longint'(sweep_position(expired[i]));
+        if (position - visit < INVALIDATE_MARGIN) timeouts_uncertain = 1'b1;
+        cleared = key_table[expired[i]];
+        cleared[KEY_VALID] = 1'b0;
+        write_key(expired[i], cleared);
+        global_counter[GCNT_TIMEOUTS]++;
+        irq_status[IRQ_TIMEOUT_BIT] = 1'b1;
+      end
+    endfunction
+
+    function reg_expect_t read_register(logic [AXIL_ADDR_W-1:0] address);
+      reg_expect_t result;
+      result = super.read_register(address);
+      if (timeouts_uncertain &&
+          (address == REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS) ||
+           address == REG_IRQ_STATUS))
+        result.known = 1'b0;
+      return result;
     endfunction
 
     function bit live(int index);

@@ -289,6 +289,79 @@ module tb_model;
     end
   endfunction
 
+  // a context of the IP-only flow that times out one epoch after its last touch
+  function automatic void timeouts_and_operations();
+    pmap_frame frames[$];
+    pmap_frame flow[$];
+    pmap_expect outcome;
+    key_word_t key;
+    state_word_t state;
+    longint start;
+    longint visit;
+    int position;
+    int index;
+    logic [15:0] expiry;
+
+    model = new();
+    program_tables();
+    void'(model.write_register(REG_PROFILE_BASE + AXIL_ADDR_W'(3 * PROFILE_STRIDE + 8), 32'h1));
+    model.commit_request();
+    model.commit_flip();
+    model.commit_done();
+    void'(read_case(case_folder, "model_flows", frames));
+    foreach (frames[i]) if (frames[i].data[0] == 8'h45 && frames[i].data[9] == 8'd47)
+      flow.push_back(frames[i]);
+    check(flow.size() >= 8, "model_flows holds too few IP-only frames");
+    if (flow.size() < 8) return;
+
+    // learn with the pointer at 100 in epoch 5
+    start = 5 * longint'(TABLE_LOCATIONS) + 100;
+    model.sweep_to(start);
+    outcome = model.predict(flow[0], model.bank_active);
+    check(outcome.learned && outcome.meta.mode == MODE_COMPRESS, "IP-only flow did not learn");
+    check(!outcome.meta.ctx_id[CTX_ID_W-1], "the first context went to the stash");
+    index = int'(outcome.meta.ctx_id);
+    position = index;
+    expiry = 16'(5 + 1 + (position < 100 ? 1 : 0));
+    check(model.control_readout(outcome.meta.ctx_id, key, state), "readout refused");
+    check(key[KEY_VALID] && key[KEY_EXPIRY+:16] == expiry && key[KEY_MODE+:2] == MODE_COMPRESS &&
+          key[KEY_CARRIER+:8] == 8'(CARRIER_COMPRESS) && state[1:0] == 2'(CONTEXT_NONE),
+          $sformatf("readout key word %h state %h, expected expiry %0d", key[63:0], state[31:0],
+                    expiry));
+
+    // the timing-out visit has not happened at its own position, and a touch there moves it on
+    visit = longint'(expiry) * longint'(TABLE_LOCATIONS) + longint'(position);
+    model.sweep_to(visit);
+    outcome = model.predict(flow[1], model.bank_active);
+    check(!outcome.learned && outcome.meta.ctx_id == ctx_id_t'(index),
+          $sformatf("packet at the visit position missed: %s", outcome.describe()));
+    visit += longint'(TABLE_LOCATIONS);
+    model.sweep_to(visit);
+    outcome = model.predict(flow[2], model.bank_active);
+    check(!outcome.learned, "packet one epoch after a touch at the visit missed");
+    model.sweep_to(visit + longint'(TABLE_LOCATIONS) + 1);
+    outcome = model.predict(flow[3], model.bank_active);
+    check(outcome.learned && outcome.data[2][7:6] == 2'(PACKET_IR) &&
+          model.global_counter[GCNT_TIMEOUTS] == 1,
+          $sformatf("packet after the timing-out visit: %s, timeouts %0d", outcome.describe(),
+                    model.global_counter[GCNT_TIMEOUTS]));
+
+    // a delete frees the entry, an insert leaves it in the none state with the master SN at zero
+    check(model.control_readout(outcome.meta.ctx_id, key, state), "readout refused");
+    check(model.control_delete(key), "delete found no entry");
+    outcome = model.predict(flow[4], model.bank_active);
+    check(outcome.learned, "packet after a delete did not learn");
+    void'(model.control_readout(outcome.meta.ctx_id, key, state));
+    check(model.control_insert(key, model.bank_active), "insert found no room");
+    void'(model.predict(flow[5], model.bank_active));
+    outcome = model.predict(flow[6], model.bank_active);
+    check(!outcome.learned && outcome.data[2][7:6] == 2'(PACKET_IR) &&
+          {outcome.data[4], outcome.data[5]} == 16'h1,
+          $sformatf("second packet after an insert: %s", outcome.describe()));
+    check(!model.control_readout(ctx_id_t'((1 << (CTX_ID_W - 1)) | int'(STASH_DEPTH)), key, state),
+          "readout of a stash index past the stash was not refused");
+  endfunction
+
   initial begin
     if (!$value$plusargs("cases=%s", case_folder)) case_folder = "dv/tests/cases";
     errors = 0;
@@ -298,6 +371,7 @@ module tb_model;
     check_crc();
     round_trip();
     misfits();
+    timeouts_and_operations();
     if (errors == 0 && checks > 0) $display("PASS model_roundtrip: %0d checks", checks);
     else $display("FAIL model_roundtrip: %0d errors in %0d checks", errors, checks);
     $finish;

@@ -84,7 +84,14 @@
   logic [31:0]   axil_result_data;
   longint        axil_result_cycle;
   longint        axil_accept_cycle;
+  longint        axil_sample_enabled;
   longint        axil_started;
+
+  // sweep position in enabled cycle sweep_base_cycle, counted from epoch 0 and pointer 0
+  localparam int unsigned LOOKUP_STAGE = 19;
+  bit            sweep_known;
+  longint        sweep_base;
+  longint        sweep_base_cycle;
 
   // outcome each case file is built for, on the parsing carriers
   reason_e     case_reason[string];
@@ -253,6 +260,7 @@
     end
     // context state follows the old bank, so the new bank's prediction is a trial that is undone
     flight.old_bank = model.bank_active;
+    if (sweep_known) model.sweep_to(sweep_at(enabled_cycle + longint'(LOOKUP_STAGE)));
     if (commit_window) begin
       pmap_expect other;
       model.trial_begin();
@@ -612,6 +620,7 @@
       AXIL_READ: begin
         if (axil_arvalid && axil_arready) begin
           axil_accept_cycle = cycle;
+          axil_sample_enabled = enabled_cycle;
           axil_arvalid <= 1'b0;
           axil_rready <= 1'b1;
           axil_state = AXIL_READ_RESPONSE;
@@ -667,6 +676,7 @@
       axil_bready <= 1'b0;
       axil_rready <= 1'b0;
       irq_previous = 1'b0;
+      sweep_known = 1'b0;
     end else begin
       for (int p = 0; p < PORTS; p++)
         if (ingress_tready[p] && !probe_pipe_en)
@@ -732,6 +742,7 @@
   task automatic axil_read(input logic [AXIL_ADDR_W-1:0] address, output logic [31:0] data);
     reg_expect_t want;
     logic [1:0] resp;
+    if (sweep_known) model.sweep_to(sweep_at(enabled_cycle));
     want = model.read_register(address);
     axil_access(1'b0, address, '0, 4'h0, resp, data);
     check(resp == want.resp, $sformatf("read %04h answered %02b, expected %02b", address, resp,
@@ -743,4 +754,39 @@
 
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
+  endtask
+
+  // The sweep pointer moves one position per enabled cycle, so one read of EPOCH and one of
+  // SWEEP place it for every later cycle. Two more reads check the placement. A test calls this
+  // with no traffic and no reset to come before its packets if timeouts are to be predicted.
+
+  function automatic longint sweep_at(longint enabled);
+    return sweep_base + (enabled - sweep_base_cycle);
+  endfunction
+
+  task automatic calibrate_sweep();
+    logic [31:0] epoch;
+    logic [31:0] pointer;
+    longint epoch_cycle;
+    longint expected;
+    axil_read(REG_EPOCH, epoch);
+    epoch_cycle = axil_sample_enabled;
+    axil_read(REG_SWEEP, pointer);
+
+    // a wrap between the two reads moved the epoch on
+    if (longint'(pointer) < axil_sample_enabled - epoch_cycle) epoch = epoch + 1;
+    sweep_base = longint'(epoch[EPOCH_W-1:0]) * longint'(TABLE_LOCATIONS) + longint'(pointer);
+    sweep_base_cycle = axil_sample_enabled;
+
+    axil_read(REG_SWEEP, pointer);
+    expected = sweep_at(axil_sample_enabled);
+    check(longint'(pointer) == expected % longint'(TABLE_LOCATIONS),
+          $sformatf("SWEEP read %0d, expected %0d from the earlier reads", pointer,
+                    expected % longint'(TABLE_LOCATIONS)));
+    axil_read(REG_EPOCH, epoch);
+    expected = sweep_at(axil_sample_enabled);
+    check(epoch[EPOCH_W-1:0] == EPOCH_W'(expected / longint'(TABLE_LOCATIONS)),
+          $sformatf("EPOCH read %0d, expected %0d from the earlier reads", epoch,
+                    expected / longint'(TABLE_LOCATIONS)));
+    sweep_known = 1'b1;
   endtask
