@@ -506,8 +506,7 @@
     expected = flight.chosen.data;
     $display("CASE %s tod %h: frame %s", flight.frame.name(), flight.frame.tod_sample,
              bytes_hex(frame_data, CASE_BYTES));
-    $display("CASE   expected meta %08h %s: %s", flight.chosen.meta, flight.chosen.describe(),
-             bytes_hex(expected, CASE_BYTES));
+    $display("CASE   expected %s: %s", flight.chosen.describe(), bytes_hex(expected, CASE_BYTES));
     $display("CASE   seen     meta %08h (%0d bytes): %s", flight.last_meta, flight.seen.size(),
              bytes_hex(flight.seen, CASE_BYTES));
   endfunction
