@@ -12,7 +12,8 @@ module tb_model;
 
   localparam int CARRIER_COMPRESS = 20;
   localparam int CARRIER_DECOMPRESS = 21;
-  localparam int LOSS_WINDOW = 4;
+  localparam int WRAP_FLOW_FIRST_LOST = 20;
+  localparam int WRAP_FLOW_LOST = 16;
   localparam int PROFILE_DECOMPRESS = 4;
   localparam int CRC_CHECK[CRC_WIDTHS] = '{'h6, 'h53, 'hD0, 'hCBF43926};
 
@@ -20,6 +21,7 @@ module tb_model;
   string             case_folder;
   int                errors;
   int                checks;
+  int                loss_window;
 
   function automatic void check(bit condition, string message);
     checks++;
@@ -127,7 +129,7 @@ module tb_model;
                                         int min_sn_width);
     logic [31:0] word[PROFILE_WORDS];
     foreach (word[w]) word[w] = '0;
-    word[0] = 32'(kind) | (32'(ipv6) << 2) | (32'(LOSS_WINDOW) << 8) | (32'(3) << 16);
+    word[0] = 32'(kind) | (32'(ipv6) << 2) | (32'(loss_window) << 8) | (32'(3) << 16);
     word[1] = 32'(refresh_packets) | (32'(refresh_time) << 16);
     word[2] = 32'(100) | (32'(stride) << 16);
     word[3] = 32'(120) | (32'(1500) << 16);
@@ -224,26 +226,59 @@ module tb_model;
     check(strings >= 8, $sformatf("model_crc32.txt held %0d strings", strings));
   endfunction
 
-  // a short loss burst in every 23 frames, never longer than the loss window allows
-  function automatic bit lost(int index);
-    return index % 23 >= 19 && index % 23 < 19 + LOSS_WINDOW - 1;
+  typedef enum int {
+    LOSS_PERIODIC,
+    LOSS_BURSTS,
+    LOSS_WRAP
+  } loss_e;
+
+  // the flow of an IPv4 or IPv6 frame, by its addresses
+  function automatic string flow_of(pmap_frame frame);
+    string text;
+    int first;
+    int last;
+    first = frame.data[0][7:4] == 4'h6 ? 8 : 12;
+    last = frame.data[0][7:4] == 4'h6 ? 40 : 20;
+    text = "";
+    for (int i = first; i < last; i++) text = {text, $sformatf("%02h", frame.data[i])};
+    return text;
   endfunction
 
-  function automatic void round_trip();
+  // Losses: a short burst in every 23 frames, random bursts of up to one less than the loss
+  // window in every flow, or exactly 2^k_sn frames of the IPv6 flow so the SN decodes one
+  // interval short and only the wraparound candidate passes.
+  function automatic void round_trip(loss_e loss, int window, int seed);
     pmap_frame frames[$];
+    pmap_random random;
+    int position[string];
+    int burst[string];
+    string first_flow;
     int count;
     int types[3];
     int delivered;
     int rebuilt;
+    int wraps;
+    int unsigned wraps_before;
+    loss_window = window;
+    model = new();
+    program_tables();
+    random = new(longint'(seed));
     count = read_case(case_folder, "model_flows", frames);
     check(count > 300, $sformatf("model_flows holds %0d frames", count));
     types = '{0, 0, 0};
     delivered = 0;
     rebuilt = 0;
+    wraps = 0;
+    wraps_before = model.port_counter[1][CNT_REPAIR_WRAP];
+    // the IPv6 voice flow has short frames, so it runs on 4-bit SN formats without a length
+    foreach (frames[i])
+      if (first_flow == "" && frames[i].data[0][7:4] == 4'h6) first_flow = flow_of(frames[i]);
     foreach (frames[i]) begin
       pmap_expect compressed;
       pmap_expect restored;
       pmap_frame carried;
+      string flow;
+      bit drop;
       frames[i].tod_sample = 64'(i) * 64'd20000;
       compressed = model.predict(frames[i], model.bank_active);
       check(compressed.supported && !compressed.drop &&
@@ -251,14 +286,41 @@ module tb_model;
             $sformatf("%s compressed as %s", frames[i].name(), compressed.describe()));
       if (compressed.meta.mode != MODE_COMPRESS) continue;
       types[compressed.data[2][7:6]]++;
-      if (lost(i)) continue;
+
+      flow = flow_of(frames[i]);
+      if (!position.exists(flow)) begin
+        position[flow] = 0;
+        burst[flow] = 0;
+      end
+      case (loss)
+        LOSS_PERIODIC: drop = i % 23 >= 19 && i % 23 < 18 + window;
+        LOSS_BURSTS: begin
+          if (burst[flow] > 0) begin
+            drop = 1'b1;
+            burst[flow]--;
+          end else begin
+            drop = 1'b0;
+            if (random.chance(15)) burst[flow] = 1 + int'(random.below(window - 1));
+          end
+        end
+        default:
+        drop = flow == first_flow && position[flow] >= WRAP_FLOW_FIRST_LOST &&
+            position[flow] < WRAP_FLOW_FIRST_LOST + WRAP_FLOW_LOST;
+      endcase
+      position[flow]++;
+      if (drop) continue;
 
       delivered++;
       carried = new(1, CARRIER_DECOMPRESS, 1'b1, 0, compressed.data, "carried", i);
       carried.tod_sample = frames[i].tod_sample;
       restored = model.predict(carried, model.bank_active);
+      model.count_release(restored);
+      if (restored.meta.crc_outcome == CRC_REPAIR_WRAP) wraps++;
       check(restored.supported && !restored.drop && restored.meta.mode == MODE_DECOMPRESS &&
-            restored.meta.crc_outcome == CRC_PASS &&
+            (restored.meta.crc_outcome == CRC_PASS ||
+             (loss == LOSS_WRAP && flow == first_flow &&
+              position[flow] == WRAP_FLOW_FIRST_LOST + WRAP_FLOW_LOST + 1 &&
+              restored.meta.crc_outcome == CRC_REPAIR_WRAP)) &&
             restored.meta.format == compressed.meta.format && !restored.meta.length_mismatch,
             $sformatf("%s (%s) decompressed as %s", frames[i].name(), compressed.note,
                       restored.describe()));
@@ -267,12 +329,15 @@ module tb_model;
         check(1'b0, $sformatf("%s (%s) rebuilt\n  %s\nexpected\n  %s", frames[i].name(),
                               compressed.note, hex_of(restored.data), hex_of(frames[i].data)));
     end
-    $display("INFO %0d frames: %0d IR, %0d IR-DYN, %0d compressed; %0d delivered, %0d rebuilt",
-             count, types[PACKET_IR], types[PACKET_IR_DYN], types[PACKET_COMPRESSED], delivered,
-             rebuilt);
-    check(types[PACKET_IR] > 0 && types[PACKET_IR_DYN] > 0 && types[PACKET_COMPRESSED] > count / 2,
+    $display("INFO loss %s window %0d: %0d IR, %0d IR-DYN, %0d compressed; %0d of %0d delivered, %0d rebuilt, %0d wraparound repairs",
+             loss.name(), window, types[PACKET_IR], types[PACKET_IR_DYN],
+             types[PACKET_COMPRESSED], delivered, count, rebuilt, wraps);
+    check(types[PACKET_IR] > 0 && types[PACKET_IR_DYN] > 0 && types[PACKET_COMPRESSED] > count / 3,
           "the flows did not reach every packet type");
-    check(rebuilt == delivered && delivered > count / 2, "not every delivered frame was rebuilt");
+    check(rebuilt == delivered && delivered > count / 3, "not every delivered frame was rebuilt");
+    check(loss != LOSS_WRAP || (wraps == 1 &&
+                                model.port_counter[1][CNT_REPAIR_WRAP] == wraps_before + 1),
+          $sformatf("%0d wraparound repairs, expected one", wraps));
   endfunction
 
   function automatic void misfits();
@@ -366,10 +431,13 @@ module tb_model;
     if (!$value$plusargs("cases=%s", case_folder)) case_folder = "dv/tests/cases";
     errors = 0;
     checks = 0;
-    model  = new();
+    loss_window = 4;
+    model = new();
     program_tables();
     check_crc();
-    round_trip();
+    round_trip(LOSS_PERIODIC, 4, 1);
+    round_trip(LOSS_BURSTS, 16, 2);
+    round_trip(LOSS_WRAP, 4, 3);
     misfits();
     timeouts_and_operations();
     if (errors == 0 && checks > 0) $display("PASS model_roundtrip: %0d checks", checks);
