@@ -314,7 +314,8 @@ package pmap_model_context_pkg;
       growth = int'(tables.carrier_entry(outcome.bank, outcome.frame.carrier).growth_bytes);
       if (growth > int'(MAX_GROWTH_BYTES)) growth = int'(MAX_GROWTH_BYTES);
       length = outcome.frame.data.size();
-      if (length <= int'(WINDOW_BYTES)) return (length + growth + int'(BEAT_BYTES) - 1) / int'(BEAT_BYTES);
+      if (length <= int'(WINDOW_BYTES))
+        return (length + growth + int'(BEAT_BYTES) - 1) / int'(BEAT_BYTES);
       return (length + int'(BEAT_BYTES) - 1) / int'(BEAT_BYTES) + 1;
     endfunction
 
@@ -328,7 +329,8 @@ package pmap_model_context_pkg;
       outcome.data = new[length];
       for (int i = 0; i < offset; i++) outcome.data[i] = source[i];
       foreach (header[i]) outcome.data[offset+i] = header[i];
-      for (int i = skip; i < source.size(); i++) outcome.data[offset+header.size()+i-skip] = source[i];
+      for (int i = skip; i < source.size(); i++)
+        outcome.data[offset+header.size()+i-skip] = source[i];
       outcome.new_length = offset + header.size();
       outcome.source_skip = skip;
     endfunction

@@ -45,7 +45,8 @@ package pmap_model_crc_pkg;
 
     if (setting.reflect_out) begin
       reflected = '0;
-      for (int b = 0; b < int'(setting.width); b++) reflected[b] = register[int'(setting.width)-1-b];
+      for (int b = 0; b < int'(setting.width); b++)
+        reflected[b] = register[int'(setting.width)-1-b];
       register = reflected;
     end
     return (register ^ setting.final_xor) & mask;

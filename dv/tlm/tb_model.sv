@@ -329,7 +329,8 @@ module tb_model;
         check(1'b0, $sformatf("%s (%s) rebuilt\n  %s\nexpected\n  %s", frames[i].name(),
                               compressed.note, hex_of(restored.data), hex_of(frames[i].data)));
     end
-    $display("INFO loss %s window %0d: %0d IR, %0d IR-DYN, %0d compressed; %0d of %0d delivered, %0d rebuilt, %0d wraparound repairs",
+    $display({"INFO loss %s window %0d: %0d IR, %0d IR-DYN, %0d compressed; ",
+              "%0d of %0d delivered, %0d rebuilt, %0d wraparound repairs"},
              loss.name(), window, types[PACKET_IR], types[PACKET_IR_DYN],
              types[PACKET_COMPRESSED], delivered, count, rebuilt, wraps);
     check(types[PACKET_IR] > 0 && types[PACKET_IR_DYN] > 0 && types[PACKET_COMPRESSED] > count / 3,
