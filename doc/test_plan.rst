@@ -11,6 +11,12 @@ that simulation misses most easily are proved with SymbiYosys at small sizes and
 assertions in every simulation. Every test runs with the bound checkers, from random initial state,
 and fails on a cycle watchdog.
 
+The model holds the key table and the context state. It predicts timeouts only after a test has
+placed the sweep pointer with one read each of ``EPOCH`` and ``SWEEP`` (``calibrate_sweep``), and
+until then no entry times out. The timeout count is left unchecked where a timing-out visit lies
+within 128 enabled cycles of the event that reveals it, because its invalidate waits for a
+maintenance slot.
+
 Built tests
 -----------
 
@@ -44,6 +50,13 @@ Built tests
        window gets SLVERR and a write after the copy survives the next commit.
    * - ``top_random``
      - Mixed traffic with random gaps and backpressure on several seeds.
+   * - ``test-model``
+     - The transaction model alone. Every example CRC setting gives its check value and the hash
+       CRC equals zlib's ``crc32`` on strings from Python. RTP, UDP and IP-only flows built with
+       scapy are compressed and then decompressed by the model, with loss bursts shorter than the
+       loss window, and every delivered header is rebuilt byte for byte. A loss of exactly
+       ``2^k_sn`` packets is repaired on the wraparound candidate, a context times out one epoch
+       after its last touch, and insert, delete and readout act as specified.
    * - ``test-ingress``, ``test-egress``, ``test-timebase``, ``test-parser``, ``test-classifier``,
        ``test-deparser``, ``test-realigner``, ``test-ctrl``, ``test-regs``, ``test-crc``,
        ``test-lookup``, ``test-decompress``, ``test-compress``, ``test-ram_1r1w``,
