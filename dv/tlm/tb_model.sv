@@ -329,10 +329,9 @@ module tb_model;
         check(1'b0, $sformatf("%s (%s) rebuilt\n  %s\nexpected\n  %s", frames[i].name(),
                               compressed.note, hex_of(restored.data), hex_of(frames[i].data)));
     end
-    $display({"INFO loss %s window %0d: %0d IR, %0d IR-DYN, %0d compressed; ",
-              "%0d of %0d delivered, %0d rebuilt, %0d wraparound repairs"},
+    $display("INFO %s L %0d: IR %0d IR-DYN %0d compressed %0d, %0d of %0d rebuilt, %0d wraps",
              loss.name(), window, types[PACKET_IR], types[PACKET_IR_DYN],
-             types[PACKET_COMPRESSED], delivered, count, rebuilt, wraps);
+             types[PACKET_COMPRESSED], rebuilt, delivered, wraps);
     check(types[PACKET_IR] > 0 && types[PACKET_IR_DYN] > 0 && types[PACKET_COMPRESSED] > count / 3,
           "the flows did not reach every packet type");
     check(rebuilt == delivered && delivered > count / 3, "not every delivered frame was rebuilt");
@@ -428,6 +427,82 @@ module tb_model;
           "readout of a stash index past the stash was not refused");
   endfunction
 
+  function automatic pmap_frame carry(byte unsigned data[], string name, int index);
+    pmap_frame frame;
+    frame = new(1, CARRIER_DECOMPRESS, 1'b1, 0, data, name, index);
+    return frame;
+  endfunction
+
+  // decompressor outcomes other than a pass, on the long IPv4 voice flow (CRC-8 formats)
+  function automatic void decompressor_drops();
+    pmap_frame frames[$];
+    pmap_frame flow[$];
+    pmap_frame carried;
+    pmap_expect compressed[$];
+    pmap_expect outcome;
+    byte unsigned data[];
+    int good;
+    loss_window = 4;
+    model = new();
+    program_tables();
+    void'(read_case(case_folder, "model_flows", frames));
+    foreach (frames[i])
+      if (frames[i].data.size() > int'(WINDOW_BYTES) &&
+          (flow.size() == 0 || flow_of(frames[i]) == flow_of(flow[0])))
+        flow.push_back(frames[i]);
+    check(flow.size() >= 12, "model_flows holds too few long frames");
+    if (flow.size() < 12) return;
+    foreach (flow[i]) begin
+      compressed.push_back(model.predict(flow[i], model.bank_active));
+      if (i < 6) begin
+        carried = new(1, CARRIER_DECOMPRESS, 1'b1, 0, compressed[i].data, "carried", i);
+        outcome = model.predict(carried, model.bank_active);
+        check(outcome.meta.mode == MODE_DECOMPRESS && outcome.data == flow[i].data,
+              $sformatf("long frame %0d: %s", i, outcome.describe()));
+      end
+    end
+    check(compressed[6].data[2][7:6] == 2'(PACKET_COMPRESSED) &&
+          compressed[6].data[2][3:0] == 4'd6, $sformatf("long frame 6 is %s, expected format 6",
+                                                        compressed[6].note));
+
+    // a CID without a context, an unused packet type and a plain IP packet
+    data = compressed[6].data;
+    data[1] ^= 8'h55;
+    outcome = model.predict(carry(data, "cid", 0), model.bank_active);
+    check(outcome.drop && outcome.meta.reason == REASON_DROP_NO_CTX, {"unknown CID: ",
+                                                                     outcome.describe()});
+    data = compressed[6].data;
+    data[2][7:6] = 2'd3;
+    outcome = model.predict(carry(data, "type", 0), model.bank_active);
+    check(outcome.drop && outcome.meta.reason == REASON_DROP_FORMAT, {"packet type 3: ",
+                                                                     outcome.describe()});
+    outcome = model.predict(carry(flow[6].data, "plain", 0), model.bank_active);
+    check(!outcome.drop && outcome.meta.reason == REASON_PASS_PROFILE &&
+          outcome.data == flow[6].data, {"plain IP packet: ", outcome.describe()});
+
+    // CRC bits 42 to 47 of the field sit in byte 8; three failures reach the failure limit
+    good = 0;
+    for (int i = 6; i < 9; i++) begin
+      data = compressed[i].data;
+      data[8] ^= 8'h3F;
+      outcome = model.predict(carry(data, "crc", i), model.bank_active);
+      check(outcome.drop && outcome.meta.reason == REASON_DROP_CRC, {"corrupt CRC: ",
+                                                                    outcome.describe()});
+    end
+    outcome = model.predict(carry(compressed[9].data, "late", 9), model.bank_active);
+    check(outcome.drop && outcome.meta.reason == REASON_DROP_CTX_STATE,
+          {"compressed packet after the failure limit: ", outcome.describe()});
+    for (int i = 10; i < flow.size(); i++) begin
+      if (compressed[i].data[2][7:6] == 2'(PACKET_COMPRESSED)) continue;
+      outcome = model.predict(carry(compressed[i].data, "again", i), model.bank_active);
+      check(outcome.meta.mode == MODE_DECOMPRESS && outcome.data == flow[i].data,
+            {"IR or IR-DYN after the failure limit: ", outcome.describe()});
+      good++;
+      break;
+    end
+    check(good == 1, "no IR or IR-DYN followed the failures");
+  endfunction
+
   initial begin
     if (!$value$plusargs("cases=%s", case_folder)) case_folder = "dv/tests/cases";
     errors = 0;
@@ -441,6 +516,7 @@ module tb_model;
     round_trip(LOSS_WRAP, 4, 3);
     misfits();
     timeouts_and_operations();
+    decompressor_drops();
     if (errors == 0 && checks > 0) $display("PASS model_roundtrip: %0d checks", checks);
     else $display("FAIL model_roundtrip: %0d errors in %0d checks", errors, checks);
     $finish;

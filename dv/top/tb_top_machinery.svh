@@ -337,8 +337,8 @@
     model.count_release(outcome);
     if (flight.ambiguous && outcome.bank != flight.old_bank &&
         (outcome.state_written || flight.candidates[0].state_written))
-      fail($sformatf({"%s used the new bank in a commit and wrote context state, ",
-                      "which the model applied from the old bank"}, flight.frame.name()));
+      fail({flight.frame.name(), " used the new bank in a commit and wrote context state, ",
+            "which the model applied from the old bank"});
     if (flight.ambiguous) begin
       ambiguous_log.push_back(flight);
       if (outcome.bank != flight.old_bank) commit_new_seen = 1'b1;
