@@ -38,6 +38,13 @@ package pmap_model_context_pkg;
     bit          valid_entry[int];
     bit          timeouts_uncertain;
 
+    // context operation registers and the operation waiting for its maintenance slot
+    logic        [31:0] operation_key  [CTX_KEY_WORDS];
+    logic        [31:0] operation_state[CTX_STATE_WORDS];
+    logic        [31:0] operation_id;
+    int                 operation_pending;
+    bit                 readout_done;
+
     // writes of a trial prediction, undone afterwards
     bit          trial;
     undo_t       journal    [$];
@@ -54,6 +61,11 @@ package pmap_model_context_pkg;
     function void reset();
       super.reset();
       clear_contexts();
+      foreach (operation_key[w]) operation_key[w] = '0;
+      foreach (operation_state[w]) operation_state[w] = '0;
+      operation_id = '0;
+      operation_pending = 0;
+      readout_done = 1'b0;
       sweep_epoch = '0;
       sweep_pointer = 0;
     endfunction
@@ -173,7 +185,23 @@ package pmap_model_context_pkg;
 
     function reg_expect_t read_register(logic [AXIL_ADDR_W-1:0] address);
       reg_expect_t result;
+      int offset;
       result = super.read_register(address);
+
+      // key words after a readout, the expiry only where the sweep is placed
+      offset = int'(address) - int'(REG_CTX_KEY_BASE);
+      if (address == REG_CTX_ID) begin
+        result.known = 1'b1;
+        result.data  = operation_id;
+      end else if (offset >= 0 && offset < 4 * int'(CTX_KEY_WORDS) && offset % 4 == 0) begin
+        result.known = operation_pending == 0 && (offset != 0 || timeouts_modelled);
+        result.data  = operation_key[offset/4];
+      end
+      offset = int'(address) - int'(REG_CTX_STATE_BASE);
+      if (offset >= 0 && offset < 4 * int'(CTX_STATE_WORDS) && offset % 4 == 0) begin
+        result.known = operation_pending == 0 && readout_done;
+        result.data  = operation_state[offset/4];
+      end
       if (timeouts_uncertain &&
           (address == REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS) ||
            address == REG_IRQ_STATUS))
@@ -276,6 +304,54 @@ package pmap_model_context_pkg;
       key = key_table[index];
       state = state_table[index];
       return 1'b1;
+    endfunction
+
+    // operation registers; the operation itself runs when the testbench sees it enter S0
+    function reg_expect_t write_register(logic [AXIL_ADDR_W-1:0] address, logic [31:0] data,
+                                         logic [3:0] strobe = 4'hF);
+      reg_expect_t result;
+      logic [31:0] enable;
+      int offset;
+      result = super.write_register(address, data, strobe);
+      for (int b = 0; b < 4; b++) enable[8*b+:8] = {8{strobe[b]}};
+      offset = int'(address) - int'(REG_CTX_KEY_BASE);
+      if (address != REG_CTX_CMD && address != REG_CTX_ID &&
+          !(offset >= 0 && offset < 4 * int'(CTX_KEY_WORDS) && offset % 4 == 0))
+        return result;
+      result.known = 1'b1;
+      if (operation_pending != 0) begin
+        result.resp = RESP_SLVERR;
+        return result;
+      end
+      if (address == REG_CTX_CMD) begin
+        if (strobe[0] && data[1:0] != 2'd0) operation_pending = int'(data[1:0]);
+      end else if (address == REG_CTX_ID) begin
+        operation_id = merge(operation_id, data, enable) & 32'h0000_7FFF;
+      end else begin
+        operation_key[offset/4] = merge(operation_key[offset/4], data, enable);
+      end
+      return result;
+    endfunction
+
+    function void run_pending_operation();
+      key_word_t key;
+      state_word_t state;
+      bit found;
+      for (int w = 0; w < int'(CTX_KEY_WORDS); w++) key[32*w+:32] = operation_key[w];
+      case (operation_pending)
+        1: void'(control_insert(key, bank_active));
+        2: void'(control_delete(key));
+        3: begin
+          found = control_readout(ctx_id_t'(operation_id), key, state);
+          if (found) begin
+            for (int w = 0; w < int'(CTX_KEY_WORDS); w++) operation_key[w] = key[32*w+:32];
+            for (int w = 0; w < int'(CTX_STATE_WORDS); w++) operation_state[w] = state[32*w+:32];
+          end
+          readout_done = 1'b1;
+        end
+        default: ;
+      endcase
+      operation_pending = 0;
     endfunction
 
     function void finish_operation();

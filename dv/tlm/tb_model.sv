@@ -425,6 +425,20 @@ module tb_model;
           $sformatf("second packet after an insert: %s", outcome.describe()));
     check(!model.control_readout(ctx_id_t'((1 << (CTX_ID_W - 1)) | int'(STASH_DEPTH)), key, state),
           "readout of a stash index past the stash was not refused");
+
+    // the same readout through the registers, and a second command refused while one waits
+    void'(model.write_register(REG_CTX_ID, 32'(outcome.meta.ctx_id)));
+    void'(model.write_register(REG_CTX_CMD, 32'd3));
+    check(model.write_register(REG_CTX_CMD, 32'd3).resp == RESP_SLVERR,
+          "a second context command was accepted while one waits");
+    model.run_pending_operation();
+    check(model.control_readout(outcome.meta.ctx_id, key, state), "readout refused");
+    for (int w = 1; w < int'(CTX_KEY_WORDS); w++)
+      check(model.read_register(REG_CTX_KEY_BASE + AXIL_ADDR_W'(4 * w)).known &&
+            model.read_register(REG_CTX_KEY_BASE + AXIL_ADDR_W'(4 * w)).data == key[32*w+:32],
+            $sformatf("CTX_KEY word %0d after a readout", w));
+    check(model.read_register(REG_CTX_STATE_BASE).data == state[31:0],
+          "CTX_STATE word 0 after a readout");
   endfunction
 
   function automatic pmap_frame carry(byte unsigned data[], string name, int index);

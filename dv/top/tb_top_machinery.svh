@@ -87,8 +87,13 @@
   longint        axil_sample_enabled;
   longint        axil_started;
 
+  // tag of the last packet at S0; a tag skipped since is a maintenance operation
+  bit            admit_tag_known;
+  tag_t          admit_tag_last;
+
   // sweep position in enabled cycle sweep_base_cycle, counted from epoch 0 and pointer 0
   localparam int unsigned LOOKUP_STAGE = 19;
+  localparam int unsigned CTX_STATUS_DONE_BIT = 1;
   bit            sweep_known;
   longint        sweep_base;
   longint        sweep_base_cycle;
@@ -261,6 +266,13 @@
     // context state follows the old bank, so the new bank's prediction is a trial that is undone
     flight.old_bank = model.bank_active;
     if (sweep_known) model.sweep_to(sweep_at(enabled_cycle + longint'(LOOKUP_STAGE)));
+
+    // without timeouts the only maintenance entry is the control operation
+    if (admit_tag_known && probe_admit_tag != tag_t'(admit_tag_last + 1) &&
+        model.operation_pending != 0)
+      model.run_pending_operation();
+    admit_tag_known = 1'b1;
+    admit_tag_last  = probe_admit_tag;
     if (commit_window) begin
       pmap_expect other;
       model.trial_begin();
@@ -676,6 +688,7 @@
       axil_rready <= 1'b0;
       irq_previous = 1'b0;
       sweep_known = 1'b0;
+      admit_tag_known = 1'b0;
     end else begin
       for (int p = 0; p < PORTS; p++)
         if (ingress_tready[p] && !probe_pipe_en)
@@ -788,4 +801,20 @@
           $sformatf("EPOCH read %0d, expected %0d from the earlier reads", epoch,
                     expected / longint'(TABLE_LOCATIONS)));
     sweep_known = 1'b1;
+  endtask
+
+  // A context operation written through CTX_CMD runs in the model when the next packet at S0
+  // shows a skipped tag, or here once CTX_STATUS.done is read with no packet behind it.
+  task automatic wait_context_operation(int limit = 20000);
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    do begin
+      axil_read(REG_CTX_STATUS, status);
+      if (cycle - start > longint'(limit)) begin
+        fail($sformatf("context operation not done in %0d cycles", limit));
+        return;
+      end
+    end while (!status[CTX_STATUS_DONE_BIT] && !finished);
+    if (model.operation_pending != 0) model.run_pending_operation();
   endtask
