@@ -15,7 +15,9 @@ The model holds the key table and the context state. It predicts timeouts only a
 placed the sweep pointer with one read each of ``EPOCH`` and ``SWEEP`` (``calibrate_sweep``), and
 until then no entry times out. The timeout count is left unchecked where a timing-out visit lies
 within 128 enabled cycles of the event that reveals it, because its invalidate waits for a
-maintenance slot.
+maintenance slot. A context operation written through ``CTX_CMD`` runs in the model where the
+next packet at S0 shows a skipped tag, or when the test has read ``CTX_STATUS.done``
+(``wait_context_operation``) with no packet behind it.
 
 Built tests
 -----------
@@ -56,7 +58,9 @@ Built tests
        scapy are compressed and then decompressed by the model, with loss bursts shorter than the
        loss window, and every delivered header is rebuilt byte for byte. A loss of exactly
        ``2^k_sn`` packets is repaired on the wraparound candidate, a context times out one epoch
-       after its last touch, and insert, delete and readout act as specified.
+       after its last touch, and insert, delete and readout act as specified. An unknown CID, an
+       unused packet type, a plain IP packet, CRC failures up to the failure limit and an IR past
+       the reservation each take their specified outcome.
    * - ``test-ingress``, ``test-egress``, ``test-timebase``, ``test-parser``, ``test-classifier``,
        ``test-deparser``, ``test-realigner``, ``test-ctrl``, ``test-regs``, ``test-crc``,
        ``test-lookup``, ``test-decompress``, ``test-compress``, ``test-ram_1r1w``,

@@ -517,6 +517,41 @@ module tb_model;
     check(good == 1, "no IR or IR-DYN followed the failures");
   endfunction
 
+  // an IR that would need a beat more than a carrier without growth reserves
+  function automatic void growth();
+    pmap_frame frames[$];
+    pmap_frame long_frame;
+    pmap_frame short_frame;
+    pmap_expect outcome;
+    loss_window = 4;
+    model = new();
+    program_tables();
+    void'(model.write_register(REG_CARRIER_BASE + AXIL_ADDR_W'(4 * CARRIER_COMPRESS),
+                               carrier_word(MODE_COMPRESS, 0, 0)));
+    model.commit_request();
+    model.commit_flip();
+    model.commit_done();
+    void'(read_case(case_folder, "model_flows", frames));
+    foreach (frames[i]) begin
+      if (frames[i].data[9] != 8'd17 || {frames[i].data[22], frames[i].data[23]} != 16'd9000)
+        continue;
+      if (long_frame == null && frames[i].data.size() > 112 && frames[i].data.size() <= 128)
+        long_frame = frames[i];
+      if (short_frame == null && frames[i].data.size() <= 112) short_frame = frames[i];
+    end
+    check(long_frame != null && short_frame != null, "no UDP frames of the sizes wanted");
+    if (long_frame == null || short_frame == null) return;
+
+    outcome = model.predict(long_frame, model.bank_active);
+    check(outcome.learned && outcome.meta.mode == MODE_PASS &&
+          outcome.meta.reason == REASON_PASS_GROWTH && outcome.meta.ctx_valid &&
+          outcome.data == long_frame.data, {"IR past the reservation: ", outcome.describe()});
+    outcome = model.predict(short_frame, model.bank_active);
+    check(!outcome.learned && outcome.meta.mode == MODE_COMPRESS &&
+          outcome.data[2][7:6] == 2'(PACKET_IR) && {outcome.data[4], outcome.data[5]} == 16'h1,
+          {"IR after a learning packet passed for growth: ", outcome.describe()});
+  endfunction
+
   initial begin
     if (!$value$plusargs("cases=%s", case_folder)) case_folder = "dv/tests/cases";
     errors = 0;
@@ -531,6 +566,7 @@ module tb_model;
     misfits();
     timeouts_and_operations();
     decompressor_drops();
+    growth();
     if (errors == 0 && checks > 0) $display("PASS model_roundtrip: %0d checks", checks);
     else $display("FAIL model_roundtrip: %0d errors in %0d checks", errors, checks);
     $finish;
