@@ -4,7 +4,7 @@
   /* verilator lint_off BLKSEQ */
 
   // run state
-  pmap_model  model;
+  pmap_context_model model;
   pmap_random rng;
   string      test_name;
   string      case_folder;
@@ -21,6 +21,7 @@
   int         gap_checks;
   longint     cycle;
   longint     enabled_cycle;
+  logic [TOD_W-1:0] tod_during;
   longint     watchdog_limit;
   bit         finished;
 
@@ -83,7 +84,19 @@
   logic [31:0]   axil_result_data;
   longint        axil_result_cycle;
   longint        axil_accept_cycle;
+  longint        axil_sample_enabled;
   longint        axil_started;
+
+  // tag of the last packet at S0; a tag skipped since is a maintenance operation
+  bit            admit_tag_known;
+  tag_t          admit_tag_last;
+
+  // sweep position in enabled cycle sweep_base_cycle, counted from epoch 0 and pointer 0
+  localparam int unsigned LOOKUP_STAGE = 19;
+  localparam int unsigned CTX_STATUS_DONE_BIT = 1;
+  bit            sweep_known;
+  longint        sweep_base;
+  longint        sweep_base_cycle;
 
   // outcome each case file is built for, on the parsing carriers
   reason_e     case_reason[string];
@@ -223,6 +236,7 @@
     frame = admit_pending[port].pop_front();
     frame.admit_cycle = enabled_cycle;
     frame.tag = probe_admit_tag;
+    frame.tod_sample = tod_during;
 
     // the window completes at least two cycles before S0 and never holds a fourth beat
     window = frame.beats() < WINDOW_BEATS ? frame.beats() : WINDOW_BEATS;
@@ -249,15 +263,28 @@
       flight.other_waiting = waiting.beat_cycle.size() >= needed &&
           waiting.beat_cycle[needed-1] < enabled_cycle - 2;
     end
+    // context state follows the old bank, so the new bank's prediction is a trial that is undone
     flight.old_bank = model.bank_active;
-    flight.candidates.push_back(model.predict(frame, model.bank_active));
+    if (sweep_known) model.sweep_to(sweep_at(enabled_cycle + longint'(LOOKUP_STAGE)));
+
+    // without timeouts the only maintenance entry is the control operation
+    if (admit_tag_known && probe_admit_tag != tag_t'(admit_tag_last + 1) &&
+        model.operation_pending != 0)
+      model.run_pending_operation();
+    admit_tag_known = 1'b1;
+    admit_tag_last  = probe_admit_tag;
     if (commit_window) begin
       pmap_expect other;
+      model.trial_begin();
       other = model.predict(frame, 1 - model.bank_active);
+      model.trial_undo();
+      flight.candidates.push_back(model.predict(frame, model.bank_active));
       if (!other.same_outcome(flight.candidates[0])) begin
         flight.candidates.push_back(other);
         flight.ambiguous = 1'b1;
       end
+    end else begin
+      flight.candidates.push_back(model.predict(frame, model.bank_active));
     end
     model.count_admission(frame);
     frames_admitted[port]++;
@@ -320,6 +347,10 @@
       fail($sformatf("%s is a flow the model does not predict (%s)", flight.frame.name(),
                      outcome.unsupported_reason));
     model.count_release(outcome);
+    if (flight.ambiguous && outcome.bank != flight.old_bank &&
+        (outcome.state_written || flight.candidates[0].state_written))
+      fail({flight.frame.name(), " used the new bank in a commit and wrote context state, ",
+            "which the model applied from the old bank"});
     if (flight.ambiguous) begin
       ambiguous_log.push_back(flight);
       if (outcome.bank != flight.old_bank) commit_new_seen = 1'b1;
@@ -395,8 +426,8 @@
         problem = $sformatf("tuser %h, expected %h", egress_tuser[port].user, flight.frame.user());
       if (problem == "" && {meta[31:30], meta[28:0]} !=
           {outcome.meta[31:30], outcome.meta[28:0]})
-        problem = $sformatf("meta %08h, expected %08h (%s)", meta, outcome.meta,
-                            outcome.describe());
+        problem = $sformatf("meta %08h, expected %08h:%s (%s)", meta, outcome.meta,
+                            meta_difference(outcome.meta, meta), outcome.describe());
       if (problem == "" && meta.length_mismatch != (last_expected && outcome.meta.length_mismatch))
         problem = $sformatf("length_mismatch %0b on beat %0d", meta.length_mismatch,
                             flight.out_beats);
@@ -437,6 +468,7 @@
       frames_received[port]++;
       flight.delivered = flight.out_beats == outcome.beats();
       if (sink_strict[port]) check_gaps(flight);
+      if (flight.data_reported) print_case(flight);
       write_egress(flight);
       if (!egress_keep_bytes) begin
         flight.seen.delete();
@@ -444,6 +476,52 @@
       end
     end
   endtask
+
+  // metadata fields that differ, as seen (expected)
+  function automatic string meta_difference(meta_t want, meta_t seen);
+    string text;
+    text = "";
+    if (seen.ctx_id != want.ctx_id)
+      text = {text, $sformatf(" ctx_id %0h (%0h)", seen.ctx_id, want.ctx_id)};
+    if (seen.ctx_valid != want.ctx_valid)
+      text = {text, $sformatf(" ctx_valid %0b (%0b)", seen.ctx_valid, want.ctx_valid)};
+    if (seen.format != want.format)
+      text = {text, $sformatf(" format %0d (%0d)", seen.format, want.format)};
+    if (seen.crc_outcome != want.crc_outcome)
+      text = {text, $sformatf(" crc_outcome %s (%s)", seen.crc_outcome.name(),
+                              want.crc_outcome.name())};
+    if (seen.reason != want.reason)
+      text = {text, $sformatf(" reason %s (%s)", seen.reason.name(), want.reason.name())};
+    if (seen.mode != want.mode)
+      text = {text, $sformatf(" mode %s (%s)", seen.mode.name(), want.mode.name())};
+    if (seen.reserved != want.reserved)
+      text = {text, $sformatf(" reserved %0d (%0d)", seen.reserved, want.reserved)};
+    return text;
+  endfunction
+
+  function automatic string bytes_hex(byte unsigned data[$], int limit);
+    string text;
+    text = "";
+    for (int i = 0; i < data.size() && i < limit; i++) text = {text, $sformatf("%02h", data[i])};
+    if (data.size() > limit) text = {text, "..."};
+    return text;
+  endfunction
+
+  // a mismatched frame as a short case: ingress, expected and seen egress, headers only
+  localparam int unsigned CASE_BYTES = 96;
+
+  function automatic void print_case(pmap_flight flight);
+    byte unsigned frame_data[$];
+    byte unsigned expected[$];
+    if (errors > message_limit) return;
+    frame_data = flight.frame.data;
+    expected = flight.chosen.data;
+    $display("CASE %s tod %h: frame %s", flight.frame.name(), flight.frame.tod_sample,
+             bytes_hex(frame_data, CASE_BYTES));
+    $display("CASE   expected %s: %s", flight.chosen.describe(), bytes_hex(expected, CASE_BYTES));
+    $display("CASE   seen     meta %08h (%0d bytes): %s", flight.last_meta, flight.seen.size(),
+             bytes_hex(flight.seen, CASE_BYTES));
+  endfunction
 
   // beyond the header window an ingress gap reappears on egress wherever the egress beat before
   // it left as soon as its source was present
@@ -553,6 +631,7 @@
       AXIL_READ: begin
         if (axil_arvalid && axil_arready) begin
           axil_accept_cycle = cycle;
+          axil_sample_enabled = enabled_cycle;
           axil_arvalid <= 1'b0;
           axil_rready <= 1'b1;
           axil_state = AXIL_READ_RESPONSE;
@@ -591,6 +670,7 @@
   // every clock edge, in pipeline order
   always @(posedge clk) begin : tick
     bit accepted[PORTS];
+    tod_during = tod;
     cycle++;
     if (watchdog_limit > 0 && cycle > watchdog_limit) begin
       fail($sformatf("watchdog: no end after %0d cycles", watchdog_limit));
@@ -607,6 +687,8 @@
       axil_bready <= 1'b0;
       axil_rready <= 1'b0;
       irq_previous = 1'b0;
+      sweep_known = 1'b0;
+      admit_tag_known = 1'b0;
     end else begin
       for (int p = 0; p < PORTS; p++)
         if (ingress_tready[p] && !probe_pipe_en)
@@ -672,6 +754,7 @@
   task automatic axil_read(input logic [AXIL_ADDR_W-1:0] address, output logic [31:0] data);
     reg_expect_t want;
     logic [1:0] resp;
+    if (sweep_known) model.sweep_to(sweep_at(enabled_cycle));
     want = model.read_register(address);
     axil_access(1'b0, address, '0, 4'h0, resp, data);
     check(resp == want.resp, $sformatf("read %04h answered %02b, expected %02b", address, resp,
@@ -683,4 +766,55 @@
 
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
+  endtask
+
+  // The sweep pointer moves one position per enabled cycle, so one read of EPOCH and one of
+  // SWEEP place it for every later cycle. Two more reads check the placement. A test calls this
+  // with no traffic and no reset to come before its packets if timeouts are to be predicted.
+
+  function automatic longint sweep_at(longint enabled);
+    return sweep_base + (enabled - sweep_base_cycle);
+  endfunction
+
+  task automatic calibrate_sweep();
+    logic [31:0] epoch;
+    logic [31:0] pointer;
+    longint epoch_cycle;
+    longint expected;
+    axil_read(REG_EPOCH, epoch);
+    epoch_cycle = axil_sample_enabled;
+    axil_read(REG_SWEEP, pointer);
+
+    // a wrap between the two reads moved the epoch on
+    if (longint'(pointer) < axil_sample_enabled - epoch_cycle) epoch = epoch + 1;
+    sweep_base = longint'(epoch[EPOCH_W-1:0]) * longint'(TABLE_LOCATIONS) + longint'(pointer);
+    sweep_base_cycle = axil_sample_enabled;
+
+    axil_read(REG_SWEEP, pointer);
+    expected = sweep_at(axil_sample_enabled);
+    check(longint'(pointer) == expected % longint'(TABLE_LOCATIONS),
+          $sformatf("SWEEP read %0d, expected %0d from the earlier reads", pointer,
+                    expected % longint'(TABLE_LOCATIONS)));
+    axil_read(REG_EPOCH, epoch);
+    expected = sweep_at(axil_sample_enabled);
+    check(epoch[EPOCH_W-1:0] == EPOCH_W'(expected / longint'(TABLE_LOCATIONS)),
+          $sformatf("EPOCH read %0d, expected %0d from the earlier reads", epoch,
+                    expected / longint'(TABLE_LOCATIONS)));
+    sweep_known = 1'b1;
+  endtask
+
+  // A context operation written through CTX_CMD runs in the model when the next packet at S0
+  // shows a skipped tag, or here once CTX_STATUS.done is read with no packet behind it.
+  task automatic wait_context_operation(int limit = 20000);
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    do begin
+      axil_read(REG_CTX_STATUS, status);
+      if (cycle - start > longint'(limit)) begin
+        fail($sformatf("context operation not done in %0d cycles", limit));
+        return;
+      end
+    end while (!status[CTX_STATUS_DONE_BIT] && !finished);
+    if (model.operation_pending != 0) model.run_pending_operation();
   endtask

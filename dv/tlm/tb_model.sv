@@ -1,0 +1,575 @@
+module tb_model;
+
+  import pmap_pkg::*;
+  import pmap_model_pkg::*;
+  import pmap_model_crc_pkg::*;
+  import pmap_model_fields_pkg::*;
+  import pmap_model_context_pkg::*;
+  import pmap_top_tb_pkg::*;
+
+  // integer arguments are used in part
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam int CARRIER_COMPRESS = 20;
+  localparam int CARRIER_DECOMPRESS = 21;
+  localparam int WRAP_FLOW_FIRST_LOST = 20;
+  localparam int WRAP_FLOW_LOST = 16;
+  localparam int PROFILE_DECOMPRESS = 4;
+  localparam int CRC_CHECK[CRC_WIDTHS] = '{'h6, 'h53, 'hD0, 'hCBF43926};
+
+  pmap_context_model model;
+  string             case_folder;
+  int                errors;
+  int                checks;
+  int                loss_window;
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (condition) return;
+    errors++;
+    if (errors <= 30) $display("ERROR %s", message);
+  endfunction
+
+  function automatic string hex_of(byte unsigned data[]);
+    string text;
+    text = "";
+    foreach (data[i]) text = {text, $sformatf("%02h", data[i])};
+    return text;
+  endfunction
+
+  // example CRC settings of the interface specification, by width index
+  function automatic void write_crc_settings();
+    logic [31:0] setting[CRC_WIDTHS][CRC_REG_WORDS];
+    setting[0] = '{32'h3, 32'h7, 32'h0, 32'h3};
+    setting[1] = '{32'h4F, 32'h7F, 32'h0, 32'h3};
+    setting[2] = '{32'h07, 32'hFF, 32'h0, 32'h3};
+    setting[3] = '{32'h04C1_1DB7, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h3};
+    for (int i = 0; i < int'(CRC_WIDTHS); i++)
+      for (int w = 0; w < int'(CRC_REG_WORDS); w++)
+        void'(model.write_register(REG_CRC_BASE + AXIL_ADDR_W'(i * CRC_STRIDE + 4 * w),
+                                   setting[i][w]));
+  endfunction
+
+  function automatic void write_parser_rule(int index, int state, logic [15:0] lookahead,
+                                            logic [15:0] mask, layer_e layer,
+                                            len_mode_e length_mode, int fixed_length,
+                                            int next_state, int lookahead_offset);
+    parser_entry_t entry;
+    logic [PARSER_ENTRY_WORDS*32-1:0] raw;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.key.state = PARSER_STATE_W'(state);
+    entry.key.lookahead = lookahead;
+    entry.mask.state = '1;
+    entry.mask.lookahead = mask;
+    entry.action.layer = layer;
+    entry.action.length_mode = length_mode;
+    entry.action.fixed_length = 8'(fixed_length);
+    entry.action.next_state = PARSER_STATE_W'(next_state);
+    entry.action.lookahead_offset = 6'(lookahead_offset);
+    entry.action.done = next_state == 15;
+    raw = entry;
+    for (int w = 0; w < int'(PARSER_ENTRY_WORDS); w++)
+      void'(model.write_register(REG_PARSER_BASE + AXIL_ADDR_W'(index * PARSER_STRIDE + 4 * w),
+                                 raw[32*w+:32]));
+  endfunction
+
+  // the example parser program of the interface specification
+  function automatic void write_parser();
+    write_parser_rule(0, 0, 16'h4000, 16'hF000, LAYER_IPV4, LEN_IHL, 0, 1, 8);
+    write_parser_rule(1, 0, 16'h6000, 16'hF000, LAYER_IPV6, LEN_FIXED, 40, 2, 6);
+    write_parser_rule(2, 0, 16'h8000, 16'h8000, LAYER_COMP, LEN_FIXED, 0, 4, 2);
+    write_parser_rule(3, 1, 16'h0011, 16'h00FF, LAYER_UDP, LEN_FIXED, 8, 3, 2);
+    write_parser_rule(4, 1, 16'h0000, 16'h0000, LAYER_NONE, LEN_FIXED, 0, 15, 0);
+    write_parser_rule(5, 2, 16'h1100, 16'hFF00, LAYER_UDP, LEN_FIXED, 8, 3, 2);
+    write_parser_rule(6, 2, 16'h0000, 16'h0000, LAYER_NONE, LEN_FIXED, 0, 15, 0);
+    write_parser_rule(7, 3, 16'h138C, 16'hFFFF, LAYER_RTP, LEN_FIXED, 12, 15, 0);
+    write_parser_rule(8, 3, 16'h0000, 16'h0000, LAYER_NONE, LEN_FIXED, 0, 15, 0);
+    write_parser_rule(9, 4, 16'h8000, 16'hC000, LAYER_NONE, LEN_FIXED, 16, 0, 16);
+    write_parser_rule(10, 4, 16'h0000, 16'h0000, LAYER_NONE, LEN_FIXED, 0, 15, 0);
+  endfunction
+
+  function automatic void write_class(int index, bit ipv6, int protocol, int dst_port,
+                                      int profile);
+    class_key_t key;
+    class_key_t mask;
+    class_result_t result;
+    class_entry_t entry;
+    logic [CLASS_ENTRY_WORDS*32-1:0] raw;
+    key = '0;
+    mask = '0;
+    key.carrier = CARRIER_W'(CARRIER_COMPRESS);
+    mask.carrier = '1;
+    key.ip_version6 = ipv6;
+    mask.ip_version6 = 1'b1;
+    if (protocol >= 0) begin
+      key.protocol = 8'(protocol);
+      mask.protocol = '1;
+    end
+    if (dst_port >= 0) begin
+      key.dst_port = 16'(dst_port);
+      mask.dst_port = '1;
+    end
+    result = '0;
+    result.valid = 1'b1;
+    result.mode = MODE_COMPRESS;
+    result.profile = PROFILE_W'(profile);
+    entry = '0;
+    entry.key = (CLASS_KEY_WORDS * 32)'(key);
+    entry.mask = (CLASS_KEY_WORDS * 32)'(mask);
+    entry.result = 32'(result);
+    raw = entry;
+    for (int w = 0; w < int'(CLASS_ENTRY_WORDS); w++)
+      void'(model.write_register(REG_CLASS_BASE + AXIL_ADDR_W'(index * CLASS_STRIDE + 4 * w),
+                                 raw[32*w+:32]));
+  endfunction
+
+  function automatic void write_profile(int index, int kind, bit ipv6, int refresh_packets,
+                                        int refresh_time, int stride, logic [15:0] format_mask,
+                                        int min_sn_width);
+    logic [31:0] word[PROFILE_WORDS];
+    foreach (word[w]) word[w] = '0;
+    word[0] = 32'(kind) | (32'(ipv6) << 2) | (32'(loss_window) << 8) | (32'(3) << 16);
+    word[1] = 32'(refresh_packets) | (32'(refresh_time) << 16);
+    word[2] = 32'(100) | (32'(stride) << 16);
+    word[3] = 32'(120) | (32'(1500) << 16);
+    word[4] = 32'h10 | (32'(format_mask) << 16);
+    word[5] = 32'(min_sn_width) | (32'(4) << 8);
+    for (int w = 0; w < int'(PROFILE_WORDS); w++)
+      void'(model.write_register(REG_PROFILE_BASE + AXIL_ADDR_W'(index * PROFILE_STRIDE + 4 * w),
+                                 word[w]));
+  endfunction
+
+  function automatic void write_format(int index, int packet_type, int crc_index,
+                                       bit length, bit marker, bit ip_id, int k_sn, int k_ts,
+                                       int p_sn, int p_ts);
+    logic [31:0] word0;
+    word0 = 32'(packet_type) | (32'(crc_index) << 2) | (32'(length) << 4) | (32'(marker) << 5) |
+        (32'(ip_id) << 6) | (32'(k_sn) << 8) | (32'(k_ts) << 16);
+    void'(model.write_register(REG_FORMAT_BASE + AXIL_ADDR_W'(index * FORMAT_STRIDE), word0));
+    void'(model.write_register(REG_FORMAT_BASE + AXIL_ADDR_W'(index * FORMAT_STRIDE + 4),
+                               32'(p_sn & 'hFF) | (32'(p_ts & 'hFF) << 8)));
+  endfunction
+
+  function automatic logic [31:0] carrier_word(mode_e mode, int profile, int growth);
+    carrier_entry_t entry;
+    entry = '0;
+    entry.enable = 1'b1;
+    entry.mode = mode;
+    entry.profile = PROFILE_W'(profile);
+    entry.parse_start = '0;
+    entry.growth_bytes = 7'(growth);
+    return 32'(entry);
+  endfunction
+
+  function automatic void program_tables();
+    write_crc_settings();
+    write_parser();
+    write_class(0, 1'b0, 17, 5004, 0);
+    write_class(1, 1'b1, 17, 5004, 1);
+    write_class(2, 1'b0, 17, -1, 2);
+    write_class(3, 1'b0, -1, -1, 3);
+    write_profile(0, KIND_RTP, 1'b0, 32, 0, 160, 16'h00FC, 4);
+    write_profile(1, KIND_RTP, 1'b1, 0, 0, 320, 16'h00DC, 4);
+    write_profile(2, KIND_UDP, 1'b0, 0, 1, 0, 16'h00A4, 4);
+    write_profile(3, KIND_IP_ONLY, 1'b0, 12, 0, 0, 16'h0024, 4);
+    write_profile(PROFILE_DECOMPRESS, KIND_RTP, 1'b0, 0, 0, 0, 16'h0, 1);
+    write_format(0, PACKET_IR, CRC_INDEX_8, 0, 0, 0, 0, 0, 0, 0);
+    write_format(1, PACKET_IR_DYN, CRC_INDEX_32, 0, 0, 0, 0, 0, 0, 0);
+    write_format(2, PACKET_COMPRESSED, 0, 0, 0, 0, 4, 0, -1, 0);
+    write_format(3, PACKET_COMPRESSED, 1, 0, 1, 0, 6, 0, -1, 0);
+    write_format(4, PACKET_COMPRESSED, 1, 0, 1, 0, 8, 8, -1, 0);
+    write_format(5, PACKET_COMPRESSED, 2, 0, 0, 1, 8, 0, -1, 0);
+    write_format(6, PACKET_COMPRESSED, 2, 1, 1, 1, 10, 16, -1, 0);
+    write_format(7, PACKET_COMPRESSED, 3, 1, 1, 1, 16, 32, 0, 0);
+    void'(model.write_register(REG_CARRIER_BASE + AXIL_ADDR_W'(4 * CARRIER_COMPRESS),
+                               carrier_word(MODE_COMPRESS, 0, 16)));
+    void'(model.write_register(REG_CARRIER_BASE + AXIL_ADDR_W'(4 * CARRIER_DECOMPRESS),
+                               carrier_word(MODE_DECOMPRESS, PROFILE_DECOMPRESS, 64)));
+    model.commit_request();
+    model.commit_flip();
+    model.commit_done();
+  endfunction
+
+  // check value of every example CRC setting, and zlib crc32 against Python's
+  function automatic void check_crc();
+    byte unsigned message[$];
+    int descriptor;
+    string line;
+    string hex;
+    int unsigned expected;
+    int strings;
+    check_string(message);
+    for (int i = 0; i < int'(CRC_WIDTHS); i++) begin
+      logic [31:0] value;
+      value = crc_compute(model.crc_of(model.bank_active, i), message);
+      check(value == 32'(CRC_CHECK[i]), $sformatf("CRC-%0d check value %0h, expected %0h",
+                                                  crc_width(i), value, CRC_CHECK[i]));
+    end
+    check(zlib_crc32(message) == 32'hCBF4_3926, "zlib crc32 check value");
+
+    descriptor = $fopen({case_folder, "/model_crc32.txt"}, "r");
+    check(descriptor != 0, "cannot read model_crc32.txt");
+    if (descriptor == 0) return;
+    strings = 0;
+    while ($fgets(line, descriptor) != 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%h %s", expected, hex) != 2) continue;
+      message.delete();
+      for (int i = 0; i + 1 < hex.len(); i += 2)
+        message.push_back(8'(hex_digit(hex[i]) * 16 + hex_digit(hex[i+1])));
+      check(zlib_crc32(message) == expected, $sformatf("crc32 of %s is %08h, expected %08h", hex,
+                                                      zlib_crc32(message), expected));
+      strings++;
+    end
+    $fclose(descriptor);
+    check(strings >= 8, $sformatf("model_crc32.txt held %0d strings", strings));
+  endfunction
+
+  typedef enum int {
+    LOSS_PERIODIC,
+    LOSS_BURSTS,
+    LOSS_WRAP
+  } loss_e;
+
+  // the flow of an IPv4 or IPv6 frame, by its addresses
+  function automatic string flow_of(pmap_frame frame);
+    string text;
+    int first;
+    int last;
+    first = frame.data[0][7:4] == 4'h6 ? 8 : 12;
+    last = frame.data[0][7:4] == 4'h6 ? 40 : 20;
+    text = "";
+    for (int i = first; i < last; i++) text = {text, $sformatf("%02h", frame.data[i])};
+    return text;
+  endfunction
+
+  // Losses: a short burst in every 23 frames, random bursts of up to one less than the loss
+  // window in every flow, or exactly 2^k_sn frames of the IPv6 flow so the SN decodes one
+  // interval short and only the wraparound candidate passes.
+  function automatic void round_trip(loss_e loss, int window, int seed);
+    pmap_frame frames[$];
+    pmap_random random;
+    int position[string];
+    int burst[string];
+    string first_flow;
+    int count;
+    int types[3];
+    int delivered;
+    int rebuilt;
+    int wraps;
+    int unsigned wraps_before;
+    loss_window = window;
+    model = new();
+    program_tables();
+    random = new(longint'(seed));
+    count = read_case(case_folder, "model_flows", frames);
+    check(count > 300, $sformatf("model_flows holds %0d frames", count));
+    types = '{0, 0, 0};
+    delivered = 0;
+    rebuilt = 0;
+    wraps = 0;
+    wraps_before = model.port_counter[1][CNT_REPAIR_WRAP];
+    // the IPv6 voice flow has short frames, so it runs on 4-bit SN formats without a length
+    foreach (frames[i])
+      if (first_flow == "" && frames[i].data[0][7:4] == 4'h6) first_flow = flow_of(frames[i]);
+    foreach (frames[i]) begin
+      pmap_expect compressed;
+      pmap_expect restored;
+      pmap_frame carried;
+      string flow;
+      bit drop;
+      frames[i].tod_sample = 64'(i) * 64'd20000;
+      compressed = model.predict(frames[i], model.bank_active);
+      check(compressed.supported && !compressed.drop &&
+            compressed.meta.mode == MODE_COMPRESS && compressed.meta.ctx_valid,
+            $sformatf("%s compressed as %s", frames[i].name(), compressed.describe()));
+      if (compressed.meta.mode != MODE_COMPRESS) continue;
+      types[compressed.data[2][7:6]]++;
+
+      flow = flow_of(frames[i]);
+      if (!position.exists(flow)) begin
+        position[flow] = 0;
+        burst[flow] = 0;
+      end
+      case (loss)
+        LOSS_PERIODIC: drop = i % 23 >= 19 && i % 23 < 18 + window;
+        LOSS_BURSTS: begin
+          if (burst[flow] > 0) begin
+            drop = 1'b1;
+            burst[flow]--;
+          end else begin
+            drop = 1'b0;
+            if (random.chance(15)) burst[flow] = 1 + int'(random.below(window - 1));
+          end
+        end
+        default:
+        drop = flow == first_flow && position[flow] >= WRAP_FLOW_FIRST_LOST &&
+            position[flow] < WRAP_FLOW_FIRST_LOST + WRAP_FLOW_LOST;
+      endcase
+      position[flow]++;
+      if (drop) continue;
+
+      delivered++;
+      carried = new(1, CARRIER_DECOMPRESS, 1'b1, 0, compressed.data, "carried", i);
+      carried.tod_sample = frames[i].tod_sample;
+      restored = model.predict(carried, model.bank_active);
+      model.count_release(restored);
+      if (restored.meta.crc_outcome == CRC_REPAIR_WRAP) wraps++;
+      check(restored.supported && !restored.drop && restored.meta.mode == MODE_DECOMPRESS &&
+            (restored.meta.crc_outcome == CRC_PASS ||
+             (loss == LOSS_WRAP && flow == first_flow &&
+              position[flow] == WRAP_FLOW_FIRST_LOST + WRAP_FLOW_LOST + 1 &&
+              restored.meta.crc_outcome == CRC_REPAIR_WRAP)) &&
+            restored.meta.format == compressed.meta.format && !restored.meta.length_mismatch,
+            $sformatf("%s (%s) decompressed as %s", frames[i].name(), compressed.note,
+                      restored.describe()));
+      if (restored.data == frames[i].data) rebuilt++;
+      else
+        check(1'b0, $sformatf("%s (%s) rebuilt\n  %s\nexpected\n  %s", frames[i].name(),
+                              compressed.note, hex_of(restored.data), hex_of(frames[i].data)));
+    end
+    $display("INFO %s L %0d: IR %0d IR-DYN %0d compressed %0d, %0d of %0d rebuilt, %0d wraps",
+             loss.name(), window, types[PACKET_IR], types[PACKET_IR_DYN],
+             types[PACKET_COMPRESSED], rebuilt, delivered, wraps);
+    check(types[PACKET_IR] > 0 && types[PACKET_IR_DYN] > 0 && types[PACKET_COMPRESSED] > count / 3,
+          "the flows did not reach every packet type");
+    check(rebuilt == delivered && delivered > count / 3, "not every delivered frame was rebuilt");
+    check(loss != LOSS_WRAP || (wraps == 1 &&
+                                model.port_counter[1][CNT_REPAIR_WRAP] == wraps_before + 1),
+          $sformatf("%0d wraparound repairs, expected one", wraps));
+  endfunction
+
+  function automatic void misfits();
+    pmap_frame frames[$];
+    void'(read_case(case_folder, "model_misfits", frames));
+    check(frames.size() == 5, "model_misfits should hold five frames");
+    foreach (frames[i]) begin
+      pmap_expect outcome;
+      outcome = model.predict(frames[i], model.bank_active);
+      check(outcome.supported && outcome.meta.mode == MODE_PASS &&
+            outcome.meta.reason == REASON_PASS_PROFILE && outcome.data == frames[i].data,
+            $sformatf("%s gives %s, expected a pass for profile fit", frames[i].name(),
+                      outcome.describe()));
+    end
+  endfunction
+
+  // a context of the IP-only flow that times out one epoch after its last touch
+  function automatic void timeouts_and_operations();
+    pmap_frame frames[$];
+    pmap_frame flow[$];
+    pmap_expect outcome;
+    key_word_t key;
+    state_word_t state;
+    longint start;
+    longint visit;
+    int position;
+    int index;
+    logic [15:0] expiry;
+
+    model = new();
+    program_tables();
+    void'(model.write_register(REG_PROFILE_BASE + AXIL_ADDR_W'(3 * PROFILE_STRIDE + 8), 32'h1));
+    model.commit_request();
+    model.commit_flip();
+    model.commit_done();
+    void'(read_case(case_folder, "model_flows", frames));
+    foreach (frames[i]) if (frames[i].data[0] == 8'h45 && frames[i].data[9] == 8'd47)
+      flow.push_back(frames[i]);
+    check(flow.size() >= 8, "model_flows holds too few IP-only frames");
+    if (flow.size() < 8) return;
+
+    // learn with the pointer at 100 in epoch 5
+    start = 5 * longint'(TABLE_LOCATIONS) + 100;
+    model.sweep_to(start);
+    outcome = model.predict(flow[0], model.bank_active);
+    check(outcome.learned && outcome.meta.mode == MODE_COMPRESS, "IP-only flow did not learn");
+    check(!outcome.meta.ctx_id[CTX_ID_W-1], "the first context went to the stash");
+    index = int'(outcome.meta.ctx_id);
+    position = index;
+    expiry = 16'(5 + 1 + (position < 100 ? 1 : 0));
+    check(model.control_readout(outcome.meta.ctx_id, key, state), "readout refused");
+    check(key[KEY_VALID] && key[KEY_EXPIRY+:16] == expiry && key[KEY_MODE+:2] == MODE_COMPRESS &&
+          key[KEY_CARRIER+:8] == 8'(CARRIER_COMPRESS) && state[1:0] == 2'(CONTEXT_NONE),
+          $sformatf("readout key word %h state %h, expected expiry %0d", key[63:0], state[31:0],
+                    expiry));
+
+    // the timing-out visit has not happened at its own position, and a touch there moves it on
+    visit = longint'(expiry) * longint'(TABLE_LOCATIONS) + longint'(position);
+    model.sweep_to(visit);
+    outcome = model.predict(flow[1], model.bank_active);
+    check(!outcome.learned && outcome.meta.ctx_id == ctx_id_t'(index),
+          $sformatf("packet at the visit position missed: %s", outcome.describe()));
+    visit += longint'(TABLE_LOCATIONS);
+    model.sweep_to(visit);
+    outcome = model.predict(flow[2], model.bank_active);
+    check(!outcome.learned, "packet one epoch after a touch at the visit missed");
+    model.sweep_to(visit + longint'(TABLE_LOCATIONS) + 1);
+    outcome = model.predict(flow[3], model.bank_active);
+    check(outcome.learned && outcome.data[2][7:6] == 2'(PACKET_IR) &&
+          model.global_counter[GCNT_TIMEOUTS] == 1,
+          $sformatf("packet after the timing-out visit: %s, timeouts %0d", outcome.describe(),
+                    model.global_counter[GCNT_TIMEOUTS]));
+
+    // a delete frees the entry, an insert leaves it in the none state with the master SN at zero
+    check(model.control_readout(outcome.meta.ctx_id, key, state), "readout refused");
+    check(model.control_delete(key), "delete found no entry");
+    outcome = model.predict(flow[4], model.bank_active);
+    check(outcome.learned, "packet after a delete did not learn");
+    void'(model.control_readout(outcome.meta.ctx_id, key, state));
+    check(model.control_insert(key, model.bank_active), "insert found no room");
+    void'(model.predict(flow[5], model.bank_active));
+    outcome = model.predict(flow[6], model.bank_active);
+    check(!outcome.learned && outcome.data[2][7:6] == 2'(PACKET_IR) &&
+          {outcome.data[4], outcome.data[5]} == 16'h1,
+          $sformatf("second packet after an insert: %s", outcome.describe()));
+    check(!model.control_readout(ctx_id_t'((1 << (CTX_ID_W - 1)) | int'(STASH_DEPTH)), key, state),
+          "readout of a stash index past the stash was not refused");
+
+    // the same readout through the registers, and a second command refused while one waits
+    void'(model.write_register(REG_CTX_ID, 32'(outcome.meta.ctx_id)));
+    void'(model.write_register(REG_CTX_CMD, 32'd3));
+    check(model.write_register(REG_CTX_CMD, 32'd3).resp == RESP_SLVERR,
+          "a second context command was accepted while one waits");
+    model.run_pending_operation();
+    check(model.control_readout(outcome.meta.ctx_id, key, state), "readout refused");
+    for (int w = 1; w < int'(CTX_KEY_WORDS); w++)
+      check(model.read_register(REG_CTX_KEY_BASE + AXIL_ADDR_W'(4 * w)).known &&
+            model.read_register(REG_CTX_KEY_BASE + AXIL_ADDR_W'(4 * w)).data == key[32*w+:32],
+            $sformatf("CTX_KEY word %0d after a readout", w));
+    check(model.read_register(REG_CTX_STATE_BASE).data == state[31:0],
+          "CTX_STATE word 0 after a readout");
+  endfunction
+
+  function automatic pmap_frame carry(byte unsigned data[], string name, int index);
+    pmap_frame frame;
+    frame = new(1, CARRIER_DECOMPRESS, 1'b1, 0, data, name, index);
+    return frame;
+  endfunction
+
+  // decompressor outcomes other than a pass, on the long IPv4 voice flow (CRC-8 formats)
+  function automatic void decompressor_drops();
+    pmap_frame frames[$];
+    pmap_frame flow[$];
+    pmap_frame carried;
+    pmap_expect compressed[$];
+    pmap_expect outcome;
+    byte unsigned data[];
+    int good;
+    loss_window = 4;
+    model = new();
+    program_tables();
+    void'(read_case(case_folder, "model_flows", frames));
+    foreach (frames[i])
+      if (frames[i].data.size() > int'(WINDOW_BYTES) &&
+          (flow.size() == 0 || flow_of(frames[i]) == flow_of(flow[0])))
+        flow.push_back(frames[i]);
+    check(flow.size() >= 12, "model_flows holds too few long frames");
+    if (flow.size() < 12) return;
+    foreach (flow[i]) begin
+      compressed.push_back(model.predict(flow[i], model.bank_active));
+      if (i < 6) begin
+        carried = new(1, CARRIER_DECOMPRESS, 1'b1, 0, compressed[i].data, "carried", i);
+        outcome = model.predict(carried, model.bank_active);
+        check(outcome.meta.mode == MODE_DECOMPRESS && outcome.data == flow[i].data,
+              $sformatf("long frame %0d: %s", i, outcome.describe()));
+      end
+    end
+    check(compressed[6].data[2][7:6] == 2'(PACKET_COMPRESSED) &&
+          compressed[6].data[2][3:0] == 4'd6, $sformatf("long frame 6 is %s, expected format 6",
+                                                        compressed[6].note));
+
+    // a CID without a context, an unused packet type and a plain IP packet
+    data = compressed[6].data;
+    data[1] ^= 8'h55;
+    outcome = model.predict(carry(data, "cid", 0), model.bank_active);
+    check(outcome.drop && outcome.meta.reason == REASON_DROP_NO_CTX, {"unknown CID: ",
+                                                                     outcome.describe()});
+    data = compressed[6].data;
+    data[2][7:6] = 2'd3;
+    outcome = model.predict(carry(data, "type", 0), model.bank_active);
+    check(outcome.drop && outcome.meta.reason == REASON_DROP_FORMAT, {"packet type 3: ",
+                                                                     outcome.describe()});
+    outcome = model.predict(carry(flow[6].data, "plain", 0), model.bank_active);
+    check(!outcome.drop && outcome.meta.reason == REASON_PASS_PROFILE &&
+          outcome.data == flow[6].data, {"plain IP packet: ", outcome.describe()});
+
+    // CRC bits 42 to 47 of the field sit in byte 8; three failures reach the failure limit
+    good = 0;
+    for (int i = 6; i < 9; i++) begin
+      data = compressed[i].data;
+      data[8] ^= 8'h3F;
+      outcome = model.predict(carry(data, "crc", i), model.bank_active);
+      check(outcome.drop && outcome.meta.reason == REASON_DROP_CRC, {"corrupt CRC: ",
+                                                                    outcome.describe()});
+    end
+    outcome = model.predict(carry(compressed[9].data, "late", 9), model.bank_active);
+    check(outcome.drop && outcome.meta.reason == REASON_DROP_CTX_STATE,
+          {"compressed packet after the failure limit: ", outcome.describe()});
+    for (int i = 10; i < flow.size(); i++) begin
+      if (compressed[i].data[2][7:6] == 2'(PACKET_COMPRESSED)) continue;
+      outcome = model.predict(carry(compressed[i].data, "again", i), model.bank_active);
+      check(outcome.meta.mode == MODE_DECOMPRESS && outcome.data == flow[i].data,
+            {"IR or IR-DYN after the failure limit: ", outcome.describe()});
+      good++;
+      break;
+    end
+    check(good == 1, "no IR or IR-DYN followed the failures");
+  endfunction
+
+  // an IR that would need a beat more than a carrier without growth reserves
+  function automatic void growth();
+    pmap_frame frames[$];
+    pmap_frame long_frame;
+    pmap_frame short_frame;
+    pmap_expect outcome;
+    loss_window = 4;
+    model = new();
+    program_tables();
+    void'(model.write_register(REG_CARRIER_BASE + AXIL_ADDR_W'(4 * CARRIER_COMPRESS),
+                               carrier_word(MODE_COMPRESS, 0, 0)));
+    model.commit_request();
+    model.commit_flip();
+    model.commit_done();
+    void'(read_case(case_folder, "model_flows", frames));
+    foreach (frames[i]) begin
+      if (frames[i].data[9] != 8'd17 || {frames[i].data[22], frames[i].data[23]} != 16'd9000)
+        continue;
+      if (long_frame == null && frames[i].data.size() > 112 && frames[i].data.size() <= 128)
+        long_frame = frames[i];
+      if (short_frame == null && frames[i].data.size() <= 112) short_frame = frames[i];
+    end
+    check(long_frame != null && short_frame != null, "no UDP frames of the sizes wanted");
+    if (long_frame == null || short_frame == null) return;
+
+    outcome = model.predict(long_frame, model.bank_active);
+    check(outcome.learned && outcome.meta.mode == MODE_PASS &&
+          outcome.meta.reason == REASON_PASS_GROWTH && outcome.meta.ctx_valid &&
+          outcome.data == long_frame.data, {"IR past the reservation: ", outcome.describe()});
+    outcome = model.predict(short_frame, model.bank_active);
+    check(!outcome.learned && outcome.meta.mode == MODE_COMPRESS &&
+          outcome.data[2][7:6] == 2'(PACKET_IR) && {outcome.data[4], outcome.data[5]} == 16'h1,
+          {"IR after a learning packet passed for growth: ", outcome.describe()});
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("cases=%s", case_folder)) case_folder = "dv/tests/cases";
+    errors = 0;
+    checks = 0;
+    loss_window = 4;
+    model = new();
+    program_tables();
+    check_crc();
+    round_trip(LOSS_PERIODIC, 4, 1);
+    round_trip(LOSS_BURSTS, 16, 2);
+    round_trip(LOSS_WRAP, 4, 3);
+    misfits();
+    timeouts_and_operations();
+    decompressor_drops();
+    growth();
+    if (errors == 0 && checks > 0) $display("PASS model_roundtrip: %0d checks", checks);
+    else $display("FAIL model_roundtrip: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule
