@@ -367,4 +367,126 @@ function automatic pmap_pkg::class_entry_t pmap_class_entry(
   return entry;
 endfunction
 
+// compressed header packet types and CRC width indices
+localparam logic [1:0] PMAP_PACKET_COMPRESSED = 2'd0;
+localparam logic [1:0] PMAP_PACKET_IR_DYN = 2'd1;
+localparam logic [1:0] PMAP_PACKET_IR = 2'd2;
+
+localparam logic [1:0] PMAP_CRC_3 = 2'd0;
+localparam logic [1:0] PMAP_CRC_7 = 2'd1;
+localparam logic [1:0] PMAP_CRC_8 = 2'd2;
+localparam logic [1:0] PMAP_CRC_32 = 2'd3;
+
+localparam logic [1:0] PMAP_KIND_UDP_RTP = 2'd2;
+
+// profile entry fields in the order of their words
+typedef struct {
+  logic [1:0]  kind;
+  logic        ipv6;
+  logic [4:0]  loss_window;
+  logic [3:0]  failure_limit;
+  logic [15:0] refresh_packets;
+  logic [15:0] refresh_time;
+  logic [14:0] timeout;
+  logic [15:0] stride;
+  logic [7:0]  max_header;
+  logic [15:0] max_packet;
+  logic [3:0]  ir_format;
+  logic [3:0]  ir_dyn_format;
+  logic [15:0] format_mask;
+  logic [4:0]  min_sn_width;
+  logic [4:0]  min_ts_width;
+} pmap_profile_t;
+
+// format entry fields; IR and IR-DYN entries use only type and CRC
+typedef struct {
+  logic [1:0] packet_type;
+  logic [1:0] crc;
+  logic       length;
+  logic       marker;
+  logic       ip_id;
+  logic [4:0] k_sn;
+  logic [5:0] k_ts;
+  logic [7:0] p_sn;
+  logic [7:0] p_ts;
+} pmap_format_t;
+
+function automatic pmap_pkg::profile_raw_t pmap_profile_word(input pmap_profile_t profile);
+  pmap_pkg::profile_raw_t raw;
+  raw          = '0;
+  raw[1:0]     = profile.kind;
+  raw[2]       = profile.ipv6;
+  raw[12:8]    = profile.loss_window;
+  raw[19:16]   = profile.failure_limit;
+  raw[47:32]   = profile.refresh_packets;
+  raw[63:48]   = profile.refresh_time;
+  raw[78:64]   = profile.timeout;
+  raw[95:80]   = profile.stride;
+  raw[103:96]  = profile.max_header;
+  raw[127:112] = profile.max_packet;
+  raw[131:128] = profile.ir_format;
+  raw[135:132] = profile.ir_dyn_format;
+  raw[159:144] = profile.format_mask;
+  raw[164:160] = profile.min_sn_width;
+  raw[172:168] = profile.min_ts_width;
+  return raw;
+endfunction
+
+function automatic pmap_pkg::format_raw_t pmap_format_word(input pmap_format_t format);
+  pmap_pkg::format_raw_t raw;
+  raw        = '0;
+  raw[1:0]   = format.packet_type;
+  raw[3:2]   = format.crc;
+  raw[4]     = format.length;
+  raw[5]     = format.marker;
+  raw[6]     = format.ip_id;
+  raw[12:8]  = format.k_sn;
+  raw[21:16] = format.k_ts;
+  raw[39:32] = format.p_sn;
+  raw[47:40] = format.p_ts;
+  return raw;
+endfunction
+
+function automatic pmap_format_t pmap_header_format(input logic [1:0] packet_type,
+                                                    input logic [1:0] crc);
+  pmap_format_t format;
+  format             = '{default: '0};
+  format.packet_type = packet_type;
+  format.crc         = crc;
+  return format;
+endfunction
+
+// a compressed format for a sequence that only moves forward and a timestamp that may repeat
+function automatic pmap_format_t pmap_compressed_format(
+    input logic [4:0] k_sn, input logic [5:0] k_ts, input logic [1:0] crc, input logic marker,
+    input logic ip_id, input logic length);
+  pmap_format_t format;
+  format             = '{default: '0};
+  format.packet_type = PMAP_PACKET_COMPRESSED;
+  format.crc         = crc;
+  format.length      = length;
+  format.marker      = marker;
+  format.ip_id       = ip_id;
+  format.k_sn        = k_sn;
+  format.k_ts        = k_ts;
+  format.p_sn        = 8'hFF;
+  format.p_ts        = 8'h00;
+  return format;
+endfunction
+
+// CRC registers with the example settings of each width (check values 0x6, 0x53, 0xD0 and
+// 0xCBF43926 over "123456789"); the 32-bit setting equals zlib's crc32
+function automatic pmap_pkg::crc_reg_raw_t pmap_crc_example(input logic [1:0] width);
+  pmap_pkg::crc_reg_raw_t raw;
+  raw = '0;
+  case (width)
+    PMAP_CRC_3:  raw[95:0] = {32'h0, 32'h7, 32'h3};
+    PMAP_CRC_7:  raw[95:0] = {32'h0, 32'h7F, 32'h4F};
+    PMAP_CRC_8:  raw[95:0] = {32'h0, 32'hFF, 32'h07};
+    default:     raw[95:0] = {32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h04C1_1DB7};
+  endcase
+  raw[97:96] = 2'b11;
+  return raw;
+endfunction
+
 `endif

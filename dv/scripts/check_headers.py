@@ -5,12 +5,18 @@ The egress file is written by the top-level testbench, one frame per line:
 case line port meta length bytes, where case names a file in the cases folder and line is
 the frame's index in it (counting frames only). A line '# frames N' states how many frames
 the testbench wrote. Every miss is printed and the exit status is 1 if there is any.
+
+A compressed frame is checked against its original from the compressed header layouts and the
+CRC image of the interface specification: common bytes, unchanged bytes behind the compressed
+region, every field an IR or IR-DYN carries, and the CRC of both from an implementation of its
+own (zlib.crc32 for the 32-bit setting).
 """
 
 import argparse
 import os
 import struct
 import sys
+import zlib
 
 from scapy.layers.inet import IP, UDP
 from scapy.layers.inet6 import IPv6
@@ -26,6 +32,21 @@ IPV6_FIELDS = ("version", "tc", "fl", "plen", "nh", "hlim", "src", "dst")
 UDP_FIELDS = ("sport", "dport", "len", "chksum")
 RTP_FIELDS = ("version", "padding", "extension", "numsync", "marker", "payload_type", "sequence",
               "timestamp", "sourcesync")
+
+PACKET_COMPRESSED = 0
+PACKET_IR_DYN = 1
+PACKET_IR = 2
+IR_PREFIX = 16
+COMPRESSED_LONGEST = 19
+KIND_UDP_RTP = 2
+
+# example CRC settings: width, polynomial, initial value, final XOR, reflect in, reflect out,
+# and the check value over "123456789"
+CRC_SETTINGS = {
+    8: (8, 0x07, 0xFF, 0x00, True, True, 0xD0),
+    7: (7, 0x4F, 0x7F, 0x00, True, True, 0x53),
+    3: (3, 0x3, 0x7, 0x0, True, True, 0x6),
+}
 
 
 def read_case(folder, name, cache):
@@ -142,11 +163,170 @@ def check_headers(original, egress):
     return misses
 
 
+def crc_bits(data, width, poly, init, xor_out, reflect_in, reflect_out):
+    mask = (1 << width) - 1
+    register = init
+    for byte in data:
+        for bit in (range(8) if reflect_in else range(7, -1, -1)):
+            feedback = ((register >> (width - 1)) ^ (byte >> bit)) & 1
+            register = (register << 1) & mask
+            if feedback:
+                register ^= poly
+    if reflect_out:
+        register = int(f"{register:0{width}b}"[::-1], 2)
+    return register ^ xor_out
+
+
+def crc(width, data):
+    if width == 32:
+        return zlib.crc32(data)
+    return crc_bits(data, *CRC_SETTINGS[width][:6])
+
+
+class Fields:
+    """The fields of an IPv4 or IPv6 UDP/RTP frame at byte 0, as the CRC image names them."""
+
+    def __init__(self, frame):
+        self.ipv6 = frame[0] >> 4 == 6
+        if self.ipv6:
+            self.ip_bytes = 40
+            self.tos = ((frame[0] & 0x0F) << 4) | (frame[1] >> 4)
+            self.flow_label = ((frame[1] & 0x0F) << 16) | (frame[2] << 8) | frame[3]
+            self.ip_length = struct.unpack("!H", frame[4:6])[0]
+            self.protocol, self.ttl = frame[6], frame[7]
+            self.src, self.dst = frame[8:24], frame[24:40]
+            self.ip_id, self.df = 0, 0
+        else:
+            self.ip_bytes = (frame[0] & 0x0F) * 4
+            self.tos = frame[1]
+            self.flow_label = 0
+            self.ip_length, self.ip_id = struct.unpack("!HH", frame[2:6])
+            self.df = (frame[6] >> 6) & 1
+            self.ttl, self.protocol = frame[8], frame[9]
+            self.src, self.dst = frame[12:16], frame[16:20]
+        udp = self.ip_bytes
+        self.sport, self.dport, _, self.udp_checksum = struct.unpack("!HHHH", frame[udp:udp + 8])
+        rtp = udp + 8
+        self.padding = (frame[rtp] >> 5) & 1
+        self.marker = frame[rtp + 1] >> 7
+        self.payload_type = frame[rtp + 1] & 0x7F
+        self.sn, self.timestamp, self.ssrc = struct.unpack("!HII", frame[rtp + 2:rtp + 12])
+        self.region = rtp + 12
+        self.flags = self.df | (int(self.udp_checksum != 0) << 1) | (self.padding << 2)
+
+    def kind_byte(self):
+        return (KIND_UDP_RTP << 6) | (int(self.ipv6) << 5)
+
+    def scaled(self, stride):
+        unit = stride or 1
+        return self.timestamp // unit, self.timestamp % unit
+
+    def image(self, stride, with_timestamp, with_length):
+        scaled, residue = self.scaled(stride)
+        data = bytes([self.kind_byte(), self.protocol]) + self.src + self.dst
+        if self.ipv6:
+            data += self.flow_label.to_bytes(3, "big")
+        data += struct.pack("!HHIB", self.sport, self.dport, self.ssrc, self.marker)
+        data += struct.pack("!HHH", self.sn, (scaled - self.sn) & 0xFFFF,
+                            (self.ip_id - self.sn) & 0xFFFF if not self.ipv6 else 0)
+        if with_timestamp:
+            data += struct.pack("!I", scaled & 0xFFFFFFFF)
+        if with_length:
+            data += struct.pack("!H", self.ip_length)
+        data += struct.pack("!H", self.udp_checksum)
+        data += struct.pack("!IHBBBB", residue, stride, self.payload_type, self.tos, self.ttl,
+                            self.flags)
+        return data
+
+
+def check_crc(label, sent, width_bytes, image, misses):
+    """An IR or IR-DYN carries CRC-8 or CRC-32, as its format entry says."""
+    if width_bytes == 1:
+        expected = crc(8, image)
+        if sent != expected:
+            misses.append(f"{label} CRC-8 {sent:02x}, expected {expected:02x}")
+    else:
+        expected = crc(32, image)
+        if sent != expected:
+            misses.append(f"{label} CRC-32 {sent:08x}, expected {expected:08x}")
+
+
+def check_compressed(original, egress, meta):
+    if len(egress) < 3 or not egress[0] & 0x80:
+        return [f"no compressed header (first byte {egress[0] if egress else 0:02x})"]
+    misses = []
+    cid = ((egress[0] & 0x7F) << 8) | egress[1]
+    if not (meta >> 15) & 1 or cid != meta & 0x7FFF:
+        misses.append(f"CID {cid} on the wire, meta context {meta & 0x7FFF} valid {(meta >> 15) & 1}")
+    if egress[2] & 0x0F != (meta >> 16) & 0x0F:
+        misses.append(f"format {egress[2] & 0x0F} on the wire, meta format {(meta >> 16) & 0x0F}")
+    if egress[2] & 0x10:
+        misses.append("byte 2 bit 4 set")
+    try:
+        fields = Fields(original)
+    except (IndexError, struct.error):
+        return misses + ["original frame is not IP/UDP/RTP at byte 0"]
+    rest = original[fields.region:]
+    header = egress[:len(egress) - len(rest)]
+    if egress[len(header):] != rest or len(header) < 4:
+        return misses + [f"bytes behind the compressed header differ from the original's behind "
+                         f"byte {fields.region}"]
+    packet_type = egress[2] >> 6
+    marker = (egress[2] >> 5) & 1
+    if packet_type == PACKET_IR:
+        if len(header) != IR_PREFIX + fields.region or header[IR_PREFIX:] != original[:fields.region]:
+            misses.append(f"IR of {len(header)} header bytes does not embed the original headers")
+        if marker or header[3] != fields.kind_byte():
+            misses.append(f"IR marker bit {marker}, kind byte {header[3]:02x}")
+        sn, stride, scaled = struct.unpack("!HHI", header[4:12])
+        if sn != fields.sn or (scaled, 0) != (fields.scaled(stride)[0], 0):
+            misses.append(f"IR SN {sn} TS_scaled {scaled} at stride {stride}, expected "
+                          f"{fields.sn} and {fields.scaled(stride)[0]}")
+        image = fields.image(stride, True, True)
+        if header[12:15] == bytes(3):
+            check_crc("IR", header[15], 1, image, misses)
+        else:
+            check_crc("IR", struct.unpack("!I", header[12:16])[0], 4, image, misses)
+    elif packet_type == PACKET_IR_DYN:
+        flags = (int(fields.udp_checksum != 0) << 4) | (fields.padding << 3) | (fields.df << 2)
+        if header[3] != fields.kind_byte() | flags or marker != fields.marker:
+            misses.append(f"IR-DYN byte 3 {header[3]:02x} marker {marker}, expected "
+                          f"{fields.kind_byte() | flags:02x} and {fields.marker}")
+        stride = struct.unpack("!H", header[12:14])[0]
+        scaled, residue = fields.scaled(stride)
+        expected = struct.pack("!BBBBHHHIIH", fields.tos, fields.ttl, fields.payload_type, 0,
+                               fields.sn, fields.ip_id, stride, scaled, residue, fields.ip_length)
+        at = 24
+        if fields.udp_checksum:
+            expected += struct.pack("!H", fields.udp_checksum)
+            at += 2
+        if header[4:at] != expected:
+            misses.append(f"IR-DYN fields {header[4:at].hex()}, expected {expected.hex()}")
+        if len(header) - at not in (1, 4):
+            misses.append(f"IR-DYN of {len(header)} bytes leaves {len(header) - at} for its CRC")
+        else:
+            check_crc("IR-DYN", int.from_bytes(header[at:], "big"), len(header) - at,
+                      fields.image(stride, True, True), misses)
+    elif packet_type == PACKET_COMPRESSED:
+        if len(header) > COMPRESSED_LONGEST:
+            misses.append(f"compressed header of {len(header)} bytes")
+        if fields.marker and not marker:
+            misses.append("RTP marker set and not carried")
+    else:
+        misses.append("packet type 3")
+    return misses
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("egress", help="egress file written by the testbench")
     parser.add_argument("--cases", default="dv/tests/cases", help="folder of the case files")
     options = parser.parse_args()
+
+    for width, setting in CRC_SETTINGS.items():
+        if crc(width, b"123456789") != setting[6]:
+            print(f"MISS CRC-{width} check value {crc(width, b'123456789'):x}, expected {setting[6]:x}")
+            return 1
 
     cache = {}
     stated = None
@@ -180,8 +360,10 @@ def main():
                 misses += check_headers(original, egress)
                 if len(egress) != len(original):
                     misses.append(f"frame length expected {len(original)}, seen {len(egress)}")
+            elif mode == MODE_COMPRESS:
+                misses += check_compressed(original, egress, meta & 0x7FFFFFFF)
             else:
-                misses.append(f"mode {mode} frames carry no header that scapy can check")
+                misses.append(f"mode {mode} is never sent")
             checked += 1
             for miss in misses:
                 print(f"MISS {where}: {miss}")

@@ -10,7 +10,9 @@ are comments. Run from the repository root: python3 dv/scripts/gen_traffic.py
 import argparse
 import os
 import random
+import struct
 import sys
+import zlib
 
 from scapy.layers.inet import IP, TCP, UDP, ICMP, IPOption_NOP, IPOption_Router_Alert
 from scapy.layers.inet import IPOption_RR, IPOption_Timestamp
@@ -33,6 +35,24 @@ CARRIER_STRICT = 4
 CARRIER_IP_ONLY = 5
 CARRIER_COMMIT = 6
 CARRIER_VOICE = (12, 13, 14, 15)
+CARRIER_COMPRESS = 20
+CARRIER_DECOMPRESS = 21
+CARRIER_EDGE = 22
+CARRIER_REFRESH = 23
+CARRIER_REPAIR = 24
+
+# the compression profile the classifier gives carrier CARRIER_COMPRESS outside the wide ports
+PROFILE_VOICE = 1
+# destination ports 0x7000 to 0x7FFF select the profile with a timestamp stride of 320
+WIDE_PORT_BASE = 0x7000
+
+# key table of the full build
+WAYS = 4
+BUCKETS = 4096
+STASH_DEPTH = 32
+STASH_FLAG = 1 << 14
+MODE_COMPRESS = 1
+KIND_UDP_RTP = 2
 
 # rtp codecs: payload type, payload bytes per packet, timestamp step
 CODECS = ((0, 160, 160), (8, 160, 160), (18, 40, 320), (9, 160, 160))
@@ -378,16 +398,290 @@ def mixed():
     return case
 
 
+class RtpFlow:
+    """One IPv4/UDP/RTP voice source. Every packet moves the sequence number by one and the IP ID
+    with it, so the IP ID offset stays constant unless a test moves it on purpose."""
+
+    def __init__(self, rng, carrier, payload_type, payload_bytes, step, dport=None, seq=None,
+                 ts=None, checksum=True, df=False, pad_to=0):
+        self.rng = rng
+        self.carrier = carrier
+        self.src = ipv4_address(rng)
+        self.dst = ipv4_address(rng, 172)
+        self.sport = 2 * rng.randrange(8192, 14336)
+        self.dport = dport if dport is not None else 2 * rng.randrange(8192, 14336)
+        self.ssrc = rng.randrange(1 << 32)
+        self.payload_type = payload_type
+        self.payload_bytes = payload_bytes
+        self.step = step
+        self.seq = rng.randrange(0x10000) if seq is None else seq
+        self.ts = rng.randrange(1 << 32) if ts is None else ts
+        self.ip_id = rng.randrange(0x10000)
+        self.ttl = 64
+        self.tos = 0xb8
+        self.checksum = checksum
+        self.df = df
+        self.pad_to = pad_to
+        self.sent = 0
+
+    def frame(self, marker=0):
+        ip = IP(src=self.src, dst=self.dst, id=self.ip_id, ttl=self.ttl, tos=self.tos,
+                flags="DF" if self.df else 0)
+        udp = UDP(sport=self.sport, dport=self.dport)
+        if not self.checksum:
+            udp.chksum = 0
+        rtp = RTP(version=2, payload_type=self.payload_type, sequence=self.seq, timestamp=self.ts,
+                  sourcesync=self.ssrc, marker=marker)
+        frame = bytes(ip / udp / rtp / payload(self.rng, self.payload_bytes))
+        if len(frame) < self.pad_to:
+            frame += bytes(self.pad_to - len(frame))
+        self.advance(1)
+        self.sent += 1
+        return frame
+
+    def advance(self, packets, ts_steps=None):
+        self.seq = (self.seq + packets) & 0xFFFF
+        self.ip_id = (self.ip_id + packets) & 0xFFFF
+        steps = packets if ts_steps is None else ts_steps
+        self.ts = (self.ts + steps * self.step) & 0xFFFFFFFF
+
+    def skip(self, packets):
+        """Packets the source never sent: every field moves as if they had been."""
+        self.advance(packets)
+
+    def silence(self, steps):
+        """A talk-spurt gap: the timestamp runs on while the sequence number does not."""
+        self.ts = (self.ts + steps * self.step) & 0xFFFFFFFF
+
+
+def ctx_voice():
+    case = Case("ctx_voice", 21,
+                "IPv4/UDP/RTP voice flows for the compressing carrier on port 0: 20 ms codecs, "
+                "talk spurts with marker bits, sequence wraps, padded and long frames, interleaved")
+    rng = case.rng
+    wide = WIDE_PORT_BASE + 2 * rng.randrange(2048)
+    flows = [
+        # G.711, 200-byte frames beyond the header window, sequence wrap
+        RtpFlow(rng, CARRIER_COMPRESS, 0, 160, 160, seq=0xFFF0),
+        # G.729 padded to 64 bytes, sequence and timestamp wrap
+        RtpFlow(rng, CARRIER_COMPRESS, 18, 20, 160, seq=0xFFC0, ts=(1 << 32) - 30 * 160,
+                checksum=False, pad_to=MIN_FRAME),
+        # GSM, exact 73-byte frames
+        RtpFlow(rng, CARRIER_COMPRESS, 3, 33, 160, df=True),
+        # AMR, exact 72-byte frames, no UDP checksum
+        RtpFlow(rng, CARRIER_COMPRESS, 97, 32, 160, checksum=False),
+        # 40 ms G.729 under the stride of 160: the timestamp offset moves on every packet
+        RtpFlow(rng, CARRIER_COMPRESS, 18, 40, 320),
+        # the stride-320 profile: 40 ms G.729 and 40 ms G.711 (360-byte frames)
+        RtpFlow(rng, CARRIER_COMPRESS, 18, 40, 320, dport=wide),
+        RtpFlow(rng, CARRIER_COMPRESS, 0, 320, 320, dport=wide + 2, seq=0xFF00, df=True),
+        # G.722 with a TTL change half way
+        RtpFlow(rng, CARRIER_COMPRESS, 9, 160, 160, checksum=False),
+    ]
+    packets = 200
+    for number in range(packets):
+        order = list(range(len(flows)))
+        rng.shuffle(order)
+        for index in order:
+            flow = flows[index]
+            marker = 1 if number == 0 else 0
+            if number > 10 and rng.random() < 0.03:
+                # stride-320 flows sometimes resume on an odd multiple of 160, moving the residue
+                steps = rng.randrange(5, 60)
+                flow.silence(steps)
+                if flow.step == 320 and rng.random() < 0.5:
+                    flow.ts = (flow.ts + 160) & 0xFFFFFFFF
+                marker = 1
+            if index == 7 and number == packets // 2:
+                flow.ttl = 63
+            case.add(0, flow.carrier, 0, rng.choice((0, 0, 1, 3)), flow.frame(marker))
+    return case
+
+
+def ctx_both_ports():
+    case = Case("ctx_both_ports", 22,
+                "two voice flows whose packets alternate between the ports on one compressing "
+                "carrier, back to back")
+    rng = case.rng
+    flows = [RtpFlow(rng, CARRIER_COMPRESS, 18, 20, 160, pad_to=MIN_FRAME),
+             RtpFlow(rng, CARRIER_COMPRESS, 0, 24, 160)]
+    for number in range(96):
+        flow = flows[(number // 2) % 2 if number >= 48 else 0]
+        case.add(number % 2, flow.carrier, number % 2, 0, flow.frame(1 if number % 37 == 5 else 0))
+    return case
+
+
+def ctx_sn_wrap():
+    case = Case("ctx_sn_wrap", 23,
+                "voice flows for the loss window of one whose sequence number wraps through "
+                "65535 by a jump of exactly 2**k and of 2**k + 1, k = 4, 6 and 8, and by one")
+    rng = case.rng
+    jumps = (16, 17, 64, 65, 256, 257, 1)
+    flows = []
+    for jump in jumps:
+        flow = RtpFlow(rng, CARRIER_EDGE, 0, 24, 160)
+        # the sixth packet lands on 0 after a jump of 2**k or one, on 1 after 2**k + 1
+        land = 0 if jump in (1, 16, 64, 256) else 1
+        flow.seq = (land - 4 - jump) & 0xFFFF
+        flows.append((flow, jump))
+    for number in range(12):
+        for flow, jump in flows:
+            if number == 5:
+                flow.skip(jump - 1)
+            case.add(0, flow.carrier, 0, 0, flow.frame())
+    return case
+
+
+def ctx_refresh():
+    case = Case("ctx_refresh", 24,
+                "regular voice flows on the carrier whose profile refreshes every N packets, "
+                "interleaved, with marker bits and talk spurts")
+    rng = case.rng
+    flows = [RtpFlow(rng, CARRIER_REFRESH, 0, 24, 160),
+             RtpFlow(rng, CARRIER_REFRESH, 18, 20, 160, pad_to=MIN_FRAME),
+             RtpFlow(rng, CARRIER_REFRESH, 97, 32, 160, seq=0xFFF8)]
+    for number in range(60):
+        for flow in rng.sample(flows, len(flows)):
+            marker = 0
+            if number % 17 == 9:
+                flow.silence(rng.randrange(3, 30))
+                marker = 1
+            case.add(0, flow.carrier, 0, rng.choice((0, 2)), flow.frame(marker))
+    return case
+
+
+def ctx_repair():
+    case = Case("ctx_repair", 25,
+                "one voice flow whose IP ID offset moves away at packet 10 and back at packet 20, "
+                "and a regular flow beside it except from packet 18 to 25")
+    rng = case.rng
+    moving = RtpFlow(rng, CARRIER_REPAIR, 0, 24, 160)
+    steady = RtpFlow(rng, CARRIER_REPAIR, 18, 24, 160)
+    for number in range(32):
+        if number == 10:
+            moving.ip_id = (moving.ip_id + 0x0100) & 0xFFFF
+        if number == 20:
+            moving.ip_id = (moving.ip_id - 0x0100) & 0xFFFF
+        case.add(0, moving.carrier, 0, 0, moving.frame())
+        if number < 18 or number > 25:
+            case.add(0, steady.carrier, 0, 0, steady.frame())
+    return case
+
+
+def key_image(flow, profile):
+    """Hash image of a compression key word: words 0 to 12, most significant byte first."""
+    words = [0] * 13
+    words[0] = (profile << 16) | (MODE_COMPRESS << 19) | (KIND_UDP_RTP << 21)
+    words[1] = flow.carrier | (17 << 8)
+    words[2] = flow.sport | (flow.dport << 16)
+    words[3] = flow.ssrc
+    words[7] = struct.unpack("!I", bytes(int(part) for part in flow.src.split(".")))[0]
+    words[11] = struct.unpack("!I", bytes(int(part) for part in flow.dst.split(".")))[0]
+    return struct.pack("!13I", *words)
+
+
+def buckets(flow, profile):
+    image = key_image(flow, profile)
+    return [zlib.crc32(bytes([way]) + image) % BUCKETS for way in range(WAYS)]
+
+
+class KeyTable:
+    """Learning as the interface specification states it: first free way, then the stash."""
+
+    def __init__(self):
+        self.taken = set()
+        self.stash = 0
+
+    def learn(self, flow, profile):
+        for way, bucket in enumerate(buckets(flow, profile)):
+            if (way, bucket) not in self.taken:
+                self.taken.add((way, bucket))
+                return way * BUCKETS + bucket
+        if self.stash < STASH_DEPTH:
+            self.stash += 1
+            return STASH_FLAG | (self.stash - 1)
+        return None
+
+
+def ctx_no_room():
+    case = Case("ctx_no_room", 26,
+                "voice flows whose keys fill every location of one key's four buckets and the "
+                "whole stash, then that key; the expected context of each frame is in "
+                "ctx_no_room_expect.txt")
+    rng = case.rng
+    table = KeyTable()
+    expected = []
+
+    def new_flow():
+        return RtpFlow(rng, CARRIER_COMPRESS, 0, 24, 160)
+
+    def send(flow):
+        expected.append(table.learn(flow, PROFILE_VOICE))
+        case.add(0, flow.carrier, 0, 0, flow.frame())
+
+    def flow_in(way, bucket):
+        while True:
+            flow = new_flow()
+            if buckets(flow, PROFILE_VOICE)[way] == bucket:
+                return flow
+
+    def fill(way, bucket):
+        # a key reaches way w only when its locations in ways 0 to w-1 are taken
+        while (way, bucket) not in table.taken:
+            flow = flow_in(way, bucket)
+            own = buckets(flow, PROFILE_VOICE)
+            for lower in range(way):
+                fill(lower, own[lower])
+            send(flow)
+
+    target = new_flow()
+    aim = buckets(target, PROFILE_VOICE)
+    # two keys that share their way-0 bucket: the second takes way 1
+    send(flow_in(0, aim[0]))
+    send(flow_in(0, aim[0]))
+    for way in range(WAYS):
+        fill(way, aim[way])
+    while table.stash < STASH_DEPTH:
+        flow = new_flow()
+        for way, bucket in enumerate(buckets(flow, PROFILE_VOICE)):
+            fill(way, bucket)
+        send(flow)
+    assert all((way, aim[way]) in table.taken for way in range(WAYS))
+    # the target finds no room twice; the first two keys still hit their own entries
+    send(target)
+    send(target)
+    first = case.lines[0]
+    second = case.lines[1]
+    case.lines += [first, second]
+    expected += expected[0:2]
+    case.expected = expected
+    return case
+
+
+def write_expected(case, folder):
+    path = os.path.join(folder, case.name + "_expect.txt")
+    with open(path, "w", encoding="ascii") as out:
+        out.write(f"# generated by {COMMAND} (seed {case.seed}); do not edit\n")
+        out.write(f"# context id each frame of {case.name} is expected to use, or no_room, from "
+                  "the hash and learning rules of the interface specification\n")
+        for index, ctx_id in enumerate(case.expected):
+            out.write(f"{index} {'no_room' if ctx_id is None else ctx_id}\n")
+    return path
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", default="dv/tests/cases", help="output folder")
     options = parser.parse_args()
     os.makedirs(options.out, exist_ok=True)
     for build in (passthrough_sizes, rtp_voice, ipv6_flows, ipv4_options, parse_errors, truncated,
-                  cut_payload, truncated_long, short_padded, commit_flow, mixed):
+                  cut_payload, truncated_long, short_padded, commit_flow, mixed, ctx_voice,
+                  ctx_both_ports, ctx_sn_wrap, ctx_refresh, ctx_repair, ctx_no_room):
         case = build()
         path = case.write(options.out)
         print(f"{path}: {len(case.lines)} frames")
+        if hasattr(case, "expected"):
+            print(f"{write_expected(case, options.out)}: {len(case.expected)} lines")
     return 0
 
 

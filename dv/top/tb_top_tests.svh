@@ -475,6 +475,7 @@
   `include "tb_top_shaping.svh"
   `include "tb_top_control.svh"
   `include "tb_top_throughput.svh"
+  `include "tb_top_context.svh"
 
   // test selection
   initial begin : main
@@ -560,7 +561,8 @@
       "top_passthrough_sizes", "top_shaping_lending", "top_backpressure", "top_parse_error",
       "top_reset_midpacket", "top_commit_inflight", "top_random", "top_throughput",
       "top_lending_rate", "top_window_gaps", "top_commit_write_lock", "top_reset_each_port",
-      "top_long_stall":
+      "top_long_stall", "top_ctx_loopback", "top_ctx_both_ports", "top_ctx_sn_wrap",
+      "top_ctx_no_room", "top_ctx_refresh_count", "top_ctx_loss_bursts", "top_ctx_repair_last":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -588,6 +590,13 @@
   `PMAP_TOP_TEST("top_commit_write_lock", test_commit_write_lock)
   `PMAP_TOP_TEST("top_reset_each_port", test_reset_each_port)
   `PMAP_TOP_TEST("top_long_stall", test_long_stall)
+  `PMAP_TOP_TEST("top_ctx_loopback", test_ctx_loopback)
+  `PMAP_TOP_TEST("top_ctx_both_ports", test_ctx_both_ports)
+  `PMAP_TOP_TEST("top_ctx_sn_wrap", test_ctx_sn_wrap)
+  `PMAP_TOP_TEST("top_ctx_no_room", test_ctx_no_room)
+  `PMAP_TOP_TEST("top_ctx_refresh_count", test_ctx_refresh_count)
+  `PMAP_TOP_TEST("top_ctx_loss_bursts", test_ctx_loss_bursts)
+  `PMAP_TOP_TEST("top_ctx_repair_last", test_ctx_repair_last)
 
 `undef PMAP_TOP_TEST
 

@@ -4,7 +4,7 @@ TOP_TB_DIR := dv/top
 TOP_TB_BUILD := build/verif/top
 TOP_TB_BINARY := $(TOP_TB_BUILD)/Vtb_top
 TOP_TB_SOURCES := dv/tlm/pmap_model_pkg.sv $(TOP_TB_DIR)/pmap_top_tb_pkg.sv $(TOP_TB_DIR)/tb_top.sv
-TOP_TB_INCLUDES := $(wildcard $(TOP_TB_DIR)/*.svh)
+TOP_TB_INCLUDES := $(wildcard $(TOP_TB_DIR)/*.svh) dv/common/pmap_programs.svh
 TOP_TB_JOBS ?= 4
 
 # test and seed pairs
@@ -25,12 +25,21 @@ TOP_TB_RUNS := \
   top_window_gaps:2 \
   top_commit_write_lock:1 \
   top_reset_each_port:1 \
-  top_long_stall:1
+  top_long_stall:1 \
+  top_ctx_loopback:1 \
+  top_ctx_loopback:2 \
+  top_ctx_both_ports:1 \
+  top_ctx_sn_wrap:1 \
+  top_ctx_no_room:1 \
+  top_ctx_refresh_count:1 \
+  top_ctx_loss_bursts:1 \
+  top_ctx_loss_bursts:2 \
+  top_ctx_repair_last:1
 
 $(TOP_TB_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) \
   $(TOP_TB_DIR)/test.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_TEST) --top-module tb_top --Mdir $(@D) -I$(TOP_TB_DIR) \
+	$(VERILATOR) $(VFLAGS_TEST) --top-module tb_top --Mdir $(@D) -I$(TOP_TB_DIR) -Idv/common \
 	  -f rtl/pmap_full.f -f rtl/pmap_checkers.f $(TOP_TB_SOURCES) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 # every run is independent, so they share the machine
