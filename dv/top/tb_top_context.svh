@@ -1,4 +1,4 @@
-  `include "pmap_programs.svh"
+  `include "../common/pmap_programs.svh"
 
   // carriers of the context programme
   localparam int unsigned CARRIER_COMPRESS = 20;

@@ -4,7 +4,7 @@ TOP_TB_DIR := dv/top
 TOP_TB_BUILD := build/verif/top
 TOP_TB_BINARY := $(TOP_TB_BUILD)/Vtb_top
 TOP_TB_SOURCES := dv/tlm/pmap_model_pkg.sv $(TOP_TB_DIR)/pmap_top_tb_pkg.sv $(TOP_TB_DIR)/tb_top.sv
-TOP_TB_INCLUDES := $(wildcard $(TOP_TB_DIR)/*.svh) dv/common/pmap_programs.svh
+TOP_TB_INCLUDES := $(wildcard $(TOP_TB_DIR)/*.svh)
 TOP_TB_JOBS ?= 4
 
 # test and seed pairs
@@ -36,10 +36,13 @@ TOP_TB_RUNS := \
   top_ctx_loss_bursts:2 \
   top_ctx_repair_last:1
 
+# the context tests take the table programmes of the unit tests
+TOP_TB_INCLUDES += dv/common/pmap_programs.svh
+
 $(TOP_TB_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) \
   $(TOP_TB_DIR)/test.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_TEST) --top-module tb_top --Mdir $(@D) -I$(TOP_TB_DIR) -Idv/common \
+	$(VERILATOR) $(VFLAGS_TEST) --top-module tb_top --Mdir $(@D) -I$(TOP_TB_DIR) \
 	  -f rtl/pmap_full.f -f rtl/pmap_checkers.f $(TOP_TB_SOURCES) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 # every run is independent, so they share the machine
