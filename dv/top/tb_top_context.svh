@@ -818,6 +818,9 @@
     end
     check(repaired.size() == 1, $sformatf("%0d offset returns in the case, expected one",
                                           repaired.size()));
+    foreach (repaired[r])
+      $display("INFO repair: %0d packets withheld ahead of %s[%0d], which only the stride candidate can rebuild",
+               REPAIR_WINDOW, frames[repaired[r]].case_name, repaired[r]);
 
     ctx_queue(frames, packets);
     tx_enable = '{1'b1, 1'b1};
