@@ -552,14 +552,13 @@
     pmap_frame frames[$];
     ctx_packet packets[$];
     logic [15:0] last[logic [31:0]];
-    int edges;
+    bit wrapped[int];
     ctx_start("ctx_sn_wrap", frames);
     ctx_queue(frames, packets);
     tx_enable = '{1'b1, 1'b1};
     drain(200000);
     void'(ctx_check_compressed(packets));
 
-    edges = 0;
     foreach (packets[i]) begin
       ctx_packet packet;
       logic [31:0] flow;
@@ -580,11 +579,12 @@
               $sformatf("%s: sequence number %04h after %04h (jump %0d) sent type %0d format %0d, expected format %0d",
                         packet.name(), number, last[flow], jump, packet.packet_type(),
                         packet.meta.format, edge_format(jump)));
-        if (number < last[flow] && jump > 1) edges++;
+        if (number < last[flow]) wrapped[jump] = 1'b1;
       end
       last[flow] = number;
     end
-    check(edges == 6, $sformatf("%0d wraps by a jump, the case holds 6", edges));
+    for (int k = 4; k <= 8; k += 2)
+      check(wrapped.exists(1 << k), $sformatf("no wrap through 65535 by a jump of exactly 2**%0d", k));
 
     ctx_feed_in_order();
     void'(ctx_check_loopback());
