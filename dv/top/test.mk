@@ -26,7 +26,19 @@ TOP_TB_RUNS := \
   top_window_gaps:2 \
   top_commit_write_lock:1 \
   top_reset_each_port:1 \
-  top_long_stall:1
+  top_long_stall:1 \
+  top_ctx_loopback:1 \
+  top_ctx_loopback:2 \
+  top_ctx_both_ports:1 \
+  top_ctx_sn_wrap:1 \
+  top_ctx_no_room:1 \
+  top_ctx_refresh_count:1 \
+  top_ctx_loss_bursts:1 \
+  top_ctx_loss_bursts:2 \
+  top_ctx_repair_last:1
+
+# the context tests take the table programmes of the unit tests
+TOP_TB_INCLUDES += dv/common/pmap_programs.svh
 
 $(TOP_TB_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) \
   $(TOP_TB_DIR)/test.mk
