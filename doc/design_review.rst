@@ -78,9 +78,9 @@ context path that is not yet written, so no row claims a check that does not run
        twenty decodes at S24, twenty CRC compares selected by the predecessor's registered verdict
        at S25.
      - ``test-ctx_engine`` (each of the five predecessor outcomes, repairs on the last candidates
-       followed at once by another packet), planned: ``top_decomp_back_to_back``, planned:
-       forwarding proof. An unplaced timing estimate of the loop misses 1.739 ns (README known
-       issues)
+       followed at once by another packet), ``top_ctx_repair_last`` (a repair on the stride
+       correction with the next packet of the context right behind it), planned:
+       ``top_decomp_back_to_back``, planned: forwarding proof. Timing of the loop in the README
    * - 8
      - The sweep covers 16,384 locations but there are 16,416 contexts, so stash entries never time
        out and a full stash stays full.
@@ -93,7 +93,8 @@ context path that is not yet written, so no row claims a check that does not run
      - Data corruption
      - Only a frame that ends inside the header window may use a format without a length field.
      - ``top_passthrough_sizes``, ``top_window_gaps`` and ``test-realigner`` (sizes across the
-       window, with gaps), planned: ``top_length_formats``
+       window, with gaps), ``top_ctx_loopback`` (voice frames longer than the window compressed and
+       rebuilt), planned: ``top_length_formats``
    * - 10
      - The sweep copy holds no profile, so neither the sweep nor a packet of another profile can
        apply
@@ -120,7 +121,7 @@ context path that is not yet written, so no row claims a check that does not run
      - Widths come from a conservative minimum and maximum over at least the loss window, kept as
        two
        alternating blocks of loss-window length in the context.
-     - planned: ``top_loss_bursts``
+     - ``top_ctx_loss_bursts`` (bursts of 1 to 15 packets, every following packet rebuilt)
    * - 13
      - A short frame whose IP or UDP length does not match its frame (trailing bytes, or a truncated
        packet) is sent without a length field. The far end infers the lengths from the frame and
@@ -128,7 +129,8 @@ context path that is not yet written, so no row claims a check that does not run
      - Data corruption
      - A length-less format needs a frame that ends inside the header window and IP and UDP lengths
        equal to what the far end will infer. Otherwise a length-carrying format is used.
-     - planned: ``top_length_formats``
+     - ``top_ctx_loopback`` (padded 64-byte frames rebuilt byte for byte), planned:
+       ``top_length_formats``
    * - 14
      - Software writes a table during a commit, before the copy into the shadow bank. The copy
        overwrites the write, or the write lands in a bank that packets still read.
@@ -149,3 +151,15 @@ context path that is not yet written, so no row claims a check that does not run
        sweeps after the last touch.
      - ``test-lookup`` (timeout race and two timeouts in one bucket), ``make model`` (timeout
        model), planned: ``top_timeout_bounds``
+   * - 16
+     - A compressed packet's CRC base term is requested from the CRC lane at S20, before the context
+       state is read at S21 to S23. An IR-DYN one slot ahead changes the TOS, or the UDP checksum
+       flag, and the base term still covers the old value and shifts the image by the checksum
+       bytes. The packet fails its CRC, or a CRC-3 passes it with a wrong header.
+     - Data corruption
+     - The UDP checksum (zero when absent) and the dynamic fields sit at fixed places at the end of
+       every CRC image. The base term covers the rest, and the engine adds the columns of the
+       context's dynamic fields and checksum, resolved at S23 like the flag, before the S25
+       compares.
+     - ``test-ctx_engine`` (IR-DYN and flag changes ahead of compressed packets),
+       ``test-decompress_image``, ``top_ctx_loopback``

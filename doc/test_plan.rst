@@ -52,6 +52,34 @@ Built tests
        window gets SLVERR and a write after the copy survives the next commit.
    * - ``top_random``
      - Mixed traffic with random gaps and backpressure on several seeds.
+   * - ``top_ctx_loopback``
+     - IPv4/UDP/RTP voice flows built with scapy are compressed on port 0, every egress frame of port
+       0 is fed in order into port 1 on a decompressing carrier, and every frame port 1 rebuilds
+       equals the original byte for byte. IR, IR-DYN and compressed formats with CRC-3, 7 and 8,
+       padded 64-byte frames and frames longer than the header window, random backpressure on both
+       egress ports, on two seeds.
+   * - ``top_ctx_both_ports``
+     - One context takes packets from both ports in consecutive cycles: the first packets are IRs
+       in admission order, the rest compressed under one CID, and the loopback rebuilds them.
+   * - ``top_ctx_sn_wrap``
+     - The sequence number wraps through 65,535 by jumps of exactly ``2^k`` and ``2^k + 1`` for
+       ``k`` of 4, 6 and 8: the format the width rule gives is sent and decoded on the primary
+       candidate.
+   * - ``top_ctx_no_room``
+     - One key's four bucket locations and all 32 stash entries are filled in the full build, then
+       the key passes with ``REASON_PASS_NO_ROOM``, counted in ``CNT_PASS_NO_ROOM`` with its
+       interrupt. The expected context of every learning packet comes from the hash written with
+       ``zlib.crc32``.
+   * - ``top_ctx_refresh_count``
+     - With ``N`` of 7 and a loss window of 2, packet ``j`` after learning is an IR exactly when
+       ``j`` is a multiple of 7 or below 2, read from the egress packet type.
+   * - ``top_ctx_loss_bursts``
+     - Bursts of 1 to 15 frames are dropped per flow between the ports, and at least 99% of the
+       following packets must be rebuilt, every miss printed.
+   * - ``top_ctx_repair_last``
+     - The IP ID offset moves and moves back, and the packets carrying the return are lost. The
+       next packet passes only on the stride correction, the last candidate, and the packet of the
+       same context right behind it passes on the primary decode.
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value and the hash
        CRC equals zlib's ``crc32`` on strings from Python. RTP, UDP and IP-only flows built with
@@ -77,11 +105,10 @@ Built tests
    * - ``make model``
      - Murphi models of the lookup and context pipeline and of the timeout rule.
 
-Planned tests of the context path
----------------------------------
+Planned tests
+-------------
 
-These cases wait for the context engine and the connection of the lookup, compressor, decompressor
-and CRC lanes at the top. Each is stated as stimulus and expected outcome.
+These cases are stated as stimulus and expected outcome and are not built yet.
 
 .. list-table::
    :header-rows: 1
@@ -89,10 +116,6 @@ and CRC lanes at the top. Each is stated as stimulus and expected outcome.
 
    * - Test
      - Stimulus and expected outcome
-   * - ``top_compress_roundtrip``
-     - IPv4/UDP/RTP flows built with scapy, compressed on port 0, the output looped into port 1 and
-       decompressed: every header equals the original, IR, IR-DYN and compressed formats all seen,
-       many flows with random backpressure.
    * - ``top_learn_reuse``
      - Learning into a location used by a timed-out flow, and into every location after reset with
        random RAM contents: the first packet leaves as IR.
@@ -100,28 +123,18 @@ and CRC lanes at the top. Each is stated as stimulus and expected outcome.
      - A decompression IR reusing a live CID, then compressed packets 1, 2 and 3 cycles behind on
        both ports: rebuilt headers equal the originals.
    * - ``top_decomp_back_to_back``
-     - One context on back-to-back cycles from both ports, the predecessor ending in each of its
-       five outcomes, and a repair that passes only on its last candidate followed at once by
-       another packet of that context.
-   * - ``top_sequence_wrap``
-     - A 16-bit sequence wrap exactly at an interval edge.
+     - One context on back-to-back decompression cycles from both ports, the predecessor ending in
+       each of its five outcomes.
    * - ``top_offset_change``
      - The packet that changes the timestamp or IP ID offset is lost; the next packet fails its
        CRC instead of leaving with a wrong timestamp, and the compressor repeats the new offset for
        the whole loss window.
-   * - ``top_loss_bursts``
-     - Random loss bursts of up to 15 packets between compressor and decompressor, including the
-       case of sequence numbers 110, 120, 130 lost behind 100 and 140 sent: at least 99% of the
-       following packets rebuilt, every miss printed.
    * - ``top_length_formats``
-     - Compress then decompress at sizes across the three-beat boundary up to 1,518 bytes, and
-       padded short frames (a 60-byte packet in a 64-byte frame): lengths and checksums equal the
-       originals.
-   * - ``top_refresh_count``
-     - Count-based refresh on exactly the configured packet.
+     - Compress then decompress at every size across the three-beat boundary up to 1,518 bytes,
+       with ingress gaps: lengths and checksums equal the originals.
    * - ``top_full_bucket``
-     - Two flows in one bucket; a full bucket and a full stash (pass-through and ``no_room``); an
-       insertion while the stash is full in the same cycle as a control-plane delete.
+     - An insertion while the stash is full in the same cycle as a control-plane delete, in both
+       slot orders.
    * - ``top_timeout_race``, ``top_timeout_bounds``, ``top_two_timeouts``, ``top_stash_timeout``,
        ``top_epoch_wrap``
      - A timeout in the same cycle a packet of that context arrives, with a second packet 1, 2 and
