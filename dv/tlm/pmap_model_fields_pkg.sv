@@ -332,6 +332,7 @@ package pmap_model_fields_pkg;
     push_word(image, f.sn);
     push_word(image, f.dts);
     push_word(image, f.did);
+    // an IR or IR-DYN of any kind carries the four TS_scaled bytes, zero outside UDP-RTP
     if (with_ts) push_long(image, f.ts_scaled);
     if (with_length) push_word(image, f.ip_length);
     push_word(image, udp && f.checksum_present ? f.udp_checksum : 16'h0);
