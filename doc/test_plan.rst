@@ -80,6 +80,14 @@ Built tests
      - The IP ID offset moves and moves back, and the packets carrying the return are lost. The
        next packet passes only on the stride correction, the last candidate, and the packet of the
        same context right behind it passes on the primary decode.
+   * - ``top_ctx_kinds``
+     - IP-only, UDP and UDP-RTP flows over IPv4 and IPv6 built with scapy (IP-only over ICMP, TCP
+       and UDP, UDP with and without a checksum, IPv6 with nonzero flow labels) are compressed on
+       port 0 under six profiles and rebuilt byte for byte on port 1. Every flow changes its TOS or
+       traffic class once, so every profile sends IR, IR-DYN and compressed packets, and exact,
+       padded 64-byte and long frames all leave in compressed formats. Over its two versions each
+       kind sends IR and IR-DYN with CRC-8 and CRC-32 and compressed formats with CRC-3, 7 and 8.
+       Random backpressure on both egress ports, on two seeds.
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value and the hash
        CRC equals zlib's ``crc32`` on strings from Python. RTP, UDP and IP-only flows built with

@@ -377,6 +377,8 @@ localparam logic [1:0] PMAP_CRC_7 = 2'd1;
 localparam logic [1:0] PMAP_CRC_8 = 2'd2;
 localparam logic [1:0] PMAP_CRC_32 = 2'd3;
 
+localparam logic [1:0] PMAP_KIND_IP_ONLY = 2'd0;
+localparam logic [1:0] PMAP_KIND_UDP = 2'd1;
 localparam logic [1:0] PMAP_KIND_UDP_RTP = 2'd2;
 
 // profile entry fields in the order of their words

@@ -38,6 +38,7 @@ PACKET_IR_DYN = 1
 PACKET_IR = 2
 IR_PREFIX = 16
 COMPRESSED_LONGEST = 19
+KIND_UDP = 1
 KIND_UDP_RTP = 2
 
 # example CRC settings: width, polynomial, initial value, final XOR, reflect in, reflect out,
@@ -184,9 +185,12 @@ def crc(width, data):
 
 
 class Fields:
-    """The fields of an IPv4 or IPv6 UDP/RTP frame at byte 0, as the CRC image names them."""
+    """The fields of an IPv4 or IPv6 frame at byte 0 under one profile kind, as the CRC image
+    names them. IP-only and UDP carry the compressor's own sequence number, which the caller
+    takes from the packet."""
 
-    def __init__(self, frame):
+    def __init__(self, frame, kind=KIND_UDP_RTP):
+        self.kind = kind
         self.ipv6 = frame[0] >> 4 == 6
         if self.ipv6:
             self.ip_bytes = 40
@@ -204,30 +208,49 @@ class Fields:
             self.df = (frame[6] >> 6) & 1
             self.ttl, self.protocol = frame[8], frame[9]
             self.src, self.dst = frame[12:16], frame[16:20]
-        udp = self.ip_bytes
-        self.sport, self.dport, _, self.udp_checksum = struct.unpack("!HHHH", frame[udp:udp + 8])
-        rtp = udp + 8
-        self.padding = (frame[rtp] >> 5) & 1
-        self.marker = frame[rtp + 1] >> 7
-        self.payload_type = frame[rtp + 1] & 0x7F
-        self.sn, self.timestamp, self.ssrc = struct.unpack("!HII", frame[rtp + 2:rtp + 12])
-        self.region = rtp + 12
-        self.flags = self.df | (int(self.udp_checksum != 0) << 1) | (self.padding << 2)
+            if len(self.dst) != 4:
+                raise IndexError("IPv4 header cut short")
+        self.region = self.ip_bytes
+        self.sport = self.dport = self.udp_checksum = 0
+        self.padding = self.marker = self.payload_type = 0
+        self.sn = self.timestamp = self.ssrc = 0
+        if kind in (KIND_UDP, KIND_UDP_RTP):
+            udp = self.ip_bytes
+            self.sport, self.dport, _, self.udp_checksum = struct.unpack("!HHHH", frame[udp:udp + 8])
+            self.region = udp + 8
+        if kind == KIND_UDP_RTP:
+            rtp = self.region
+            self.padding = (frame[rtp] >> 5) & 1
+            self.marker = frame[rtp + 1] >> 7
+            self.payload_type = frame[rtp + 1] & 0x7F
+            self.sn, self.timestamp, self.ssrc = struct.unpack("!HII", frame[rtp + 2:rtp + 12])
+            self.region = rtp + 12
+        self.checksum_present = int(self.udp_checksum != 0)
+        self.flags = self.df | (self.checksum_present << 1) | (self.padding << 2)
+
+    def rtp(self):
+        return self.kind == KIND_UDP_RTP
 
     def kind_byte(self):
-        return (KIND_UDP_RTP << 6) | (int(self.ipv6) << 5)
+        return (self.kind << 6) | (int(self.ipv6) << 5)
 
     def scaled(self, stride):
+        if not self.rtp():
+            return 0, 0
         unit = stride or 1
         return self.timestamp // unit, self.timestamp % unit
 
     def image(self, stride, with_timestamp, with_length):
+        stride = stride if self.rtp() else 0
         scaled, residue = self.scaled(stride)
         data = bytes([self.kind_byte(), self.protocol]) + self.src + self.dst
         if self.ipv6:
             data += self.flow_label.to_bytes(3, "big")
-        data += struct.pack("!HHIB", self.sport, self.dport, self.ssrc, self.marker)
-        data += struct.pack("!HHH", self.sn, (scaled - self.sn) & 0xFFFF,
+        if self.kind in (KIND_UDP, KIND_UDP_RTP):
+            data += struct.pack("!HH", self.sport, self.dport)
+        if self.rtp():
+            data += struct.pack("!IB", self.ssrc, self.marker)
+        data += struct.pack("!HHH", self.sn, (scaled - self.sn) & 0xFFFF if self.rtp() else 0,
                             (self.ip_id - self.sn) & 0xFFFF if not self.ipv6 else 0)
         if with_timestamp:
             data += struct.pack("!I", scaled & 0xFFFFFFFF)
@@ -251,8 +274,10 @@ def check_crc(label, sent, width_bytes, image, misses):
             misses.append(f"{label} CRC-32 {sent:08x}, expected {expected:08x}")
 
 
-def check_compressed(original, egress, meta):
-    if len(egress) < 3 or not egress[0] & 0x80:
+def check_compressed(original, egress, meta, kinds, port):
+    """kinds holds the kind each context of a port last stated in an IR or IR-DYN, which a
+    compressed packet does not carry; UDP-RTP is assumed for a context not seen."""
+    if len(egress) < 4 or not egress[0] & 0x80:
         return [f"no compressed header (first byte {egress[0] if egress else 0:02x})"]
     misses = []
     cid = ((egress[0] & 0x7F) << 8) | egress[1]
@@ -262,24 +287,36 @@ def check_compressed(original, egress, meta):
         misses.append(f"format {egress[2] & 0x0F} on the wire, meta format {(meta >> 16) & 0x0F}")
     if egress[2] & 0x10:
         misses.append("byte 2 bit 4 set")
+    packet_type = egress[2] >> 6
+    marker = (egress[2] >> 5) & 1
+    if packet_type in (PACKET_IR, PACKET_IR_DYN):
+        kind = egress[3] >> 6
+        if kind > KIND_UDP_RTP:
+            return misses + [f"kind 3 in byte 3 ({egress[3]:02x})"]
+        kinds[(port, cid)] = kind
+    else:
+        kind = kinds.get((port, cid), KIND_UDP_RTP)
     try:
-        fields = Fields(original)
+        fields = Fields(original, kind)
     except (IndexError, struct.error):
-        return misses + ["original frame is not IP/UDP/RTP at byte 0"]
+        return misses + [f"original frame does not hold the headers of kind {kind} at byte 0"]
     rest = original[fields.region:]
     header = egress[:len(egress) - len(rest)]
     if egress[len(header):] != rest or len(header) < 4:
         return misses + [f"bytes behind the compressed header differ from the original's behind "
                          f"byte {fields.region}"]
-    packet_type = egress[2] >> 6
-    marker = (egress[2] >> 5) & 1
     if packet_type == PACKET_IR:
         if len(header) != IR_PREFIX + fields.region or header[IR_PREFIX:] != original[:fields.region]:
             misses.append(f"IR of {len(header)} header bytes does not embed the original headers")
         if marker or header[3] != fields.kind_byte():
-            misses.append(f"IR marker bit {marker}, kind byte {header[3]:02x}")
+            misses.append(f"IR marker bit {marker}, kind byte {header[3]:02x}, expected "
+                          f"{fields.kind_byte():02x}")
         sn, stride, scaled = struct.unpack("!HHI", header[4:12])
-        if sn != fields.sn or (scaled, 0) != (fields.scaled(stride)[0], 0):
+        if not fields.rtp():
+            fields.sn = sn
+            if stride:
+                misses.append(f"IR of kind {kind} with timestamp stride {stride}")
+        if sn != fields.sn or scaled != fields.scaled(stride)[0]:
             misses.append(f"IR SN {sn} TS_scaled {scaled} at stride {stride}, expected "
                           f"{fields.sn} and {fields.scaled(stride)[0]}")
         image = fields.image(stride, True, True)
@@ -288,16 +325,18 @@ def check_compressed(original, egress, meta):
         else:
             check_crc("IR", struct.unpack("!I", header[12:16])[0], 4, image, misses)
     elif packet_type == PACKET_IR_DYN:
-        flags = (int(fields.udp_checksum != 0) << 4) | (fields.padding << 3) | (fields.df << 2)
+        flags = (fields.checksum_present << 4) | (fields.padding << 3) | (fields.df << 2)
         if header[3] != fields.kind_byte() | flags or marker != fields.marker:
             misses.append(f"IR-DYN byte 3 {header[3]:02x} marker {marker}, expected "
                           f"{fields.kind_byte() | flags:02x} and {fields.marker}")
-        stride = struct.unpack("!H", header[12:14])[0]
+        if not fields.rtp():
+            fields.sn = struct.unpack("!H", header[8:10])[0]
+        stride = struct.unpack("!H", header[12:14])[0] if fields.rtp() else 0
         scaled, residue = fields.scaled(stride)
         expected = struct.pack("!BBBBHHHIIH", fields.tos, fields.ttl, fields.payload_type, 0,
                                fields.sn, fields.ip_id, stride, scaled, residue, fields.ip_length)
         at = 24
-        if fields.udp_checksum:
+        if fields.checksum_present:
             expected += struct.pack("!H", fields.udp_checksum)
             at += 2
         if header[4:at] != expected:
@@ -329,6 +368,7 @@ def main():
             return 1
 
     cache = {}
+    kinds = {}
     stated = None
     checked = 0
     failures = 0
@@ -361,7 +401,7 @@ def main():
                 if len(egress) != len(original):
                     misses.append(f"frame length expected {len(original)}, seen {len(egress)}")
             elif mode == MODE_COMPRESS:
-                misses += check_compressed(original, egress, meta & 0x7FFFFFFF)
+                misses += check_compressed(original, egress, meta & 0x7FFFFFFF, kinds, port)
             else:
                 misses.append(f"mode {mode} is never sent")
             checked += 1

@@ -45,6 +45,9 @@ CARRIER_REPAIR = 24
 PROFILE_VOICE = 1
 # destination ports 0x7000 to 0x7FFF select the profile with a timestamp stride of 320
 WIDE_PORT_BASE = 0x7000
+# in the kinds test, UDP to destination ports 0x9000 to 0x9FFF takes a UDP profile, other UDP an
+# RTP profile and every other protocol an IP-only profile; CARRIER_EDGE takes IP-only for all
+UDP_PORT_BASE = 0x9000
 
 # key table of the full build
 WAYS = 4
@@ -568,6 +571,129 @@ def ctx_repair():
     return case
 
 
+class KindFlow:
+    """One flow of the kinds case over IPv4 or IPv6. An IP-only flow carries ICMP, TCP or UDP. The
+    IP ID moves by one per packet, stays zero or is random."""
+
+    def __init__(self, rng, kind, version, carrier, protocol=17, checksum=True, ip_id="step",
+                 df=False, step=160):
+        self.rng = rng
+        self.kind = kind
+        self.version = version
+        self.carrier = carrier
+        self.protocol = protocol
+        self.checksum = checksum
+        self.ip_id_mode = ip_id
+        self.df = df
+        self.step = step
+        self.src = ipv4_address(rng) if version == 4 else ipv6_address(rng)
+        self.dst = ipv4_address(rng, 172) if version == 4 else ipv6_address(rng)
+        self.flow_label = rng.randrange(1, 1 << 20)
+        self.sport = rng.randrange(1024, 0x9000)
+        if kind == "udp":
+            self.dport = UDP_PORT_BASE + rng.randrange(0x1000)
+        else:
+            self.dport = 2 * rng.randrange(2048, 0x4800)
+        self.ssrc = rng.randrange(1 << 32)
+        self.payload_type = rng.choice((0, 8, 18, 97))
+        self.seq = rng.randrange(0x10000)
+        self.ts = rng.randrange(1 << 32)
+        self.ip_id = 0 if ip_id == "zero" else rng.randrange(0x10000)
+        self.tcp_seq = rng.randrange(1 << 32)
+        self.echo_id = rng.randrange(0x10000)
+        self.tos = rng.choice((0x00, 0x28, 0xb8))
+        self.ttl = rng.choice((32, 63, 64, 255))
+        self.sent = 0
+
+    def headers(self, marker):
+        if self.version == 4:
+            ip = IP(src=self.src, dst=self.dst, id=self.ip_id, ttl=self.ttl, tos=self.tos,
+                    flags="DF" if self.df else 0)
+        else:
+            ip = IPv6(src=self.src, dst=self.dst, tc=self.tos, fl=self.flow_label, hlim=self.ttl)
+        if self.protocol == 17:
+            udp = UDP(sport=self.sport, dport=self.dport)
+            if not self.checksum:
+                udp.chksum = 0
+            if self.kind == "rtp":
+                udp = udp / RTP(version=2, payload_type=self.payload_type, sequence=self.seq,
+                                timestamp=self.ts, sourcesync=self.ssrc, marker=marker)
+            return ip / udp
+        if self.protocol == 6:
+            return ip / TCP(sport=self.sport, dport=self.dport, seq=self.tcp_seq, flags="A")
+        if self.version == 4:
+            return ip / ICMP(type=8, id=self.echo_id, seq=self.sent & 0xFFFF)
+        return ip / ICMPv6EchoRequest(id=self.echo_id, seq=self.sent & 0xFFFF)
+
+    def frame(self, shape, marker=0):
+        """A frame of one shape: exact (64 to 192 bytes), padded (an IP packet shorter than 64
+        bytes padded to 64) or long (past the header window)."""
+        head = self.headers(marker)
+        header = len(bytes(head))
+        if shape == "padded":
+            inner, size = self.rng.randrange(header, MIN_FRAME), MIN_FRAME
+        elif shape == "long":
+            inner = size = self.rng.randrange(WINDOW_BYTES + 1, 700)
+        else:
+            inner = size = self.rng.randrange(max(MIN_FRAME, header), WINDOW_BYTES + 1)
+        frame = bytes(head / payload(self.rng, inner - header))
+        assert len(frame) == inner, (len(frame), inner)
+        frame += bytes(self.rng.choice((0, self.rng.randrange(256))) for _ in range(size - inner))
+        self.seq = (self.seq + 1) & 0xFFFF
+        self.ts = (self.ts + self.step) & 0xFFFFFFFF
+        self.tcp_seq = (self.tcp_seq + inner - header) & 0xFFFFFFFF
+        if self.ip_id_mode == "step":
+            self.ip_id = (self.ip_id + 1) & 0xFFFF
+        elif self.ip_id_mode == "random":
+            self.ip_id = self.rng.randrange(0x10000)
+        self.sent += 1
+        return frame
+
+
+def ctx_kinds():
+    case = Case("ctx_kinds", 27,
+                "IP-only, UDP and UDP/RTP flows over IPv4 and IPv6 for the compressing carriers on "
+                "port 0: exact, padded and long frames, UDP with and without checksum, a TOS or "
+                "traffic class change in every flow, interleaved")
+    rng = case.rng
+    flows = [
+        KindFlow(rng, "ip", 4, CARRIER_COMPRESS, protocol=1),
+        KindFlow(rng, "ip", 4, CARRIER_COMPRESS, protocol=6, ip_id="zero", df=True),
+        KindFlow(rng, "ip", 4, CARRIER_EDGE),
+        KindFlow(rng, "ip", 6, CARRIER_COMPRESS, protocol=58),
+        KindFlow(rng, "ip", 6, CARRIER_COMPRESS, protocol=6),
+        KindFlow(rng, "ip", 6, CARRIER_EDGE, checksum=False),
+        KindFlow(rng, "udp", 4, CARRIER_COMPRESS),
+        KindFlow(rng, "udp", 4, CARRIER_COMPRESS, checksum=False, ip_id="random", df=True),
+        KindFlow(rng, "udp", 6, CARRIER_COMPRESS),
+        KindFlow(rng, "udp", 6, CARRIER_COMPRESS, checksum=False),
+        KindFlow(rng, "rtp", 4, CARRIER_COMPRESS),
+        KindFlow(rng, "rtp", 4, CARRIER_COMPRESS, checksum=False, df=True),
+        KindFlow(rng, "rtp", 6, CARRIER_COMPRESS),
+        # 40 ms frames under the stride of 160: the timestamp offset moves on every packet
+        KindFlow(rng, "rtp", 6, CARRIER_COMPRESS, checksum=False, step=320),
+    ]
+    changes = [rng.randrange(16, 32) for _ in flows]
+    packets = 48
+    for number in range(packets):
+        order = list(range(len(flows)))
+        rng.shuffle(order)
+        for index in order:
+            flow = flows[index]
+            if number == changes[index]:
+                flow.tos ^= 0x20
+            marker = 1 if number == 0 else 0
+            if flow.kind == "rtp" and number > 8:
+                if rng.random() < 0.06:
+                    flow.ts = (flow.ts + rng.randrange(5, 60) * flow.step) & 0xFFFFFFFF
+                    marker = 1
+                elif rng.random() < 0.04:
+                    marker = 1
+            shape = rng.choice(("exact", "exact", "exact", "padded", "long"))
+            case.add(0, flow.carrier, 0, rng.choice((0, 0, 1, 3)), flow.frame(shape, marker))
+    return case
+
+
 def key_image(flow, profile):
     """Hash image of a compression key word: words 0 to 12, most significant byte first."""
     words = [0] * 13
@@ -676,7 +802,7 @@ def main():
     os.makedirs(options.out, exist_ok=True)
     for build in (passthrough_sizes, rtp_voice, ipv6_flows, ipv4_options, parse_errors, truncated,
                   cut_payload, truncated_long, short_padded, commit_flow, mixed, ctx_voice,
-                  ctx_both_ports, ctx_sn_wrap, ctx_refresh, ctx_repair, ctx_no_room):
+                  ctx_both_ports, ctx_sn_wrap, ctx_refresh, ctx_repair, ctx_no_room, ctx_kinds):
         case = build()
         path = case.write(options.out)
         print(f"{path}: {len(case.lines)} frames")

@@ -35,7 +35,9 @@ TOP_TB_RUNS := \
   top_ctx_refresh_count:1 \
   top_ctx_loss_bursts:1 \
   top_ctx_loss_bursts:2 \
-  top_ctx_repair_last:1
+  top_ctx_repair_last:1 \
+  top_ctx_kinds:1 \
+  top_ctx_kinds:2
 
 # the context tests take the table programmes of the unit tests
 TOP_TB_INCLUDES += dv/common/pmap_programs.svh
