@@ -90,7 +90,7 @@ module pmap_compress_pack
     tail_fields.sn = result.sn;
     tail_fields.dts = side.prep.dts;
     tail_fields.did = result.did;
-    tail_fields.ts_scaled = side.prep.ts_scaled;
+    tail_fields.ts_scaled = rtp ? side.prep.ts_scaled : '0;
     tail_fields.ip_length = phv.ip.length;
     tail_fields.dynamic = side.prep.dynamic;
     if (side.prep.dynamic.checksum_present) begin
@@ -107,13 +107,13 @@ module pmap_compress_pack
       COMP_TYPE_IR: begin
         slot.format_sent = side.ir_format;
         slot.crc_select = side.ir_crc;
-        tail_fields.carries_ts = rtp;
+        tail_fields.carries_ts = 1'b1;
         tail_fields.carries_length = 1'b1;
       end
       COMP_TYPE_IR_DYN: begin
         slot.format_sent = side.ir_dyn_format;
         slot.crc_select = side.ir_dyn_crc;
-        tail_fields.carries_ts = rtp;
+        tail_fields.carries_ts = 1'b1;
         tail_fields.carries_length = 1'b1;
       end
       COMP_TYPE_COMPRESSED, COMP_TYPE_UNUSED: begin

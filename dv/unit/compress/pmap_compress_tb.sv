@@ -701,13 +701,15 @@ module pmap_compress_tb;
       TYPE_IR: begin
         format_index = profile.ir_format;
         slot.select = formats[slot.bank][format_index].crc_index;
-        carries_ts = profile.kind == KIND_RTP;
+        // an IR and an IR-DYN always carry the scaled timestamp bytes, zero for other kinds
+        carries_ts = 1;
         carries_length = 1;
       end
       TYPE_IR_DYN: begin
         format_index = profile.ir_dyn_format;
         slot.select = formats[slot.bank][format_index].crc_index;
-        carries_ts = profile.kind == KIND_RTP;
+        // an IR and an IR-DYN always carry the scaled timestamp bytes, zero for other kinds
+        carries_ts = 1;
         carries_length = 1;
       end
       default: begin
