@@ -17,6 +17,7 @@ include dv/top/throughput.mk
 include dv/model/model.mk
 include syn/syn.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 
 TEST_JOBS ?= 4
 
