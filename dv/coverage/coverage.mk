@@ -11,7 +11,7 @@ COVERAGE_VFLAGS := $(VFLAGS_TEST) --build-jobs 1 --verilate-jobs 1 --coverage-li
 COVERAGE_DEPENDS := $(wildcard rtl/*.sv rtl/*.f) $(COVERAGE_DIR)/rtl_only.vlt $(COVERAGE_DIR)/coverage.mk
 
 # unit testbench builds, with the sources and defines of their own tests
-COVERAGE_UNIT_BUILDS := classifier compress crc ctrl ctx_engine decompress deparser egress ingress \
+COVERAGE_UNIT_BUILDS := classifier compress crc ctrl ctx_engine decompress decompress_image deparser egress ingress \
   lookup-proof lookup-layout lookup-full parser ram_1r1w-flop ram_1r1w-macro realigner reset_sync \
   timebase-full timebase-layout timebase-proof formal_sva-proof formal_sva-layout
 
@@ -27,6 +27,8 @@ COVERAGE_TOP_ctx_engine := pmap_ctx_engine_tb
 COVERAGE_SOURCES_ctx_engine := $(CTX_ENGINE_SOURCES)
 COVERAGE_TOP_decompress := pmap_decompress_tb
 COVERAGE_SOURCES_decompress := $(DECOMPRESS_SOURCES)
+COVERAGE_TOP_decompress_image := pmap_decompress_image_tb
+COVERAGE_SOURCES_decompress_image := $(DECOMPRESS_IMAGE_SOURCES)
 COVERAGE_TOP_deparser := pmap_deparser_tb
 COVERAGE_SOURCES_deparser := $(DEPARSER_SOURCES)
 COVERAGE_TOP_egress := pmap_egress_tb
@@ -79,6 +81,7 @@ COVERAGE_UNIT_RUNS := \
   $(foreach seed,$(CTRL_SEEDS),ctrl.$(seed)) \
   $(foreach seed,$(CTX_ENGINE_SEEDS),ctx_engine.$(seed)) \
   $(foreach seed,$(DECOMPRESS_SEEDS),decompress.$(seed)) \
+  $(foreach seed,$(DECOMPRESS_IMAGE_SEEDS),decompress_image.$(seed)) \
   $(foreach seed,$(DEPARSER_SEEDS),deparser.$(seed)) \
   $(foreach seed,$(EGRESS_SEEDS),egress.$(seed)) \
   $(foreach seed,$(INGRESS_SEEDS),ingress.$(seed)) \
@@ -123,12 +126,18 @@ $(call coverage_data,$(1)): $(call coverage_binary,top)
 endef
 $(foreach run,$(COVERAGE_TOP_RUNS),$(eval $(call COVERAGE_TOP_RUN_RULE,$(run))))
 
+# test-regs checks the register header and holds no design logic
+COVERAGE_TESTS := test-top test-regs test-formal-sva \
+  $(sort $(foreach run,$(COVERAGE_UNIT_RUNS),test-$(firstword $(subst -, ,$(basename $(run))))))
+COVERAGE_UNMEASURED = $(filter-out $(COVERAGE_TESTS),$(TESTS))
+
 # every run goes ahead after a failure, and the figures are printed either way
 .PHONY: coverage
 coverage:
 	@rm -rf $(COVERAGE_BUILD)/data $(COVERAGE_BUILD)/logs $(COVERAGE_BUILD)/annotate $(COVERAGE_BUILD)/*.dat
 	@$(MAKE) --no-print-directory -j $(COVERAGE_BUILD_JOBS) $(COVERAGE_BINARIES)
 	@status=0; \
+	 if [ -n "$(COVERAGE_UNMEASURED)" ]; then echo "FAIL coverage: no coverage run for $(COVERAGE_UNMEASURED)"; status=1; fi; \
 	 $(MAKE) --no-print-directory -k -j $(COVERAGE_RUN_JOBS) $(COVERAGE_DATA) || status=1; \
 	 $(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/data/*.dat || status=1; \
 	 $(PYTHON) $(COVERAGE_DIR)/coverage_report.py --target $(COVERAGE_TARGET) \

@@ -178,7 +178,7 @@ def main():
             figure = percent(unit[kind])
             cells.append(f"{unit[kind][0]}/{unit[kind][1]} ({figure:.1f}%)")
             if figure < arguments.target:
-                short.append(f"{name} {kind}s {figure:.1f}%")
+                short.append(f"{name} {kind} {figure:.1f}%")
         lines.append(f"| {name} | {cells[0]} | {cells[1]} |")
     lines.append(f"excluded: {len(dropped)} points in {len(exclusions)} ranges")
 
