@@ -5,9 +5,10 @@ COVERAGE_BUILD_JOBS ?= 4
 COVERAGE_RUN_JOBS ?= 3
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# compile jobs move from each build to the builds in parallel
+# Compile jobs move from each build to the builds in parallel. The C++ is optimized less than
+# for the tests, because the builds take most of the time and the runs are short.
 COVERAGE_VFLAGS := $(VFLAGS_TEST) --build-jobs 1 --verilate-jobs 1 --coverage-line --coverage-user \
-  $(COVERAGE_DIR)/rtl_only.vlt
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(COVERAGE_DIR)/rtl_only.vlt
 COVERAGE_DEPENDS := $(wildcard rtl/*.sv rtl/*.f) $(COVERAGE_DIR)/rtl_only.vlt $(COVERAGE_DIR)/coverage.mk
 
 # unit testbench builds, with the sources and defines of their own tests
