@@ -12,9 +12,9 @@ COVERAGE_VFLAGS := $(VFLAGS_TEST) --build-jobs 1 --verilate-jobs 1 --coverage-li
 COVERAGE_DEPENDS := $(wildcard rtl/*.sv rtl/*.f) $(COVERAGE_DIR)/rtl_only.vlt $(COVERAGE_DIR)/coverage.mk
 
 # unit testbench builds, with the sources and defines of their own tests
-COVERAGE_UNIT_BUILDS := classifier compress crc ctrl ctx_engine decompress decompress_image deparser egress ingress \
-  lookup-proof lookup-layout lookup-full parser ram_1r1w-flop ram_1r1w-macro realigner reset_sync \
-  timebase-full timebase-layout timebase-proof formal_sva-proof formal_sva-layout
+COVERAGE_UNIT_BUILDS := classifier compress crc ctrl ctx_engine decompress decompress_image deparser \
+  egress ingress lookup-proof lookup-layout lookup-full parser ram_1r1w-flop ram_1r1w-macro realigner \
+  reset_sync timebase-full timebase-layout timebase-proof formal_sva-proof formal_sva-layout
 
 COVERAGE_TOP_classifier := pmap_classifier_tb
 COVERAGE_SOURCES_classifier := -Idv/common $(CLASSIFIER_RTL) $(CLASSIFIER_TB)
