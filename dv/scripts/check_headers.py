@@ -275,8 +275,8 @@ def check_crc(label, sent, width_bytes, image, misses):
 
 
 def check_compressed(original, egress, meta, kinds, port):
-    """kinds holds the kind each context of a port last stated in an IR or IR-DYN, which a
-    compressed packet does not carry; UDP-RTP is assumed for a context not seen."""
+    """kinds holds the kind each context of a port last stated in an IR or IR-DYN, because a
+    compressed packet does not carry it. UDP-RTP is assumed for a context not seen."""
     if len(egress) < 4 or not egress[0] & 0x80:
         return [f"no compressed header (first byte {egress[0] if egress else 0:02x})"]
     misses = []

@@ -45,8 +45,8 @@ CARRIER_REPAIR = 24
 PROFILE_VOICE = 1
 # destination ports 0x7000 to 0x7FFF select the profile with a timestamp stride of 320
 WIDE_PORT_BASE = 0x7000
-# in the kinds test, UDP to destination ports 0x9000 to 0x9FFF takes a UDP profile, other UDP an
-# RTP profile and every other protocol an IP-only profile; CARRIER_EDGE takes IP-only for all
+# In the kinds test UDP to destination ports 0x9000 to 0x9FFF takes a UDP profile, other UDP an
+# RTP profile and every other protocol an IP-only profile. CARRIER_EDGE takes IP-only for all.
 UDP_PORT_BASE = 0x9000
 
 # key table of the full build

@@ -27,7 +27,7 @@
   // takes the place of the invalid entry of the default programme
   localparam int unsigned PARSER_ENTRY_IP_END = 12;
 
-  // compressed formats; the IR and IR-DYN entries 0 to 3 stay
+  // compressed formats behind the IR and IR-DYN entries 0 to 3
   function automatic pmap_format_t kinds_format(int unsigned index);
     case (index)
       4: return pmap_compressed_format(4, 0, PMAP_CRC_3, 1'b0, 1'b0, 1'b0);
@@ -101,8 +101,8 @@
     class_key_t key;
     class_key_t mask;
 
-    // IP without UDP ends after its IP layer; the mask also covers states 0 and 3, whose
-    // earlier entries match first
+    // IP without UDP ends after its IP layer. The state mask also takes in states 0 and 3,
+    // whose earlier entries match first.
     rule = parser_rule(1'b1, PARSE_START_STRICT, 16'h0000, 16'h0000, LAYER_NONE, LEN_FIXED, 0,
                        PARSE_END, 0);
     rule.mask.state = PARSER_STATE_W'(4'b1100);
