@@ -58,7 +58,7 @@ $(foreach config,$(FORMAL_SVA_CONFIGS),\
   $(eval COVERAGE_SOURCES_formal_sva-$(config) := $(FORMAL_SVA_DEFINE_$(config)) $(FORMAL_SVA_SOURCES)))
 
 COVERAGE_TOP_top := tb_top
-COVERAGE_SOURCES_top := -I$(TOP_TB_DIR) -f rtl/pmap_full.f -f rtl/pmap_checkers.f $(TOP_TB_SOURCES)
+COVERAGE_SOURCES_top := $(TOP_TB_INCDIRS) -f rtl/pmap_full.f -f rtl/pmap_checkers.f $(TOP_TB_SOURCES)
 
 COVERAGE_BUILDS := top $(COVERAGE_UNIT_BUILDS)
 coverage_binary = $(COVERAGE_BUILD)/$(1)/V$(COVERAGE_TOP_$(1))
@@ -66,7 +66,7 @@ COVERAGE_BINARIES := $(foreach build,$(COVERAGE_BUILDS),$(call coverage_binary,$
 
 define COVERAGE_BUILD_RULE
 $(call coverage_binary,$(1)): $(COVERAGE_DEPENDS) $(filter %.sv %.svh,$(COVERAGE_SOURCES_$(1))) \
-  $(wildcard $(TOP_TB_DIR)/*.svh dv/common/*.svh)
+  $(wildcard $(TOP_TB_DIR)/*.svh dv/tlm/*.svh dv/common/*.svh)
 	@mkdir -p $$(@D)
 	@echo "build $(1)"
 	@$$(VERILATOR) $$(COVERAGE_VFLAGS) --top-module $(COVERAGE_TOP_$(1)) --Mdir $$(@D) \
@@ -127,8 +127,9 @@ $(call coverage_data,$(1)): $(call coverage_binary,top)
 endef
 $(foreach run,$(COVERAGE_TOP_RUNS),$(eval $(call COVERAGE_TOP_RUN_RULE,$(run))))
 
-# test-regs checks the register header and holds no design logic
-COVERAGE_TESTS := test-top test-regs test-formal-sva \
+# test-regs checks the register header and test-model the transaction model, and neither holds
+# design logic
+COVERAGE_TESTS := test-top test-regs test-model test-formal-sva \
   $(sort $(foreach run,$(COVERAGE_UNIT_RUNS),test-$(firstword $(subst -, ,$(basename $(run))))))
 COVERAGE_UNMEASURED = $(filter-out $(COVERAGE_TESTS),$(TESTS))
 

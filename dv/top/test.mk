@@ -6,6 +6,7 @@ TOP_TB_BINARY := $(TOP_TB_BUILD)/Vtb_top
 TOP_TB_SOURCES := dv/tlm/pmap_model_pkg.sv dv/tlm/pmap_model_crc_pkg.sv dv/tlm/pmap_model_fields_pkg.sv \
   dv/tlm/pmap_model_context_pkg.sv $(TOP_TB_DIR)/pmap_top_tb_pkg.sv $(TOP_TB_DIR)/tb_top.sv
 TOP_TB_INCLUDES := $(wildcard $(TOP_TB_DIR)/*.svh dv/tlm/*.svh)
+TOP_TB_INCDIRS := -I$(TOP_TB_DIR) -Idv/tlm
 TOP_TB_JOBS ?= 4
 
 # test and seed pairs
@@ -43,7 +44,7 @@ TOP_TB_INCLUDES += dv/common/pmap_programs.svh
 $(TOP_TB_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) \
   $(TOP_TB_DIR)/test.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_TEST) --top-module tb_top --Mdir $(@D) -I$(TOP_TB_DIR) -Idv/tlm \
+	$(VERILATOR) $(VFLAGS_TEST) --top-module tb_top --Mdir $(@D) $(TOP_TB_INCDIRS) \
 	  -f rtl/pmap_full.f -f rtl/pmap_checkers.f $(TOP_TB_SOURCES) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 # every run is independent, so they share the machine
