@@ -100,52 +100,59 @@ module pmap_ctx_engine_track
 
   // values and gaps of each end against the new anchor
   function automatic ctx_value_t end_value(input end_e end_select);
+    ctx_value_t result;
     case (end_select)
-      END_PREVIOUS_LOW:  return row_track.previous.low;
-      END_PREVIOUS_HIGH: return row_track.previous.high;
-      END_CURRENT_LOW:   return row_track.current.low;
-      END_CURRENT_HIGH:  return row_track.current.high;
-      END_VALUE:         return value;
-      default:           return value;
+      END_PREVIOUS_LOW:  result = row_track.previous.low;
+      END_PREVIOUS_HIGH: result = row_track.previous.high;
+      END_CURRENT_LOW:   result = row_track.current.low;
+      END_CURRENT_HIGH:  result = row_track.current.high;
+      END_VALUE:         result = value;
+      default:           result = value;
     endcase
+    return result;
   endfunction
 
   function automatic ctx_value_t end_gap(input end_e end_select);
+    ctx_value_t result;
     if (move_anchor) begin
       case (end_select)
-        END_PREVIOUS_LOW:  return value_less_previous_low;
-        END_PREVIOUS_HIGH: return value_less_previous_high;
-        END_CURRENT_LOW:   return value_less_current_low;
-        END_CURRENT_HIGH:  return value_less_current_high;
-        END_VALUE:         return '0;
-        default:           return '0;
+        END_PREVIOUS_LOW:  result = value_less_previous_low;
+        END_PREVIOUS_HIGH: result = value_less_previous_high;
+        END_CURRENT_LOW:   result = value_less_current_low;
+        END_CURRENT_HIGH:  result = value_less_current_high;
+        END_VALUE:         result = '0;
+        default:           result = '0;
+      endcase
+    end else begin
+      case (end_select)
+        END_PREVIOUS_LOW:  result = gaps.previous_low;
+        END_PREVIOUS_HIGH: result = gaps.previous_high;
+        END_CURRENT_LOW:   result = gaps.current_low;
+        END_CURRENT_HIGH:  result = gaps.current_high;
+        END_VALUE:         result = value_delta_negated;
+        default:           result = value_delta_negated;
       endcase
     end
-    case (end_select)
-      END_PREVIOUS_LOW:  return gaps.previous_low;
-      END_PREVIOUS_HIGH: return gaps.previous_high;
-      END_CURRENT_LOW:   return gaps.current_low;
-      END_CURRENT_HIGH:  return gaps.current_high;
-      END_VALUE:         return value_delta_negated;
-      default:           return value_delta_negated;
-    endcase
+    return result;
   endfunction
 
   // span by the ends chosen; a high end never comes from a low and the reverse
   function automatic ctx_value_t end_span(input end_e high_select, input end_e low_select);
+    ctx_value_t result;
     case ({
       high_select, low_select
     })
-      {END_PREVIOUS_HIGH, END_PREVIOUS_LOW} : return previous_high_less_previous_low;
-      {END_PREVIOUS_HIGH, END_CURRENT_LOW} :  return previous_high_less_current_low;
-      {END_PREVIOUS_HIGH, END_VALUE} :        return previous_high_less_value;
-      {END_CURRENT_HIGH, END_PREVIOUS_LOW} :  return current_high_less_previous_low;
-      {END_CURRENT_HIGH, END_CURRENT_LOW} :   return current_high_less_current_low;
-      {END_CURRENT_HIGH, END_VALUE} :         return current_high_less_value;
-      {END_VALUE, END_PREVIOUS_LOW} :         return value_less_previous_low;
-      {END_VALUE, END_CURRENT_LOW} :          return value_less_current_low;
-      default:                                return '0;
+      {END_PREVIOUS_HIGH, END_PREVIOUS_LOW} : result = previous_high_less_previous_low;
+      {END_PREVIOUS_HIGH, END_CURRENT_LOW} :  result = previous_high_less_current_low;
+      {END_PREVIOUS_HIGH, END_VALUE} :        result = previous_high_less_value;
+      {END_CURRENT_HIGH, END_PREVIOUS_LOW} :  result = current_high_less_previous_low;
+      {END_CURRENT_HIGH, END_CURRENT_LOW} :   result = current_high_less_current_low;
+      {END_CURRENT_HIGH, END_VALUE} :         result = current_high_less_value;
+      {END_VALUE, END_PREVIOUS_LOW} :         result = value_less_previous_low;
+      {END_VALUE, END_CURRENT_LOW} :          result = value_less_current_low;
+      default:                                result = '0;
     endcase
+    return result;
   endfunction
 
   always_comb begin
