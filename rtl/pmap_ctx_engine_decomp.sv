@@ -36,7 +36,38 @@ module pmap_ctx_engine_decomp
   typedef decomp_candidate_t [CANDIDATES-1:0] candidate_set_t;
   typedef logic [CANDIDATES-1:0][1:0] moved_set_t;
 
+  // the candidates of one row and the offsets each of them changes
+  typedef struct packed {
+    candidate_set_t candidates;
+    moved_set_t     moved;
+  } decoded_t;
+
+  // row a packet takes at S25, and whether the packet ahead of it failed
+  typedef struct packed {
+    logic                       failed;
+    logic [CTX_DECOMP_ROWS-1:0] row;
+  } select_t;
+
+  typedef ctx_decomp_row_t [CTX_DECOMP_ROWS-1:0] row_set_t;
+  typedef decoded_t [CTX_DECOMP_ROWS-1:0] decoded_set_t;
+
   localparam ctx_decomp_ctrl_t FULL_CTRL = '{state: MACHINE_FULL, failures: '0};
+  localparam select_t KEEP_SELECT = '{failed: 1'b0, row: CTX_DECOMP_ROWS'(1) << CTX_ROW_KEEP};
+
+  // Each group of select inputs has its own copy of the select register, at most
+  // SELECT_LOADS inputs per copy, because a single register would drive thousands.
+  localparam int unsigned SELECT_LOADS = 48;
+  localparam int unsigned DECODED_W = $bits(decoded_set_t);
+  localparam int unsigned ROWS_W = $bits(row_set_t);
+  localparam int unsigned FOUND_W = $bits(ctx_decomp_row_t);
+  localparam int unsigned WINNER_W = $bits(decoded_t);
+  localparam int unsigned COPY_DECODED = 0;
+  localparam int unsigned COPY_ROWS = COPY_DECODED + (DECODED_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned COPY_FOUND = COPY_ROWS + (ROWS_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned COPY_WINNER = COPY_FOUND + (FOUND_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned COPY_VERDICT = COPY_WINNER + (WINNER_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned COPY_CONTROL = COPY_VERDICT + 1;
+  localparam int unsigned SELECT_COPIES = COPY_CONTROL + 1;
 
   ctx_op_e op_s25;
 
@@ -71,86 +102,203 @@ module pmap_ctx_engine_decomp
     end
   end
 
-  // s25 registers of the packet ahead, read at s24 by the packet behind
-  ctx_decomp_row_t    [  CTX_DECOMP_ROWS-1:0] row_s25;
-  candidate_set_t     [  CTX_DECOMP_ROWS-1:0] candidate_s25;
-  moved_set_t         [  CTX_DECOMP_ROWS-1:0] moved_s25;
+  // s25 registers of the packet ahead, read at s24 by the packet behind; rows and
+  // candidates are kept for every row the packet ahead may take
+  row_set_t                                   row_s25;
+  decoded_set_t                               decoded_s25;
   ctx_decomp_ctrl_t                           keep_ctrl_s25;
   ctx_decomp_ctrl_t                           fail_ctrl_s25;
   ctx_decomp_row_t                            sent_s25;
-  logic                                       pred_same_s25;
   logic               [                  3:0] failure_limit_s25;
   crc_field_columns_t [CRC_COLUMN_FIELDS-1:0] columns_s25;
   crc_value_t                                 base_s25;
   logic                                       dyn_pass_s25;
-  ctx_verdict_e                               verdict_s26;
-
-  // s25 selection of the packet there, shared with its exits for the packet behind
-  logic               [                  2:0] select_row_s25;
-  ctx_decomp_ctrl_t                           found_ctrl_s25;
   logic                                       sent_op_s25;
 
   assign sent_op_s25 = (op_s25 == CTX_OP_DECOMP_IR) || (op_s25 == CTX_OP_DECOMP_DYN);
-  assign select_row_s25 = pred_same_s25 ? verdict_row(verdict_s26) : 3'(CTX_ROW_KEEP);
+
+  // select of the packet at S25, registered from the outcome of the packet ahead of it
+  ctx_verdict_e verdict_s25;
+  select_t      select_next;
+  select_t      select_s25  [SELECT_COPIES];
 
   always_comb begin
-    if (select_row_s25 != 3'(CTX_ROW_KEEP)) begin
-      found_ctrl_s25 = FULL_CTRL;
-    end else if (pred_same_s25 && (verdict_s26 == VERDICT_FAIL)) begin
-      found_ctrl_s25 = fail_ctrl_s25;
-    end else begin
-      found_ctrl_s25 = keep_ctrl_s25;
+    select_next = KEEP_SELECT;
+    if (engine_decomp_pred_same_s24) begin
+      select_next.row    = CTX_DECOMP_ROWS'(1) << verdict_row(verdict_s25);
+      select_next.failed = verdict_s25 == VERDICT_FAIL;
     end
   end
 
-  // s24: the five states the packet ahead can leave
-  ctx_decomp_row_t  [CTX_DECOMP_ROWS-1:0] exit_row;
-  ctx_decomp_ctrl_t                       exit_keep_ctrl;
-  ctx_decomp_ctrl_t                       exit_fail_ctrl;
-
-  always_comb begin
-    for (int unsigned row = 0; row < CANDIDATES; row++) begin
-      if (sent_op_s25) begin
-        exit_row[row] = sent_s25;
-      end else begin
-        exit_row[row] = passed(
-          row_s25[select_row_s25],
-          candidate_s25[select_row_s25][row],
-          moved_s25[select_row_s25][row]
-        );
+  for (genvar copy = 0; copy < SELECT_COPIES; copy++) begin : g_select
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        select_s25[copy] <= KEEP_SELECT;
+      end else if (pipe_en) begin
+        select_s25[copy] <= select_next;
       end
     end
-    exit_row[CTX_ROW_KEEP] = row_s25[select_row_s25];
-    exit_keep_ctrl = found_ctrl_s25;
-    exit_fail_ctrl = failed(found_ctrl_s25, failure_limit_s25);
+  end
+
+  // s25: control the packet there found, and its control after a failure, for each select
+  ctx_decomp_ctrl_t failed_full_s25;
+  ctx_decomp_ctrl_t failed_fail_s25;
+  ctx_decomp_ctrl_t failed_keep_s25;
+  logic             full_fail_s25;
+  logic             full_keep_s25;
+  ctx_decomp_ctrl_t found_ctrl_s25;
+  ctx_decomp_ctrl_t failed_ctrl_s25;
+  logic             found_full_s25;
+
+  assign failed_full_s25 = failed(FULL_CTRL, failure_limit_s25);
+  assign failed_fail_s25 = failed(fail_ctrl_s25, failure_limit_s25);
+  assign failed_keep_s25 = failed(keep_ctrl_s25, failure_limit_s25);
+  assign full_fail_s25   = fail_ctrl_s25.state == MACHINE_FULL;
+  assign full_keep_s25   = keep_ctrl_s25.state == MACHINE_FULL;
+
+  always_comb begin
+    select_t control;
+    control = select_s25[COPY_CONTROL];
+    if (!control.row[CTX_ROW_KEEP]) begin
+      found_ctrl_s25  = FULL_CTRL;
+      failed_ctrl_s25 = failed_full_s25;
+    end else if (control.failed) begin
+      found_ctrl_s25  = fail_ctrl_s25;
+      failed_ctrl_s25 = failed_fail_s25;
+    end else begin
+      found_ctrl_s25  = keep_ctrl_s25;
+      failed_ctrl_s25 = failed_keep_s25;
+    end
+  end
+
+  always_comb begin
+    select_t verdict_select;
+    verdict_select = select_s25[COPY_VERDICT];
+    found_full_s25 = !verdict_select.row[CTX_ROW_KEEP] ||
+        (verdict_select.failed ? full_fail_s25 : full_keep_s25);
+  end
+
+  // s24: every state the packet ahead can leave, for each row it may take
+  row_set_t [CTX_DECOMP_ROWS-1:0] exit_row;
+
+  always_comb begin
+    for (int unsigned ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin
+      for (int unsigned row = 0; row < CANDIDATES; row++) begin
+        if (sent_op_s25) begin
+          exit_row[ahead][row] = sent_s25;
+        end else begin
+          exit_row[ahead][row] = passed(row_s25[ahead], decoded_s25[ahead].candidates[row],
+                                        decoded_s25[ahead].moved[row]);
+        end
+      end
+      exit_row[ahead][CTX_ROW_KEEP] = row_s25[ahead];
+    end
     // an insert ahead leaves the none state with every field zero
     if (op_s25 == CTX_OP_INSERT) begin
-      exit_row       = '0;
-      exit_keep_ctrl = '0;
-      exit_fail_ctrl = '0;
+      exit_row = '0;
+    end
+  end
+
+  // s24: decodes of every exit row, and of the forwarded word
+  function automatic decoded_t moved_offsets(input logic [SN_W-1:0] dts, input logic [SN_W-1:0] did,
+                                             input candidate_set_t candidates);
+    decoded_t decoded;
+    decoded.candidates = candidates;
+    for (int unsigned candidate = 0; candidate < CANDIDATES; candidate++) begin
+      decoded.moved[candidate] = {
+        candidates[candidate].did != did, candidates[candidate].dts != dts
+      };
+    end
+    return decoded;
+  endfunction
+
+  decoded_set_t    [CTX_DECOMP_ROWS-1:0] exit_decoded;
+  ctx_decomp_row_t                       base_row_s24;
+  candidate_set_t                        base_candidates_s24;
+  decoded_t                              base_decoded_s24;
+
+  for (genvar ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin : g_ahead
+    for (genvar row = 0; row < CTX_DECOMP_ROWS; row++) begin : g_row
+      candidate_set_t candidates;
+
+      pmap_decompress_decode u_decode (
+          .decode_key       (decode_key_s24),
+          .decode_refs      (exit_row[ahead][row].refs),
+          .decode_candidates(candidates)
+      );
+
+      assign exit_decoded[ahead][row] = moved_offsets(
+          exit_row[ahead][row].refs.dts, exit_row[ahead][row].refs.did, candidates
+      );
+    end
+  end
+
+  assign base_row_s24 = decomp_row(engine_decomp_base_s24);
+
+  pmap_decompress_decode u_base_decode (
+      .decode_key       (decode_key_s24),
+      .decode_refs      (base_row_s24.refs),
+      .decode_candidates(base_candidates_s24)
+  );
+
+  assign base_decoded_s24 = moved_offsets(
+      base_row_s24.refs.dts, base_row_s24.refs.did, base_candidates_s24
+  );
+
+  // s24: the set of the row the packet ahead takes, by a select and no arithmetic
+  logic [CTX_DECOMP_ROWS-1:0][DECODED_W-1:0] decoded_options;
+  logic [CTX_DECOMP_ROWS-1:0][   ROWS_W-1:0] rows_options;
+  logic [      DECODED_W-1:0]                decoded_picked;
+  logic [         ROWS_W-1:0]                rows_picked;
+
+  assign decoded_options = exit_decoded;
+  assign rows_options    = exit_row;
+
+  always_comb begin
+    for (int unsigned index = 0; index < DECODED_W; index++) begin
+      logic [CTX_DECOMP_ROWS-1:0] option;
+      for (int unsigned ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin
+        option[ahead] = decoded_options[ahead][index];
+      end
+      decoded_picked[index] = |(option & select_s25[COPY_DECODED+index/SELECT_LOADS].row);
+    end
+    for (int unsigned index = 0; index < ROWS_W; index++) begin
+      logic [CTX_DECOMP_ROWS-1:0] option;
+      for (int unsigned ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin
+        option[ahead] = rows_options[ahead][index];
+      end
+      rows_picked[index] = |(option & select_s25[COPY_ROWS+index/SELECT_LOADS].row);
     end
   end
 
   // s24: rows of this packet, from the packet ahead or from the forwarded word
-  ctx_decomp_row_t  [CTX_DECOMP_ROWS-1:0] row_s24;
-  ctx_decomp_ctrl_t                       keep_ctrl_s24;
-  ctx_decomp_ctrl_t                       fail_ctrl_s24;
+  row_set_t         row_s24;
+  decoded_set_t     decoded_s24;
+  ctx_decomp_ctrl_t keep_ctrl_s24;
+  ctx_decomp_ctrl_t fail_ctrl_s24;
 
   always_comb begin
     if (engine_decomp_pred_same_s24) begin
-      row_s24       = exit_row;
-      keep_ctrl_s24 = exit_keep_ctrl;
-      fail_ctrl_s24 = exit_fail_ctrl;
+      row_s24       = row_set_t'(rows_picked);
+      decoded_s24   = decoded_set_t'(decoded_picked);
+      keep_ctrl_s24 = found_ctrl_s25;
+      fail_ctrl_s24 = failed_ctrl_s25;
+      if (op_s25 == CTX_OP_INSERT) begin
+        keep_ctrl_s24 = '0;
+        fail_ctrl_s24 = '0;
+      end
     end else begin
       for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
-        row_s24[row] = decomp_row(engine_decomp_base_s24);
+        row_s24[row]     = base_row_s24;
+        decoded_s24[row] = base_decoded_s24;
       end
       keep_ctrl_s24 = decomp_ctrl(engine_decomp_base_s24);
       fail_ctrl_s24 = keep_ctrl_s24;
     end
   end
 
-  // s24: the context's part of the image, folded into the base term before the compares
+  // s24: context term of the image, folded into the base term before the compares
   crc_value_t context_term_s24;
 
   always_comb begin
@@ -164,25 +312,6 @@ module pmap_ctx_engine_decomp
     end
   end
 
-  // s24: twenty decodes
-  candidate_set_t [CTX_DECOMP_ROWS-1:0] candidate_s24;
-  moved_set_t     [CTX_DECOMP_ROWS-1:0] moved_s24;
-
-  for (genvar row = 0; row < CTX_DECOMP_ROWS; row++) begin : g_row
-    pmap_decompress_decode u_decode (
-        .decode_key       (decode_key_s24),
-        .decode_refs      (row_s24[row].refs),
-        .decode_candidates(candidate_s24[row])
-    );
-
-    for (genvar candidate = 0; candidate < CANDIDATES; candidate++) begin : g_candidate
-      assign moved_s24[row][candidate] = {
-        candidate_s24[row][candidate].did != row_s24[row].refs.did,
-        candidate_s24[row][candidate].dts != row_s24[row].refs.dts
-      };
-    end
-  end
-
   // profile of the packet's context
   logic [3:0] failure_limit_s24;
 
@@ -190,19 +319,10 @@ module pmap_ctx_engine_decomp
       ctrl_profile_table[engine_decomp_slot[CTX_LOOP_STAGE].bank][engine_decomp_slot[CTX_LOOP_STAGE].profile]
   ).failure_limit;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pred_same_s25 <= 1'b0;
-    end else if (pipe_en) begin
-      pred_same_s25 <= engine_decomp_pred_same_s24;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (pipe_en) begin
       row_s25           <= row_s24;
-      candidate_s25     <= candidate_s24;
-      moved_s25         <= moved_s24;
+      decoded_s25       <= decoded_s24;
       keep_ctrl_s25     <= keep_ctrl_s24;
       fail_ctrl_s25     <= fail_ctrl_s24;
       sent_s25          <= sent_row(engine_decomp_fields_s24);
@@ -238,7 +358,7 @@ module pmap_ctx_engine_decomp
       for (int unsigned candidate = 0; candidate < CANDIDATES; candidate++) begin
         decomp_candidate_t value;
         crc_value_t        term;
-        value = candidate_s25[row][candidate];
+        value = decoded_s25[row].candidates[candidate];
         term = base_s25 ^ field_term(columns_s25[CTX_COLUMN_SN], value.sn) ^
             field_term(columns_s25[CTX_COLUMN_DTS], value.dts) ^
             field_term(columns_s25[CTX_COLUMN_DID], value.did);
@@ -251,11 +371,15 @@ module pmap_ctx_engine_decomp
     end
   end
 
-  // s25: verdict, selected by the registered verdict of the packet ahead
-  logic         [CANDIDATES-1:0] row_pass_s25;
-  ctx_verdict_e                  verdict_s25;
+  // s25: verdict, selected by the outcome of the packet ahead
+  logic [CANDIDATES-1:0] row_pass_s25;
 
-  assign row_pass_s25 = pass_s25[select_row_s25];
+  always_comb begin
+    row_pass_s25 = '0;
+    for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
+      row_pass_s25 |= pass_s25[row] & {CANDIDATES{select_s25[COPY_VERDICT].row[row]}};
+    end
+  end
 
   always_comb begin
     verdict_s25 = VERDICT_KEEP;
@@ -263,7 +387,7 @@ module pmap_ctx_engine_decomp
       CTX_OP_DECOMP_IR: verdict_s25 = VERDICT_PASS_PRIMARY;
       CTX_OP_DECOMP_DYN: verdict_s25 = dyn_pass_s25 ? VERDICT_PASS_PRIMARY : VERDICT_FAIL;
       CTX_OP_DECOMP_COMP: begin
-        if (found_ctrl_s25.state != MACHINE_FULL) begin
+        if (!found_full_s25) begin
           verdict_s25 = VERDICT_KEEP;
         end else if (row_pass_s25[CANDIDATE_PRIMARY]) begin
           verdict_s25 = VERDICT_PASS_PRIMARY;
@@ -282,24 +406,39 @@ module pmap_ctx_engine_decomp
     endcase
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      verdict_s26 <= VERDICT_KEEP;
-    end else if (pipe_en) begin
-      verdict_s26 <= verdict_s25;
+  // s25: found row and the candidates of the winner's row
+  logic [ FOUND_W-1:0] found_picked;
+  logic [WINNER_W-1:0] winner_picked;
+
+  always_comb begin
+    for (int unsigned index = 0; index < FOUND_W; index++) begin
+      logic [CTX_DECOMP_ROWS-1:0] option;
+      for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
+        option[row] = row_s25[row][index];
+      end
+      found_picked[index] = |(option & select_s25[COPY_FOUND+index/SELECT_LOADS].row);
+    end
+    for (int unsigned index = 0; index < WINNER_W; index++) begin
+      logic [CTX_DECOMP_ROWS-1:0] option;
+      for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
+        option[row] = decoded_s25[row][index];
+      end
+      winner_picked[index] = |(option & select_s25[COPY_WINNER+index/SELECT_LOADS].row);
     end
   end
 
   // s25: state after the packet
   ctx_decomp_row_t   found_row_s25;
+  decoded_t          winner_row_s25;
   ctx_decomp_row_t   final_row_s25;
   ctx_decomp_ctrl_t  final_ctrl_s25;
   decomp_candidate_t winner_s25;
 
-  assign found_row_s25 = row_s25[select_row_s25];
+  assign found_row_s25  = ctx_decomp_row_t'(found_picked);
+  assign winner_row_s25 = decoded_t'(winner_picked);
 
   always_comb begin
-    winner_s25 = candidate_s25[select_row_s25][verdict_s25[1:0]];
+    winner_s25 = winner_row_s25.candidates[verdict_s25[1:0]];
     if (sent_op_s25) begin
       winner_s25.sn        = sent_s25.refs.sn_ref;
       winner_s25.ts_scaled = sent_s25.refs.ts_ref;
@@ -316,11 +455,10 @@ module pmap_ctx_engine_decomp
       if (sent_op_s25) begin
         final_row_s25 = sent_s25;
       end else begin
-        final_row_s25 =
-            passed(found_row_s25, winner_s25, moved_s25[select_row_s25][verdict_s25[1:0]]);
+        final_row_s25 = passed(found_row_s25, winner_s25, winner_row_s25.moved[verdict_s25[1:0]]);
       end
     end else if (verdict_s25 == VERDICT_FAIL) begin
-      final_ctrl_s25 = failed(found_ctrl_s25, failure_limit_s25);
+      final_ctrl_s25 = failed_ctrl_s25;
     end
   end
 
