@@ -354,12 +354,32 @@ module pmap_ctx_engine
     end
   end
 
-  always_comb begin
-    base_word_s24 = word_s24;
-    for (int depth = CTX_FORWARD_DEPTH - 1; depth >= 0; depth--) begin
-      if (forward_s24[depth]) begin
-        base_word_s24 = final_stage[depth].word;
+  // The word select has its own copies of the forwarding select, each driving at most
+  // FORWARD_LOADS bits, because the loops read it too.
+  localparam int unsigned FORWARD_LOADS = 48;
+  localparam int unsigned FORWARD_COPIES = (CTX_STATE_W + FORWARD_LOADS - 1) / FORWARD_LOADS;
+
+  logic [CTX_FORWARD_DEPTH:0] forward_copy_s24[FORWARD_COPIES];
+
+  for (genvar copy = 0; copy < FORWARD_COPIES; copy++) begin : g_forward
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        forward_copy_s24[copy] <= (CTX_FORWARD_DEPTH + 1)'(1) << FORWARD_MEMORY;
+      end else if (pipe_en) begin
+        forward_copy_s24[copy] <= forward_s23;
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < CTX_STATE_W; index++) begin
+      logic [CTX_FORWARD_DEPTH:0] option;
+      for (int unsigned depth = 0; depth < CTX_FORWARD_DEPTH; depth++) begin
+        option[depth] = final_stage[depth].word[index];
+      end
+      option[FORWARD_MEMORY] = word_s24[index];
+      base_word_s24[index]   = |(option & forward_copy_s24[index/FORWARD_LOADS]);
     end
   end
 
@@ -387,6 +407,7 @@ module pmap_ctx_engine
       .rst_n                         (rst_n),
       .pipe_en                       (pipe_en),
       .engine_decomp_slot            (slot),
+      .engine_decomp_pred_same_s23   (match_s23[0]),
       .engine_decomp_pred_same_s24   (pred_same_s24),
       .ctrl_profile_table            (ctrl_profile_table),
       .engine_decomp_fields_s23      (fields_s23),

@@ -11,6 +11,7 @@ module pmap_ctx_engine_decomp
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_slots_t                              engine_decomp_slot,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                    engine_decomp_pred_same_s23,
     input  logic                                    engine_decomp_pred_same_s24,
     input  profile_raw_t        [1:0][PROFILES-1:0] ctrl_profile_table,
     input  decomp_fields_t                          engine_decomp_fields_s23,
@@ -48,11 +49,19 @@ module pmap_ctx_engine_decomp
     logic [CTX_DECOMP_ROWS-1:0] row;
   } select_t;
 
+  // sets a packet at S24 chooses from: one per row the packet ahead may take, and the
+  // forwarded word
+  localparam int unsigned PICK_OPTIONS = CTX_DECOMP_ROWS + 1;
+  localparam int unsigned PICK_BASE = CTX_DECOMP_ROWS;
+
+  typedef logic [PICK_OPTIONS-1:0] pick_t;
+
   typedef ctx_decomp_row_t [CTX_DECOMP_ROWS-1:0] row_set_t;
   typedef decoded_t [CTX_DECOMP_ROWS-1:0] decoded_set_t;
 
   localparam ctx_decomp_ctrl_t FULL_CTRL = '{state: MACHINE_FULL, failures: '0};
   localparam select_t KEEP_SELECT = '{failed: 1'b0, row: CTX_DECOMP_ROWS'(1) << CTX_ROW_KEEP};
+  localparam pick_t BASE_PICK = PICK_OPTIONS'(1) << PICK_BASE;
 
   // Each group of select inputs has its own copy of the select register, at most
   // SELECT_LOADS inputs per copy, because a single register would drive thousands.
@@ -61,11 +70,17 @@ module pmap_ctx_engine_decomp
   localparam int unsigned ROWS_W = $bits(row_set_t);
   localparam int unsigned FOUND_W = $bits(ctx_decomp_row_t);
   localparam int unsigned WINNER_W = $bits(decoded_t);
-  localparam int unsigned COPY_DECODED = 0;
-  localparam int unsigned COPY_ROWS = COPY_DECODED + (DECODED_W + SELECT_LOADS - 1) / SELECT_LOADS;
-  localparam int unsigned COPY_FOUND = COPY_ROWS + (ROWS_W + SELECT_LOADS - 1) / SELECT_LOADS;
-  localparam int unsigned COPY_WINNER = COPY_FOUND + (FOUND_W + SELECT_LOADS - 1) / SELECT_LOADS;
-  localparam int unsigned COPY_VERDICT = COPY_WINNER + (WINNER_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned DECODED_COPIES = (DECODED_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned ROWS_COPIES = (ROWS_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned FOUND_COPIES = (FOUND_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned WINNER_COPIES = (WINNER_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned PICK_DECODED = 0;
+  localparam int unsigned PICK_ROWS = PICK_DECODED + DECODED_COPIES;
+  localparam int unsigned PICK_CONTROL = PICK_ROWS + ROWS_COPIES;
+  localparam int unsigned PICK_COPIES = PICK_CONTROL + 1;
+  localparam int unsigned COPY_FOUND = 0;
+  localparam int unsigned COPY_WINNER = COPY_FOUND + FOUND_COPIES;
+  localparam int unsigned COPY_VERDICT = COPY_WINNER + WINNER_COPIES;
   localparam int unsigned COPY_CONTROL = COPY_VERDICT + 1;
   localparam int unsigned SELECT_COPIES = COPY_CONTROL + 1;
 
@@ -137,6 +152,24 @@ module pmap_ctx_engine_decomp
         select_s25[copy] <= KEEP_SELECT;
       end else if (pipe_en) begin
         select_s25[copy] <= select_next;
+      end
+    end
+  end
+
+  // choice of the packet at S24, which is the select of the packet ahead when both have
+  // one context
+  pick_t pick_next;
+  pick_t pick_s24  [PICK_COPIES];
+
+  assign pick_next = engine_decomp_pred_same_s23 ? {1'b0, select_next.row} : BASE_PICK;
+
+  for (genvar copy = 0; copy < PICK_COPIES; copy++) begin : g_pick
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pick_s24[copy] <= BASE_PICK;
+      end else if (pipe_en) begin
+        pick_s24[copy] <= pick_next;
       end
     end
   end
@@ -246,55 +279,61 @@ module pmap_ctx_engine_decomp
       base_row_s24.refs.dts, base_row_s24.refs.did, base_candidates_s24
   );
 
-  // s24: the set of the row the packet ahead takes, by a select and no arithmetic
-  logic [CTX_DECOMP_ROWS-1:0][DECODED_W-1:0] decoded_options;
-  logic [CTX_DECOMP_ROWS-1:0][   ROWS_W-1:0] rows_options;
-  logic [      DECODED_W-1:0]                decoded_picked;
-  logic [         ROWS_W-1:0]                rows_picked;
-
-  assign decoded_options = exit_decoded;
-  assign rows_options    = exit_row;
+  // s24: rows of this packet, from the packet ahead or from the forwarded word, by a select
+  // and no arithmetic
+  logic             [PICK_OPTIONS-1:0][DECODED_COPIES*SELECT_LOADS-1:0] decoded_options;
+  logic             [PICK_OPTIONS-1:0][   ROWS_COPIES*SELECT_LOADS-1:0] rows_options;
+  row_set_t                                                             row_s24;
+  decoded_set_t                                                         decoded_s24;
+  ctx_decomp_ctrl_t                                                     keep_ctrl_s24;
+  ctx_decomp_ctrl_t                                                     fail_ctrl_s24;
 
   always_comb begin
-    for (int unsigned index = 0; index < DECODED_W; index++) begin
-      logic [CTX_DECOMP_ROWS-1:0] option;
-      for (int unsigned ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin
-        option[ahead] = decoded_options[ahead][index];
-      end
-      decoded_picked[index] = |(option & select_s25[COPY_DECODED+index/SELECT_LOADS].row);
+    for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+      decoded_options[choice] = '0;
+      rows_options[choice]    = '0;
     end
-    for (int unsigned index = 0; index < ROWS_W; index++) begin
-      logic [CTX_DECOMP_ROWS-1:0] option;
-      for (int unsigned ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin
-        option[ahead] = rows_options[ahead][index];
-      end
-      rows_picked[index] = |(option & select_s25[COPY_ROWS+index/SELECT_LOADS].row);
+    for (int unsigned ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin
+      decoded_options[ahead][DECODED_W-1:0] = exit_decoded[ahead];
+      rows_options[ahead][ROWS_W-1:0]       = exit_row[ahead];
     end
+    decoded_options[PICK_BASE][DECODED_W-1:0] = {CTX_DECOMP_ROWS{base_decoded_s24}};
+    rows_options[PICK_BASE][ROWS_W-1:0]       = {CTX_DECOMP_ROWS{base_row_s24}};
   end
 
-  // s24: rows of this packet, from the packet ahead or from the forwarded word
-  row_set_t         row_s24;
-  decoded_set_t     decoded_s24;
-  ctx_decomp_ctrl_t keep_ctrl_s24;
-  ctx_decomp_ctrl_t fail_ctrl_s24;
+  always_comb begin
+    logic [DECODED_COPIES*SELECT_LOADS-1:0] decoded_picked;
+    logic [   ROWS_COPIES*SELECT_LOADS-1:0] rows_picked;
+    decoded_picked = '0;
+    rows_picked    = '0;
+    for (int unsigned copy = 0; copy < DECODED_COPIES; copy++) begin
+      for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+        decoded_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            decoded_options[choice][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{pick_s24[PICK_DECODED+copy][choice]}};
+      end
+    end
+    for (int unsigned copy = 0; copy < ROWS_COPIES; copy++) begin
+      for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+        rows_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            rows_options[choice][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{pick_s24[PICK_ROWS+copy][choice]}};
+      end
+    end
+    row_s24     = row_set_t'(rows_picked[ROWS_W-1:0]);
+    decoded_s24 = decoded_set_t'(decoded_picked[DECODED_W-1:0]);
+  end
 
   always_comb begin
-    if (engine_decomp_pred_same_s24) begin
-      row_s24       = row_set_t'(rows_picked);
-      decoded_s24   = decoded_set_t'(decoded_picked);
-      keep_ctrl_s24 = found_ctrl_s25;
-      fail_ctrl_s24 = failed_ctrl_s25;
-      if (op_s25 == CTX_OP_INSERT) begin
-        keep_ctrl_s24 = '0;
-        fail_ctrl_s24 = '0;
-      end
-    end else begin
-      for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
-        row_s24[row]     = base_row_s24;
-        decoded_s24[row] = base_decoded_s24;
-      end
+    if (pick_s24[PICK_CONTROL][PICK_BASE]) begin
       keep_ctrl_s24 = decomp_ctrl(engine_decomp_base_s24);
       fail_ctrl_s24 = keep_ctrl_s24;
+    end else if (op_s25 == CTX_OP_INSERT) begin
+      keep_ctrl_s24 = '0;
+      fail_ctrl_s24 = '0;
+    end else begin
+      keep_ctrl_s24 = found_ctrl_s25;
+      fail_ctrl_s24 = failed_ctrl_s25;
     end
   end
 
@@ -407,23 +446,33 @@ module pmap_ctx_engine_decomp
   end
 
   // s25: found row and the candidates of the winner's row
-  logic [ FOUND_W-1:0] found_picked;
-  logic [WINNER_W-1:0] winner_picked;
+  logic [           CTX_DECOMP_ROWS-1:0][ FOUND_COPIES*SELECT_LOADS-1:0] found_options;
+  logic [           CTX_DECOMP_ROWS-1:0][WINNER_COPIES*SELECT_LOADS-1:0] winner_options;
+  logic [ FOUND_COPIES*SELECT_LOADS-1:0]                                 found_picked;
+  logic [WINNER_COPIES*SELECT_LOADS-1:0]                                 winner_picked;
 
   always_comb begin
-    for (int unsigned index = 0; index < FOUND_W; index++) begin
-      logic [CTX_DECOMP_ROWS-1:0] option;
-      for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
-        option[row] = row_s25[row][index];
-      end
-      found_picked[index] = |(option & select_s25[COPY_FOUND+index/SELECT_LOADS].row);
+    for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
+      found_options[row]                = '0;
+      winner_options[row]               = '0;
+      found_options[row][FOUND_W-1:0]   = row_s25[row];
+      winner_options[row][WINNER_W-1:0] = decoded_s25[row];
     end
-    for (int unsigned index = 0; index < WINNER_W; index++) begin
-      logic [CTX_DECOMP_ROWS-1:0] option;
+    found_picked  = '0;
+    winner_picked = '0;
+    for (int unsigned copy = 0; copy < FOUND_COPIES; copy++) begin
       for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
-        option[row] = decoded_s25[row][index];
+        found_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            found_options[row][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{select_s25[COPY_FOUND+copy].row[row]}};
       end
-      winner_picked[index] = |(option & select_s25[COPY_WINNER+index/SELECT_LOADS].row);
+    end
+    for (int unsigned copy = 0; copy < WINNER_COPIES; copy++) begin
+      for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
+        winner_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            winner_options[row][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{select_s25[COPY_WINNER+copy].row[row]}};
+      end
     end
   end
 
@@ -434,8 +483,8 @@ module pmap_ctx_engine_decomp
   ctx_decomp_ctrl_t  final_ctrl_s25;
   decomp_candidate_t winner_s25;
 
-  assign found_row_s25  = ctx_decomp_row_t'(found_picked);
-  assign winner_row_s25 = decoded_t'(winner_picked);
+  assign found_row_s25  = ctx_decomp_row_t'(found_picked[FOUND_W-1:0]);
+  assign winner_row_s25 = decoded_t'(winner_picked[WINNER_W-1:0]);
 
   always_comb begin
     winner_s25 = winner_row_s25.candidates[verdict_s25[1:0]];
