@@ -49,34 +49,54 @@ module pmap_ctx_engine_decomp
     logic [CTX_DECOMP_ROWS-1:0] row;
   } select_t;
 
-  // sets a packet at S24 chooses from: one per row the packet ahead may take, and the
-  // forwarded word
-  localparam int unsigned PICK_OPTIONS = CTX_DECOMP_ROWS + 1;
+  // Sets a packet at S24 chooses from: one per row the packet ahead may take, the
+  // forwarded word, and the fields an IR or IR-DYN ahead sent. The pass rows and the
+  // unchanged row choose apart, because a sent packet ahead leaves its own fields only in
+  // the pass rows. No choice at all leaves the zeros of an insert.
+  localparam int unsigned PICK_OPTIONS = CTX_DECOMP_ROWS + 2;
   localparam int unsigned PICK_BASE = CTX_DECOMP_ROWS;
+  localparam int unsigned PICK_SENT = CTX_DECOMP_ROWS + 1;
+  localparam int unsigned PASS_ROWS = CANDIDATES;
+  localparam int unsigned DECODES = CTX_DECOMP_ROWS + 2;
 
-  typedef logic [PICK_OPTIONS-1:0] pick_t;
+  typedef logic [PICK_OPTIONS-1:0] choice_t;
+
+  typedef struct packed {
+    choice_t pass;
+    choice_t keep;
+  } pick_t;
 
   typedef ctx_decomp_row_t [CTX_DECOMP_ROWS-1:0] row_set_t;
   typedef decoded_t [CTX_DECOMP_ROWS-1:0] decoded_set_t;
+  typedef ctx_decomp_row_t [PASS_ROWS-1:0] pass_rows_t;
+  typedef decoded_t [PASS_ROWS-1:0] pass_decoded_t;
 
   localparam ctx_decomp_ctrl_t FULL_CTRL = '{state: MACHINE_FULL, failures: '0};
   localparam select_t KEEP_SELECT = '{failed: 1'b0, row: CTX_DECOMP_ROWS'(1) << CTX_ROW_KEEP};
-  localparam pick_t BASE_PICK = PICK_OPTIONS'(1) << PICK_BASE;
+  localparam choice_t BASE_CHOICE = PICK_OPTIONS'(1) << PICK_BASE;
+  localparam choice_t SENT_CHOICE = PICK_OPTIONS'(1) << PICK_SENT;
+  localparam pick_t BASE_PICK = '{pass: BASE_CHOICE, keep: BASE_CHOICE};
 
   // Each group of select inputs has its own copy of the select register, at most
   // SELECT_LOADS inputs per copy, because a single register would drive thousands.
   localparam int unsigned SELECT_LOADS = 48;
-  localparam int unsigned DECODED_W = $bits(decoded_set_t);
-  localparam int unsigned ROWS_W = $bits(row_set_t);
+  localparam int unsigned PASS_DECODED_W = $bits(pass_decoded_t);
+  localparam int unsigned PASS_ROWS_W = $bits(pass_rows_t);
+  localparam int unsigned KEEP_DECODED_W = $bits(decoded_t);
+  localparam int unsigned KEEP_ROW_W = $bits(ctx_decomp_row_t);
   localparam int unsigned FOUND_W = $bits(ctx_decomp_row_t);
   localparam int unsigned WINNER_W = $bits(decoded_t);
-  localparam int unsigned DECODED_COPIES = (DECODED_W + SELECT_LOADS - 1) / SELECT_LOADS;
-  localparam int unsigned ROWS_COPIES = (ROWS_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned PASS_DECODED_COPIES = (PASS_DECODED_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned PASS_ROWS_COPIES = (PASS_ROWS_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned KEEP_DECODED_COPIES = (KEEP_DECODED_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned KEEP_ROW_COPIES = (KEEP_ROW_W + SELECT_LOADS - 1) / SELECT_LOADS;
   localparam int unsigned FOUND_COPIES = (FOUND_W + SELECT_LOADS - 1) / SELECT_LOADS;
   localparam int unsigned WINNER_COPIES = (WINNER_W + SELECT_LOADS - 1) / SELECT_LOADS;
-  localparam int unsigned PICK_DECODED = 0;
-  localparam int unsigned PICK_ROWS = PICK_DECODED + DECODED_COPIES;
-  localparam int unsigned PICK_CONTROL = PICK_ROWS + ROWS_COPIES;
+  localparam int unsigned PICK_PASS_DECODED = 0;
+  localparam int unsigned PICK_PASS_ROWS = PICK_PASS_DECODED + PASS_DECODED_COPIES;
+  localparam int unsigned PICK_KEEP_DECODED = PICK_PASS_ROWS + PASS_ROWS_COPIES;
+  localparam int unsigned PICK_KEEP_ROW = PICK_KEEP_DECODED + KEEP_DECODED_COPIES;
+  localparam int unsigned PICK_CONTROL = PICK_KEEP_ROW + KEEP_ROW_COPIES;
   localparam int unsigned PICK_COPIES = PICK_CONTROL + 1;
   localparam int unsigned COPY_FOUND = 0;
   localparam int unsigned COPY_WINNER = COPY_FOUND + FOUND_COPIES;
@@ -94,7 +114,7 @@ module pmap_ctx_engine_decomp
 
   // s23: decode constants of the packet and the IR-DYN check, whose image is whole
   decomp_decode_key_t prepare_key_s23;
-  decomp_decode_key_t decode_key_s24;
+  decomp_decode_key_t decode_key_s24  [DECODES];
   crc_value_t         base_s24;
   logic               dyn_pass_s24;
 
@@ -111,9 +131,18 @@ module pmap_ctx_engine_decomp
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      decode_key_s24 <= prepare_key_s23;
-      base_s24       <= crc_decompress_base_result_s23.value;
-      dyn_pass_s24   <= decomp_engine_dyn_pass_s23;
+      base_s24     <= crc_decompress_base_result_s23.value;
+      dyn_pass_s24 <= decomp_engine_dyn_pass_s23;
+    end
+  end
+
+  // one copy of the decode constants per group of decodes
+  for (genvar copy = 0; copy < DECODES; copy++) begin : g_key
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (pipe_en) begin
+        decode_key_s24[copy] <= prepare_key_s23;
+      end
     end
   end
 
@@ -161,7 +190,20 @@ module pmap_ctx_engine_decomp
   pick_t pick_next;
   pick_t pick_s24  [PICK_COPIES];
 
-  assign pick_next = engine_decomp_pred_same_s23 ? {1'b0, select_next.row} : BASE_PICK;
+  always_comb begin
+    ctx_op_e op_s24;
+    op_s24 = engine_decomp_slot[CTX_LOOP_STAGE].op;
+    pick_next = BASE_PICK;
+    if (engine_decomp_pred_same_s23) begin
+      if (op_s24 == CTX_OP_INSERT) begin
+        pick_next = '0;
+      end else begin
+        pick_next.keep = {2'b00, select_next.row};
+        pick_next.pass = ((op_s24 == CTX_OP_DECOMP_IR) || (op_s24 == CTX_OP_DECOMP_DYN)) ?
+            SENT_CHOICE : {2'b00, select_next.row};
+      end
+    end
+  end
 
   for (genvar copy = 0; copy < PICK_COPIES; copy++) begin : g_pick
     (* keep *)
@@ -215,22 +257,14 @@ module pmap_ctx_engine_decomp
   // s24: every state the packet ahead can leave, for each row it may take
   row_set_t [CTX_DECOMP_ROWS-1:0] exit_row;
 
-  always_comb begin
-    for (int unsigned ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin
-      for (int unsigned row = 0; row < CANDIDATES; row++) begin
-        if (sent_op_s25) begin
-          exit_row[ahead][row] = sent_s25;
-        end else begin
-          exit_row[ahead][row] = passed(row_s25[ahead], decoded_s25[ahead].candidates[row],
-                                        decoded_s25[ahead].moved[row]);
-        end
-      end
-      exit_row[ahead][CTX_ROW_KEEP] = row_s25[ahead];
+  for (genvar ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin : g_exit
+    for (genvar row = 0; row < PASS_ROWS; row++) begin : g_pass
+      assign exit_row[ahead][row] = passed(
+          row_s25[ahead], decoded_s25[ahead].candidates[row], decoded_s25[ahead].moved[row]
+      );
     end
-    // an insert ahead leaves the none state with every field zero
-    if (op_s25 == CTX_OP_INSERT) begin
-      exit_row = '0;
-    end
+
+    assign exit_row[ahead][CTX_ROW_KEEP] = row_s25[ahead];
   end
 
   // s24: decodes of every exit row, and of the forwarded word
@@ -250,13 +284,15 @@ module pmap_ctx_engine_decomp
   ctx_decomp_row_t                       base_row_s24;
   candidate_set_t                        base_candidates_s24;
   decoded_t                              base_decoded_s24;
+  candidate_set_t                        sent_candidates_s24;
+  decoded_t                              sent_decoded_s24;
 
   for (genvar ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin : g_ahead
     for (genvar row = 0; row < CTX_DECOMP_ROWS; row++) begin : g_row
       candidate_set_t candidates;
 
       pmap_decompress_decode u_decode (
-          .decode_key       (decode_key_s24),
+          .decode_key       (decode_key_s24[ahead]),
           .decode_refs      (exit_row[ahead][row].refs),
           .decode_candidates(candidates)
       );
@@ -270,7 +306,7 @@ module pmap_ctx_engine_decomp
   assign base_row_s24 = decomp_row(engine_decomp_base_s24);
 
   pmap_decompress_decode u_base_decode (
-      .decode_key       (decode_key_s24),
+      .decode_key       (decode_key_s24[PICK_BASE]),
       .decode_refs      (base_row_s24.refs),
       .decode_candidates(base_candidates_s24)
   );
@@ -279,53 +315,108 @@ module pmap_ctx_engine_decomp
       base_row_s24.refs.dts, base_row_s24.refs.did, base_candidates_s24
   );
 
+  pmap_decompress_decode u_sent_decode (
+      .decode_key       (decode_key_s24[PICK_SENT]),
+      .decode_refs      (sent_s25.refs),
+      .decode_candidates(sent_candidates_s24)
+  );
+
+  assign sent_decoded_s24 = moved_offsets(
+      sent_s25.refs.dts, sent_s25.refs.did, sent_candidates_s24
+  );
+
   // s24: rows of this packet, from the packet ahead or from the forwarded word, by a select
   // and no arithmetic
-  logic             [PICK_OPTIONS-1:0][DECODED_COPIES*SELECT_LOADS-1:0] decoded_options;
-  logic             [PICK_OPTIONS-1:0][   ROWS_COPIES*SELECT_LOADS-1:0] rows_options;
-  row_set_t                                                             row_s24;
-  decoded_set_t                                                         decoded_s24;
-  ctx_decomp_ctrl_t                                                     keep_ctrl_s24;
-  ctx_decomp_ctrl_t                                                     fail_ctrl_s24;
+  logic [PICK_OPTIONS-1:0][PASS_DECODED_COPIES*SELECT_LOADS-1:0] pass_decoded_options;
+  logic [PICK_OPTIONS-1:0][PASS_ROWS_COPIES*SELECT_LOADS-1:0] pass_rows_options;
+  logic [PICK_OPTIONS-1:0][KEEP_DECODED_COPIES*SELECT_LOADS-1:0] keep_decoded_options;
+  logic [PICK_OPTIONS-1:0][KEEP_ROW_COPIES*SELECT_LOADS-1:0] keep_row_options;
+  logic [PASS_DECODED_COPIES*SELECT_LOADS-1:0] pass_decoded_picked;
+  logic [PASS_ROWS_COPIES*SELECT_LOADS-1:0] pass_rows_picked;
+  logic [KEEP_DECODED_COPIES*SELECT_LOADS-1:0] keep_decoded_picked;
+  logic [KEEP_ROW_COPIES*SELECT_LOADS-1:0] keep_row_picked;
+  row_set_t row_s24;
+  decoded_set_t decoded_s24;
+  ctx_decomp_ctrl_t keep_ctrl_s24;
+  ctx_decomp_ctrl_t fail_ctrl_s24;
 
   always_comb begin
     for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
-      decoded_options[choice] = '0;
-      rows_options[choice]    = '0;
+      pass_decoded_options[choice] = '0;
+      keep_decoded_options[choice] = '0;
     end
     for (int unsigned ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin
-      decoded_options[ahead][DECODED_W-1:0] = exit_decoded[ahead];
-      rows_options[ahead][ROWS_W-1:0]       = exit_row[ahead];
+      pass_decoded_options[ahead][PASS_DECODED_W-1:0] = exit_decoded[ahead][PASS_ROWS-1:0];
+      keep_decoded_options[ahead][KEEP_DECODED_W-1:0] = exit_decoded[ahead][CTX_ROW_KEEP];
     end
-    decoded_options[PICK_BASE][DECODED_W-1:0] = {CTX_DECOMP_ROWS{base_decoded_s24}};
-    rows_options[PICK_BASE][ROWS_W-1:0]       = {CTX_DECOMP_ROWS{base_row_s24}};
+    pass_decoded_options[PICK_BASE][PASS_DECODED_W-1:0] = {PASS_ROWS{base_decoded_s24}};
+    keep_decoded_options[PICK_BASE][KEEP_DECODED_W-1:0] = base_decoded_s24;
+    pass_decoded_options[PICK_SENT][PASS_DECODED_W-1:0] = {PASS_ROWS{sent_decoded_s24}};
   end
 
   always_comb begin
-    logic [DECODED_COPIES*SELECT_LOADS-1:0] decoded_picked;
-    logic [   ROWS_COPIES*SELECT_LOADS-1:0] rows_picked;
-    decoded_picked = '0;
-    rows_picked    = '0;
-    for (int unsigned copy = 0; copy < DECODED_COPIES; copy++) begin
-      for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
-        decoded_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
-            decoded_options[choice][copy*SELECT_LOADS+:SELECT_LOADS] &
-            {SELECT_LOADS{pick_s24[PICK_DECODED+copy][choice]}};
-      end
+    for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+      pass_rows_options[choice] = '0;
+      keep_row_options[choice]  = '0;
     end
-    for (int unsigned copy = 0; copy < ROWS_COPIES; copy++) begin
-      for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
-        rows_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
-            rows_options[choice][copy*SELECT_LOADS+:SELECT_LOADS] &
-            {SELECT_LOADS{pick_s24[PICK_ROWS+copy][choice]}};
-      end
+    for (int unsigned ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin
+      pass_rows_options[ahead][PASS_ROWS_W-1:0] = exit_row[ahead][PASS_ROWS-1:0];
+      keep_row_options[ahead][KEEP_ROW_W-1:0]   = exit_row[ahead][CTX_ROW_KEEP];
     end
-    row_s24     = row_set_t'(rows_picked[ROWS_W-1:0]);
-    decoded_s24 = decoded_set_t'(decoded_picked[DECODED_W-1:0]);
+    pass_rows_options[PICK_BASE][PASS_ROWS_W-1:0] = {PASS_ROWS{base_row_s24}};
+    keep_row_options[PICK_BASE][KEEP_ROW_W-1:0]   = base_row_s24;
+    pass_rows_options[PICK_SENT][PASS_ROWS_W-1:0] = {PASS_ROWS{sent_s25}};
   end
 
   always_comb begin
-    if (pick_s24[PICK_CONTROL][PICK_BASE]) begin
+    pass_decoded_picked = '0;
+    keep_decoded_picked = '0;
+    for (int unsigned copy = 0; copy < PASS_DECODED_COPIES; copy++) begin
+      for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+        pass_decoded_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            pass_decoded_options[choice][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{pick_s24[PICK_PASS_DECODED+copy].pass[choice]}};
+      end
+    end
+    for (int unsigned copy = 0; copy < KEEP_DECODED_COPIES; copy++) begin
+      for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+        keep_decoded_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            keep_decoded_options[choice][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{pick_s24[PICK_KEEP_DECODED+copy].keep[choice]}};
+      end
+    end
+  end
+
+  always_comb begin
+    pass_rows_picked = '0;
+    keep_row_picked  = '0;
+    for (int unsigned copy = 0; copy < PASS_ROWS_COPIES; copy++) begin
+      for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+        pass_rows_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            pass_rows_options[choice][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{pick_s24[PICK_PASS_ROWS+copy].pass[choice]}};
+      end
+    end
+    for (int unsigned copy = 0; copy < KEEP_ROW_COPIES; copy++) begin
+      for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+        keep_row_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            keep_row_options[choice][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{pick_s24[PICK_KEEP_ROW+copy].keep[choice]}};
+      end
+    end
+  end
+
+  assign decoded_s24 = {
+    decoded_t'(keep_decoded_picked[KEEP_DECODED_W-1:0]),
+    pass_decoded_t'(pass_decoded_picked[PASS_DECODED_W-1:0])
+  };
+  assign row_s24 = {
+    ctx_decomp_row_t'(keep_row_picked[KEEP_ROW_W-1:0]),
+    pass_rows_t'(pass_rows_picked[PASS_ROWS_W-1:0])
+  };
+
+  always_comb begin
+    if (pick_s24[PICK_CONTROL].keep[PICK_BASE]) begin
       keep_ctrl_s24 = decomp_ctrl(engine_decomp_base_s24);
       fail_ctrl_s24 = keep_ctrl_s24;
     end else if (op_s25 == CTX_OP_INSERT) begin
