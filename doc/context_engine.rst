@@ -40,8 +40,9 @@ Stages
        constants of the packet. Compressor constants, and the gaps of the memory word. Drops
        decided before the loop.
    * - S24
-     - Forwarding select. The context term of the CRC, twenty decodes and the decompressor's
-       failure limit, or three compressor rows with their window tests and updates.
+     - Forwarding select. The context term of the CRC, twenty-seven decodes, the choice of the
+       row the operation ahead takes and the decompressor's failure limit, or three compressor
+       rows with their window tests and updates.
    * - S25
      - Selection by the registered outcome of the operation ahead, the decompressor's twenty CRC
        compares and verdict, the compressor's packet type, format and growth decision. State write,
@@ -96,8 +97,8 @@ given is exactly ``pred_same ? final(S26) : base``, which a readout returns and 
 compares with a sequential shadow of every write.
 
 An operation at S24 with ``pred_same`` takes its candidate states from the S25 registers of the
-operation ahead, selected by that operation's own predecessor outcome at S26. An insert ahead
-leaves zeros. Each loop below keeps the rows it needs and selects one at S25.
+operation ahead, which hold a row for every outcome of that operation's own predecessor. An insert
+ahead leaves zeros. Each loop below keeps the rows it needs and selects one at S25.
 
 The result equals sequential processing for packets of one context on consecutive cycles, from
 either port, because admission gives every operation one slot in order and its S25 input is then
@@ -113,18 +114,44 @@ The operation ahead can leave five states: a pass on one of its four candidates,
 unchanged. The unchanged row has two control variants, failed (failure count plus one, static-only
 at the limit) and untouched, chosen at S25 by whether the verdict ahead was a failure.
 
-At S24 the packet decodes its four candidates against each of the five rows with
-``pmap_decompress_decode``, twenty decodes in all, and forms each candidate's state after a pass: the
-previous references take the row's, the references take the candidate's, and a changed offset moves
-its old value into ``DTS_prev`` or ``DID_prev``. The changed-offset bits are registered with the
-candidates.
+The packet ahead holds five rows and their candidates in its S25 registers, one for each row it
+may take, because the outcome that names its row is registered only at S26. At S24 the packet
+behind forms the five exit rows of each of them, twenty-five in all. In a pass row the previous
+references take the row's, the references take the candidate's, and a changed offset moves its old
+value into ``DTS_prev`` or ``DID_prev``. The packet decodes its four candidates against every exit
+row with ``pmap_decompress_decode``, and also against the forwarded word and the fields an IR or
+IR-DYN ahead sent, twenty-seven decodes in all, and compares each candidate's offsets with its row
+to form the changed-offset bits.
 
-At S25 it forms twenty CRC values, each the S25 base term XOR the columns of the candidate's SN,
-DTS, DID and, when the format carries it, TS_scaled, and compares them with the received CRC at the
-format's width. The row is ``verdict_row(verdict ahead)`` when the packet ahead is the same context,
-else the unchanged row. On a full context the first candidate that passes in that row wins,
-otherwise the verdict is a failure. A failure leaves the references and counts. An IR passes, and
-an IR-DYN passes when its base term equals its CRC.
+Only then does the packet choose its five rows and twenty candidates. The choice is one-hot and was
+registered at the end of the previous cycle from the outcome of the packet two ahead, together with
+``pred_same`` and the kind of the packet ahead: one of its five rows, the forwarded word, the sent
+fields (pass rows only, for an IR or IR-DYN ahead), or nothing, which leaves the zeros of an insert.
+It is an AND-OR in front of the S25 registers, so no add, compare or CRC term follows an outcome of
+the loop.
+
+At S25 the packet forms twenty CRC values, each the S25 base term XOR the columns of the candidate's
+SN, DTS, DID and, when the format carries it, TS_scaled, and compares them with the received CRC at
+the format's width. Its row is ``verdict_row(verdict ahead)`` when the packet ahead is the same
+context, else the unchanged row, and this choice is registered one-hot as the verdict ahead is
+formed. On a full context the first candidate that passes in that row wins, otherwise the verdict
+is a failure. A failure leaves the references and counts. An IR passes, and an IR-DYN passes when
+its base term equals its CRC. The control after a failure is formed for each of the three control
+variants from registers and then chosen, so the failure count is never added after the choice.
+
+Two arrangements keep the arithmetic ahead of the outcome choices. The one taken decodes against
+every state the packet ahead can leave under every outcome of the packet before it, and applies the
+older outcome as a plain choice at S24, so only twenty candidates reach the S25 registers and the
+CRC compares. Choosing at S25 with both outcomes would need a hundred candidates and a hundred CRC
+compares. Splitting each decode into a part without the row and a row part that is only selected
+does not fit the interval decode, whose single add joins the reference with a constant of the
+packet, so the add would still follow the choice. The cost of the arrangement taken is seven decodes
+for every five before.
+
+Every choice register is copied, each copy driving at most 48 select inputs, and the copies are
+written in separate blocks marked ``(* keep *)`` so that synthesis does not merge them. The decode
+constants are registered once per group of decodes, and the forwarding select of the state word
+once per 48 bits, for the same reason.
 
 CRC terms
 ~~~~~~~~~
@@ -360,10 +387,12 @@ register at S26 back to a register at S25 or S26.
    * - Recurrence
      - Path
    * - Decompressor verdict
-     - Verdict at S26, row select, four pass bits, priority, verdict register.
+     - Choice register, four pass bits of the chosen row, priority, verdict, the next choice
+       registers.
    * - Decompressor data
-     - Verdict at S26, row select of the candidates of the packet ahead, one decode (a 32-bit
-       carry-select add and a select), changed-offset compare, S25 registers.
+     - Choice register, AND-OR of seven options, S25 registers. The decode (a 32-bit carry-select
+       add and a select) and the changed-offset compare run ahead of it from the S25 registers of
+       the packet ahead.
    * - Compressor outcome
      - Applied bit and type fields at S26, row select, restart test, 5-bit repeat logic, 16-way
        first-fit priority, growth select, S26 registers.
