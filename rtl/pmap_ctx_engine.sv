@@ -359,7 +359,7 @@ module pmap_ctx_engine
   localparam int unsigned FORWARD_LOADS = 48;
   localparam int unsigned FORWARD_COPIES = (CTX_STATE_W + FORWARD_LOADS - 1) / FORWARD_LOADS;
 
-  logic [CTX_FORWARD_DEPTH:0] forward_copy_s24[FORWARD_COPIES];
+  logic [FORWARD_COPIES-1:0][CTX_FORWARD_DEPTH:0] forward_copy_s24;
 
   for (genvar copy = 0; copy < FORWARD_COPIES; copy++) begin : g_forward
     (* keep *)

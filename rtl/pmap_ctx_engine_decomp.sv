@@ -113,10 +113,10 @@ module pmap_ctx_engine_decomp
   endfunction
 
   // s23: decode constants of the packet and the IR-DYN check, whose image is whole
-  decomp_decode_key_t prepare_key_s23;
-  decomp_decode_key_t decode_key_s24  [DECODES];
-  crc_value_t         base_s24;
-  logic               dyn_pass_s24;
+  decomp_decode_key_t               prepare_key_s23;
+  decomp_decode_key_t [DECODES-1:0] decode_key_s24;
+  crc_value_t                       base_s24;
+  logic                             dyn_pass_s24;
 
   pmap_decompress_prepare u_prepare (
       .decomp_prepare_fields(engine_decomp_fields_s23),
@@ -162,9 +162,9 @@ module pmap_ctx_engine_decomp
   assign sent_op_s25 = (op_s25 == CTX_OP_DECOMP_IR) || (op_s25 == CTX_OP_DECOMP_DYN);
 
   // select of the packet at S25, registered from the outcome of the packet ahead of it
-  ctx_verdict_e verdict_s25;
-  select_t      select_next;
-  select_t      select_s25  [SELECT_COPIES];
+  ctx_verdict_e                     verdict_s25;
+  select_t                          select_next;
+  select_t      [SELECT_COPIES-1:0] select_s25;
 
   always_comb begin
     select_next = KEEP_SELECT;
@@ -188,7 +188,7 @@ module pmap_ctx_engine_decomp
   // choice of the packet at S24, which is the select of the packet ahead when both have
   // one context
   pick_t pick_next;
-  pick_t pick_s24  [PICK_COPIES];
+  pick_t [PICK_COPIES-1:0] pick_s24;
 
   always_comb begin
     ctx_op_e op_s24;
