@@ -400,6 +400,12 @@ register at S26 back to a register at S25 or S26.
      - The same row select, the mux of the rows of the packet ahead, one 16-bit add per gap, fit
        or join select, S25 registers.
 
+Before placement, with Yosys and ABC mapping to the ASAP7 cells at the slow corner with
+buffering and sizing, and OpenSTA on data pins with ``syn/constraint.sdc``, the decompressor's
+recurrences close in 0.91 ns (choice register to the next choice registers) and 0.42 ns (choice
+register to the S25 registers). The longest decompressor path is 1.59 ns, from the S25 registers of
+the packet ahead through a decode to the S25 registers.
+
 The context term at S24 is an XOR tree of 96 registered bits and their registered columns. The CRC
 compares at S25 are an XOR tree of at most 80 field bits and the base term per CRC bit, then a 32-bit
 compare, in parallel for all twenty candidates. ``pmap_decompress_prepare`` runs at
