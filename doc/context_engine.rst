@@ -378,7 +378,7 @@ Timing
 ------
 
 The loop stages are built for one add per stage. Each recurrence closes in one cycle, from a
-register at S26 back to a register at S25 or S26.
+register that holds an outcome back to the registers of the next operation.
 
 .. list-table::
    :header-rows: 1
