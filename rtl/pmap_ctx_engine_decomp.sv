@@ -11,6 +11,7 @@ module pmap_ctx_engine_decomp
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_slots_t                              engine_decomp_slot,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                    engine_decomp_pred_same_s23,
     input  logic                                    engine_decomp_pred_same_s24,
     input  profile_raw_t        [1:0][PROFILES-1:0] ctrl_profile_table,
     input  decomp_fields_t                          engine_decomp_fields_s23,
@@ -36,7 +37,72 @@ module pmap_ctx_engine_decomp
   typedef decomp_candidate_t [CANDIDATES-1:0] candidate_set_t;
   typedef logic [CANDIDATES-1:0][1:0] moved_set_t;
 
+  // the candidates of one row and the offsets each of them changes
+  typedef struct packed {
+    candidate_set_t candidates;
+    moved_set_t     moved;
+  } decoded_t;
+
+  // row a packet takes at S25, and whether the packet ahead of it failed
+  typedef struct packed {
+    logic                       failed;
+    logic [CTX_DECOMP_ROWS-1:0] row;
+  } select_t;
+
+  // Sets a packet at S24 chooses from: one per row the packet ahead may take, the
+  // forwarded word, and the fields an IR or IR-DYN ahead sent. The pass rows and the
+  // unchanged row choose apart, because a sent packet ahead leaves its own fields only in
+  // the pass rows. No choice at all leaves the zeros of an insert.
+  localparam int unsigned PICK_OPTIONS = CTX_DECOMP_ROWS + 2;
+  localparam int unsigned PICK_BASE = CTX_DECOMP_ROWS;
+  localparam int unsigned PICK_SENT = CTX_DECOMP_ROWS + 1;
+  localparam int unsigned PASS_ROWS = CANDIDATES;
+  localparam int unsigned DECODES = CTX_DECOMP_ROWS + 2;
+
+  typedef logic [PICK_OPTIONS-1:0] choice_t;
+
+  typedef struct packed {
+    choice_t pass;
+    choice_t keep;
+  } pick_t;
+
+  typedef ctx_decomp_row_t [CTX_DECOMP_ROWS-1:0] row_set_t;
+  typedef decoded_t [CTX_DECOMP_ROWS-1:0] decoded_set_t;
+  typedef ctx_decomp_row_t [PASS_ROWS-1:0] pass_rows_t;
+  typedef decoded_t [PASS_ROWS-1:0] pass_decoded_t;
+
   localparam ctx_decomp_ctrl_t FULL_CTRL = '{state: MACHINE_FULL, failures: '0};
+  localparam select_t KEEP_SELECT = '{failed: 1'b0, row: CTX_DECOMP_ROWS'(1) << CTX_ROW_KEEP};
+  localparam choice_t BASE_CHOICE = PICK_OPTIONS'(1) << PICK_BASE;
+  localparam choice_t SENT_CHOICE = PICK_OPTIONS'(1) << PICK_SENT;
+  localparam pick_t BASE_PICK = '{pass: BASE_CHOICE, keep: BASE_CHOICE};
+
+  // Each group of select inputs has its own copy of the select register, at most
+  // SELECT_LOADS inputs per copy, because a single register would drive thousands.
+  localparam int unsigned SELECT_LOADS = 48;
+  localparam int unsigned PASS_DECODED_W = $bits(pass_decoded_t);
+  localparam int unsigned PASS_ROWS_W = $bits(pass_rows_t);
+  localparam int unsigned KEEP_DECODED_W = $bits(decoded_t);
+  localparam int unsigned KEEP_ROW_W = $bits(ctx_decomp_row_t);
+  localparam int unsigned FOUND_W = $bits(ctx_decomp_row_t);
+  localparam int unsigned WINNER_W = $bits(decoded_t);
+  localparam int unsigned PASS_DECODED_COPIES = (PASS_DECODED_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned PASS_ROWS_COPIES = (PASS_ROWS_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned KEEP_DECODED_COPIES = (KEEP_DECODED_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned KEEP_ROW_COPIES = (KEEP_ROW_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned FOUND_COPIES = (FOUND_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned WINNER_COPIES = (WINNER_W + SELECT_LOADS - 1) / SELECT_LOADS;
+  localparam int unsigned PICK_PASS_DECODED = 0;
+  localparam int unsigned PICK_PASS_ROWS = PICK_PASS_DECODED + PASS_DECODED_COPIES;
+  localparam int unsigned PICK_KEEP_DECODED = PICK_PASS_ROWS + PASS_ROWS_COPIES;
+  localparam int unsigned PICK_KEEP_ROW = PICK_KEEP_DECODED + KEEP_DECODED_COPIES;
+  localparam int unsigned PICK_CONTROL = PICK_KEEP_ROW + KEEP_ROW_COPIES;
+  localparam int unsigned PICK_COPIES = PICK_CONTROL + 1;
+  localparam int unsigned COPY_FOUND = 0;
+  localparam int unsigned COPY_WINNER = COPY_FOUND + FOUND_COPIES;
+  localparam int unsigned COPY_VERDICT = COPY_WINNER + WINNER_COPIES;
+  localparam int unsigned COPY_CONTROL = COPY_VERDICT + 1;
+  localparam int unsigned SELECT_COPIES = COPY_CONTROL + 1;
 
   ctx_op_e op_s25;
 
@@ -47,10 +113,10 @@ module pmap_ctx_engine_decomp
   endfunction
 
   // s23: decode constants of the packet and the IR-DYN check, whose image is whole
-  decomp_decode_key_t prepare_key_s23;
-  decomp_decode_key_t decode_key_s24;
-  crc_value_t         base_s24;
-  logic               dyn_pass_s24;
+  decomp_decode_key_t               prepare_key_s23;
+  decomp_decode_key_t [DECODES-1:0] decode_key_s24;
+  crc_value_t                       base_s24;
+  logic                             dyn_pass_s24;
 
   pmap_decompress_prepare u_prepare (
       .decomp_prepare_fields(engine_decomp_fields_s23),
@@ -65,92 +131,304 @@ module pmap_ctx_engine_decomp
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      decode_key_s24 <= prepare_key_s23;
-      base_s24       <= crc_decompress_base_result_s23.value;
-      dyn_pass_s24   <= decomp_engine_dyn_pass_s23;
+      base_s24     <= crc_decompress_base_result_s23.value;
+      dyn_pass_s24 <= decomp_engine_dyn_pass_s23;
     end
   end
 
-  // s25 registers of the packet ahead, read at s24 by the packet behind
-  ctx_decomp_row_t    [  CTX_DECOMP_ROWS-1:0] row_s25;
-  candidate_set_t     [  CTX_DECOMP_ROWS-1:0] candidate_s25;
-  moved_set_t         [  CTX_DECOMP_ROWS-1:0] moved_s25;
+  // one copy of the decode constants per group of decodes
+  for (genvar copy = 0; copy < DECODES; copy++) begin : g_key
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (pipe_en) begin
+        decode_key_s24[copy] <= prepare_key_s23;
+      end
+    end
+  end
+
+  // s25 registers of the packet ahead, read at s24 by the packet behind; rows and
+  // candidates are kept for every row the packet ahead may take
+  row_set_t                                   row_s25;
+  decoded_set_t                               decoded_s25;
   ctx_decomp_ctrl_t                           keep_ctrl_s25;
   ctx_decomp_ctrl_t                           fail_ctrl_s25;
   ctx_decomp_row_t                            sent_s25;
-  logic                                       pred_same_s25;
   logic               [                  3:0] failure_limit_s25;
   crc_field_columns_t [CRC_COLUMN_FIELDS-1:0] columns_s25;
   crc_value_t                                 base_s25;
   logic                                       dyn_pass_s25;
-  ctx_verdict_e                               verdict_s26;
-
-  // s25 selection of the packet there, shared with its exits for the packet behind
-  logic               [                  2:0] select_row_s25;
-  ctx_decomp_ctrl_t                           found_ctrl_s25;
   logic                                       sent_op_s25;
 
   assign sent_op_s25 = (op_s25 == CTX_OP_DECOMP_IR) || (op_s25 == CTX_OP_DECOMP_DYN);
-  assign select_row_s25 = pred_same_s25 ? verdict_row(verdict_s26) : 3'(CTX_ROW_KEEP);
+
+  // select of the packet at S25, registered from the outcome of the packet ahead of it
+  ctx_verdict_e                     verdict_s25;
+  select_t                          select_next;
+  select_t      [SELECT_COPIES-1:0] select_s25;
 
   always_comb begin
-    if (select_row_s25 != 3'(CTX_ROW_KEEP)) begin
-      found_ctrl_s25 = FULL_CTRL;
-    end else if (pred_same_s25 && (verdict_s26 == VERDICT_FAIL)) begin
-      found_ctrl_s25 = fail_ctrl_s25;
-    end else begin
-      found_ctrl_s25 = keep_ctrl_s25;
-    end
-  end
-
-  // s24: the five states the packet ahead can leave
-  ctx_decomp_row_t  [CTX_DECOMP_ROWS-1:0] exit_row;
-  ctx_decomp_ctrl_t                       exit_keep_ctrl;
-  ctx_decomp_ctrl_t                       exit_fail_ctrl;
-
-  always_comb begin
-    for (int unsigned row = 0; row < CANDIDATES; row++) begin
-      if (sent_op_s25) begin
-        exit_row[row] = sent_s25;
-      end else begin
-        exit_row[row] = passed(
-          row_s25[select_row_s25],
-          candidate_s25[select_row_s25][row],
-          moved_s25[select_row_s25][row]
-        );
-      end
-    end
-    exit_row[CTX_ROW_KEEP] = row_s25[select_row_s25];
-    exit_keep_ctrl = found_ctrl_s25;
-    exit_fail_ctrl = failed(found_ctrl_s25, failure_limit_s25);
-    // an insert ahead leaves the none state with every field zero
-    if (op_s25 == CTX_OP_INSERT) begin
-      exit_row       = '0;
-      exit_keep_ctrl = '0;
-      exit_fail_ctrl = '0;
-    end
-  end
-
-  // s24: rows of this packet, from the packet ahead or from the forwarded word
-  ctx_decomp_row_t  [CTX_DECOMP_ROWS-1:0] row_s24;
-  ctx_decomp_ctrl_t                       keep_ctrl_s24;
-  ctx_decomp_ctrl_t                       fail_ctrl_s24;
-
-  always_comb begin
+    select_next = KEEP_SELECT;
     if (engine_decomp_pred_same_s24) begin
-      row_s24       = exit_row;
-      keep_ctrl_s24 = exit_keep_ctrl;
-      fail_ctrl_s24 = exit_fail_ctrl;
-    end else begin
-      for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
-        row_s24[row] = decomp_row(engine_decomp_base_s24);
+      select_next.row    = CTX_DECOMP_ROWS'(1) << verdict_row(verdict_s25);
+      select_next.failed = verdict_s25 == VERDICT_FAIL;
+    end
+  end
+
+  for (genvar copy = 0; copy < SELECT_COPIES; copy++) begin : g_select
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        select_s25[copy] <= KEEP_SELECT;
+      end else if (pipe_en) begin
+        select_s25[copy] <= select_next;
       end
+    end
+  end
+
+  // choice of the packet at S24, which is the select of the packet ahead when both have
+  // one context
+  pick_t pick_next;
+  pick_t [PICK_COPIES-1:0] pick_s24;
+
+  always_comb begin
+    ctx_op_e op_s24;
+    op_s24 = engine_decomp_slot[CTX_LOOP_STAGE].op;
+    pick_next = BASE_PICK;
+    if (engine_decomp_pred_same_s23) begin
+      if (op_s24 == CTX_OP_INSERT) begin
+        pick_next = '0;
+      end else begin
+        pick_next.keep = {2'b00, select_next.row};
+        pick_next.pass = ((op_s24 == CTX_OP_DECOMP_IR) || (op_s24 == CTX_OP_DECOMP_DYN)) ?
+            SENT_CHOICE : {2'b00, select_next.row};
+      end
+    end
+  end
+
+  for (genvar copy = 0; copy < PICK_COPIES; copy++) begin : g_pick
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pick_s24[copy] <= BASE_PICK;
+      end else if (pipe_en) begin
+        pick_s24[copy] <= pick_next;
+      end
+    end
+  end
+
+  // s25: control the packet there found, and its control after a failure, for each select
+  ctx_decomp_ctrl_t failed_full_s25;
+  ctx_decomp_ctrl_t failed_fail_s25;
+  ctx_decomp_ctrl_t failed_keep_s25;
+  logic             full_fail_s25;
+  logic             full_keep_s25;
+  ctx_decomp_ctrl_t found_ctrl_s25;
+  ctx_decomp_ctrl_t failed_ctrl_s25;
+  logic             found_full_s25;
+
+  assign failed_full_s25 = failed(FULL_CTRL, failure_limit_s25);
+  assign failed_fail_s25 = failed(fail_ctrl_s25, failure_limit_s25);
+  assign failed_keep_s25 = failed(keep_ctrl_s25, failure_limit_s25);
+  assign full_fail_s25   = fail_ctrl_s25.state == MACHINE_FULL;
+  assign full_keep_s25   = keep_ctrl_s25.state == MACHINE_FULL;
+
+  always_comb begin
+    select_t control;
+    control = select_s25[COPY_CONTROL];
+    if (!control.row[CTX_ROW_KEEP]) begin
+      found_ctrl_s25  = FULL_CTRL;
+      failed_ctrl_s25 = failed_full_s25;
+    end else if (control.failed) begin
+      found_ctrl_s25  = fail_ctrl_s25;
+      failed_ctrl_s25 = failed_fail_s25;
+    end else begin
+      found_ctrl_s25  = keep_ctrl_s25;
+      failed_ctrl_s25 = failed_keep_s25;
+    end
+  end
+
+  always_comb begin
+    select_t verdict_select;
+    verdict_select = select_s25[COPY_VERDICT];
+    found_full_s25 = !verdict_select.row[CTX_ROW_KEEP] ||
+        (verdict_select.failed ? full_fail_s25 : full_keep_s25);
+  end
+
+  // s24: every state the packet ahead can leave, for each row it may take
+  row_set_t [CTX_DECOMP_ROWS-1:0] exit_row;
+
+  for (genvar ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin : g_exit
+    for (genvar row = 0; row < PASS_ROWS; row++) begin : g_pass
+      assign exit_row[ahead][row] = passed(
+          row_s25[ahead], decoded_s25[ahead].candidates[row], decoded_s25[ahead].moved[row]
+      );
+    end
+
+    assign exit_row[ahead][CTX_ROW_KEEP] = row_s25[ahead];
+  end
+
+  // s24: decodes of every exit row, and of the forwarded word
+  function automatic decoded_t moved_offsets(input logic [SN_W-1:0] dts, input logic [SN_W-1:0] did,
+                                             input candidate_set_t candidates);
+    decoded_t decoded;
+    decoded.candidates = candidates;
+    for (int unsigned candidate = 0; candidate < CANDIDATES; candidate++) begin
+      decoded.moved[candidate] = {
+        candidates[candidate].did != did, candidates[candidate].dts != dts
+      };
+    end
+    return decoded;
+  endfunction
+
+  decoded_set_t    [CTX_DECOMP_ROWS-1:0] exit_decoded;
+  ctx_decomp_row_t                       base_row_s24;
+  candidate_set_t                        base_candidates_s24;
+  decoded_t                              base_decoded_s24;
+  candidate_set_t                        sent_candidates_s24;
+  decoded_t                              sent_decoded_s24;
+
+  for (genvar ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin : g_ahead
+    for (genvar row = 0; row < CTX_DECOMP_ROWS; row++) begin : g_row
+      candidate_set_t candidates;
+
+      pmap_decompress_decode u_decode (
+          .decode_key       (decode_key_s24[ahead]),
+          .decode_refs      (exit_row[ahead][row].refs),
+          .decode_candidates(candidates)
+      );
+
+      assign exit_decoded[ahead][row] = moved_offsets(
+          exit_row[ahead][row].refs.dts, exit_row[ahead][row].refs.did, candidates
+      );
+    end
+  end
+
+  assign base_row_s24 = decomp_row(engine_decomp_base_s24);
+
+  pmap_decompress_decode u_base_decode (
+      .decode_key       (decode_key_s24[PICK_BASE]),
+      .decode_refs      (base_row_s24.refs),
+      .decode_candidates(base_candidates_s24)
+  );
+
+  assign base_decoded_s24 = moved_offsets(
+      base_row_s24.refs.dts, base_row_s24.refs.did, base_candidates_s24
+  );
+
+  pmap_decompress_decode u_sent_decode (
+      .decode_key       (decode_key_s24[PICK_SENT]),
+      .decode_refs      (sent_s25.refs),
+      .decode_candidates(sent_candidates_s24)
+  );
+
+  assign sent_decoded_s24 = moved_offsets(
+      sent_s25.refs.dts, sent_s25.refs.did, sent_candidates_s24
+  );
+
+  // s24: rows of this packet, from the packet ahead or from the forwarded word, by a select
+  // and no arithmetic
+  logic [PICK_OPTIONS-1:0][PASS_DECODED_COPIES*SELECT_LOADS-1:0] pass_decoded_options;
+  logic [PICK_OPTIONS-1:0][PASS_ROWS_COPIES*SELECT_LOADS-1:0] pass_rows_options;
+  logic [PICK_OPTIONS-1:0][KEEP_DECODED_COPIES*SELECT_LOADS-1:0] keep_decoded_options;
+  logic [PICK_OPTIONS-1:0][KEEP_ROW_COPIES*SELECT_LOADS-1:0] keep_row_options;
+  logic [PASS_DECODED_COPIES*SELECT_LOADS-1:0] pass_decoded_picked;
+  logic [PASS_ROWS_COPIES*SELECT_LOADS-1:0] pass_rows_picked;
+  logic [KEEP_DECODED_COPIES*SELECT_LOADS-1:0] keep_decoded_picked;
+  logic [KEEP_ROW_COPIES*SELECT_LOADS-1:0] keep_row_picked;
+  row_set_t row_s24;
+  decoded_set_t decoded_s24;
+  ctx_decomp_ctrl_t keep_ctrl_s24;
+  ctx_decomp_ctrl_t fail_ctrl_s24;
+
+  always_comb begin
+    for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+      pass_decoded_options[choice] = '0;
+      keep_decoded_options[choice] = '0;
+    end
+    for (int unsigned ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin
+      pass_decoded_options[ahead][PASS_DECODED_W-1:0] = exit_decoded[ahead][PASS_ROWS-1:0];
+      keep_decoded_options[ahead][KEEP_DECODED_W-1:0] = exit_decoded[ahead][CTX_ROW_KEEP];
+    end
+    pass_decoded_options[PICK_BASE][PASS_DECODED_W-1:0] = {PASS_ROWS{base_decoded_s24}};
+    keep_decoded_options[PICK_BASE][KEEP_DECODED_W-1:0] = base_decoded_s24;
+    pass_decoded_options[PICK_SENT][PASS_DECODED_W-1:0] = {PASS_ROWS{sent_decoded_s24}};
+  end
+
+  always_comb begin
+    for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+      pass_rows_options[choice] = '0;
+      keep_row_options[choice]  = '0;
+    end
+    for (int unsigned ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin
+      pass_rows_options[ahead][PASS_ROWS_W-1:0] = exit_row[ahead][PASS_ROWS-1:0];
+      keep_row_options[ahead][KEEP_ROW_W-1:0]   = exit_row[ahead][CTX_ROW_KEEP];
+    end
+    pass_rows_options[PICK_BASE][PASS_ROWS_W-1:0] = {PASS_ROWS{base_row_s24}};
+    keep_row_options[PICK_BASE][KEEP_ROW_W-1:0]   = base_row_s24;
+    pass_rows_options[PICK_SENT][PASS_ROWS_W-1:0] = {PASS_ROWS{sent_s25}};
+  end
+
+  always_comb begin
+    pass_decoded_picked = '0;
+    keep_decoded_picked = '0;
+    for (int unsigned copy = 0; copy < PASS_DECODED_COPIES; copy++) begin
+      for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+        pass_decoded_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            pass_decoded_options[choice][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{pick_s24[PICK_PASS_DECODED+copy].pass[choice]}};
+      end
+    end
+    for (int unsigned copy = 0; copy < KEEP_DECODED_COPIES; copy++) begin
+      for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+        keep_decoded_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            keep_decoded_options[choice][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{pick_s24[PICK_KEEP_DECODED+copy].keep[choice]}};
+      end
+    end
+  end
+
+  always_comb begin
+    pass_rows_picked = '0;
+    keep_row_picked  = '0;
+    for (int unsigned copy = 0; copy < PASS_ROWS_COPIES; copy++) begin
+      for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+        pass_rows_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            pass_rows_options[choice][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{pick_s24[PICK_PASS_ROWS+copy].pass[choice]}};
+      end
+    end
+    for (int unsigned copy = 0; copy < KEEP_ROW_COPIES; copy++) begin
+      for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
+        keep_row_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            keep_row_options[choice][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{pick_s24[PICK_KEEP_ROW+copy].keep[choice]}};
+      end
+    end
+  end
+
+  assign decoded_s24 = {
+    decoded_t'(keep_decoded_picked[KEEP_DECODED_W-1:0]),
+    pass_decoded_t'(pass_decoded_picked[PASS_DECODED_W-1:0])
+  };
+  assign row_s24 = {
+    ctx_decomp_row_t'(keep_row_picked[KEEP_ROW_W-1:0]),
+    pass_rows_t'(pass_rows_picked[PASS_ROWS_W-1:0])
+  };
+
+  always_comb begin
+    if (pick_s24[PICK_CONTROL].keep[PICK_BASE]) begin
       keep_ctrl_s24 = decomp_ctrl(engine_decomp_base_s24);
       fail_ctrl_s24 = keep_ctrl_s24;
+    end else if (op_s25 == CTX_OP_INSERT) begin
+      keep_ctrl_s24 = '0;
+      fail_ctrl_s24 = '0;
+    end else begin
+      keep_ctrl_s24 = found_ctrl_s25;
+      fail_ctrl_s24 = failed_ctrl_s25;
     end
   end
 
-  // s24: the context's part of the image, folded into the base term before the compares
+  // s24: context term of the image, folded into the base term before the compares
   crc_value_t context_term_s24;
 
   always_comb begin
@@ -164,25 +442,6 @@ module pmap_ctx_engine_decomp
     end
   end
 
-  // s24: twenty decodes
-  candidate_set_t [CTX_DECOMP_ROWS-1:0] candidate_s24;
-  moved_set_t     [CTX_DECOMP_ROWS-1:0] moved_s24;
-
-  for (genvar row = 0; row < CTX_DECOMP_ROWS; row++) begin : g_row
-    pmap_decompress_decode u_decode (
-        .decode_key       (decode_key_s24),
-        .decode_refs      (row_s24[row].refs),
-        .decode_candidates(candidate_s24[row])
-    );
-
-    for (genvar candidate = 0; candidate < CANDIDATES; candidate++) begin : g_candidate
-      assign moved_s24[row][candidate] = {
-        candidate_s24[row][candidate].did != row_s24[row].refs.did,
-        candidate_s24[row][candidate].dts != row_s24[row].refs.dts
-      };
-    end
-  end
-
   // profile of the packet's context
   logic [3:0] failure_limit_s24;
 
@@ -190,19 +449,10 @@ module pmap_ctx_engine_decomp
       ctrl_profile_table[engine_decomp_slot[CTX_LOOP_STAGE].bank][engine_decomp_slot[CTX_LOOP_STAGE].profile]
   ).failure_limit;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pred_same_s25 <= 1'b0;
-    end else if (pipe_en) begin
-      pred_same_s25 <= engine_decomp_pred_same_s24;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (pipe_en) begin
       row_s25           <= row_s24;
-      candidate_s25     <= candidate_s24;
-      moved_s25         <= moved_s24;
+      decoded_s25       <= decoded_s24;
       keep_ctrl_s25     <= keep_ctrl_s24;
       fail_ctrl_s25     <= fail_ctrl_s24;
       sent_s25          <= sent_row(engine_decomp_fields_s24);
@@ -238,7 +488,7 @@ module pmap_ctx_engine_decomp
       for (int unsigned candidate = 0; candidate < CANDIDATES; candidate++) begin
         decomp_candidate_t value;
         crc_value_t        term;
-        value = candidate_s25[row][candidate];
+        value = decoded_s25[row].candidates[candidate];
         term = base_s25 ^ field_term(columns_s25[CTX_COLUMN_SN], value.sn) ^
             field_term(columns_s25[CTX_COLUMN_DTS], value.dts) ^
             field_term(columns_s25[CTX_COLUMN_DID], value.did);
@@ -251,11 +501,15 @@ module pmap_ctx_engine_decomp
     end
   end
 
-  // s25: verdict, selected by the registered verdict of the packet ahead
-  logic         [CANDIDATES-1:0] row_pass_s25;
-  ctx_verdict_e                  verdict_s25;
+  // s25: verdict, selected by the outcome of the packet ahead
+  logic [CANDIDATES-1:0] row_pass_s25;
 
-  assign row_pass_s25 = pass_s25[select_row_s25];
+  always_comb begin
+    row_pass_s25 = '0;
+    for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
+      row_pass_s25 |= pass_s25[row] & {CANDIDATES{select_s25[COPY_VERDICT].row[row]}};
+    end
+  end
 
   always_comb begin
     verdict_s25 = VERDICT_KEEP;
@@ -263,7 +517,7 @@ module pmap_ctx_engine_decomp
       CTX_OP_DECOMP_IR: verdict_s25 = VERDICT_PASS_PRIMARY;
       CTX_OP_DECOMP_DYN: verdict_s25 = dyn_pass_s25 ? VERDICT_PASS_PRIMARY : VERDICT_FAIL;
       CTX_OP_DECOMP_COMP: begin
-        if (found_ctrl_s25.state != MACHINE_FULL) begin
+        if (!found_full_s25) begin
           verdict_s25 = VERDICT_KEEP;
         end else if (row_pass_s25[CANDIDATE_PRIMARY]) begin
           verdict_s25 = VERDICT_PASS_PRIMARY;
@@ -282,24 +536,49 @@ module pmap_ctx_engine_decomp
     endcase
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      verdict_s26 <= VERDICT_KEEP;
-    end else if (pipe_en) begin
-      verdict_s26 <= verdict_s25;
+  // s25: found row and the candidates of the winner's row
+  logic [           CTX_DECOMP_ROWS-1:0][ FOUND_COPIES*SELECT_LOADS-1:0] found_options;
+  logic [           CTX_DECOMP_ROWS-1:0][WINNER_COPIES*SELECT_LOADS-1:0] winner_options;
+  logic [ FOUND_COPIES*SELECT_LOADS-1:0]                                 found_picked;
+  logic [WINNER_COPIES*SELECT_LOADS-1:0]                                 winner_picked;
+
+  always_comb begin
+    for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
+      found_options[row]                = '0;
+      winner_options[row]               = '0;
+      found_options[row][FOUND_W-1:0]   = row_s25[row];
+      winner_options[row][WINNER_W-1:0] = decoded_s25[row];
+    end
+    found_picked  = '0;
+    winner_picked = '0;
+    for (int unsigned copy = 0; copy < FOUND_COPIES; copy++) begin
+      for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
+        found_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            found_options[row][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{select_s25[COPY_FOUND+copy].row[row]}};
+      end
+    end
+    for (int unsigned copy = 0; copy < WINNER_COPIES; copy++) begin
+      for (int unsigned row = 0; row < CTX_DECOMP_ROWS; row++) begin
+        winner_picked[copy*SELECT_LOADS+:SELECT_LOADS] |=
+            winner_options[row][copy*SELECT_LOADS+:SELECT_LOADS] &
+            {SELECT_LOADS{select_s25[COPY_WINNER+copy].row[row]}};
+      end
     end
   end
 
   // s25: state after the packet
   ctx_decomp_row_t   found_row_s25;
+  decoded_t          winner_row_s25;
   ctx_decomp_row_t   final_row_s25;
   ctx_decomp_ctrl_t  final_ctrl_s25;
   decomp_candidate_t winner_s25;
 
-  assign found_row_s25 = row_s25[select_row_s25];
+  assign found_row_s25  = ctx_decomp_row_t'(found_picked[FOUND_W-1:0]);
+  assign winner_row_s25 = decoded_t'(winner_picked[WINNER_W-1:0]);
 
   always_comb begin
-    winner_s25 = candidate_s25[select_row_s25][verdict_s25[1:0]];
+    winner_s25 = winner_row_s25.candidates[verdict_s25[1:0]];
     if (sent_op_s25) begin
       winner_s25.sn        = sent_s25.refs.sn_ref;
       winner_s25.ts_scaled = sent_s25.refs.ts_ref;
@@ -316,11 +595,10 @@ module pmap_ctx_engine_decomp
       if (sent_op_s25) begin
         final_row_s25 = sent_s25;
       end else begin
-        final_row_s25 =
-            passed(found_row_s25, winner_s25, moved_s25[select_row_s25][verdict_s25[1:0]]);
+        final_row_s25 = passed(found_row_s25, winner_s25, winner_row_s25.moved[verdict_s25[1:0]]);
       end
     end else if (verdict_s25 == VERDICT_FAIL) begin
-      final_ctrl_s25 = failed(found_ctrl_s25, failure_limit_s25);
+      final_ctrl_s25 = failed_ctrl_s25;
     end
   end
 
