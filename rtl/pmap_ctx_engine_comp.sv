@@ -12,7 +12,7 @@ module pmap_ctx_engine_comp
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  logic                                     pipe_en,
-    // only the operation and learned bit of S25 are read
+    // only the operations and learned bits of S24 and S25 are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_slots_t                               engine_comp_slot,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -32,34 +32,69 @@ module pmap_ctx_engine_comp
   localparam int unsigned ROW_APPLIED = 0;
   localparam int unsigned ROW_UNCHANGED = 1;
   localparam int unsigned ROW_START = 2;
-  localparam int unsigned FIT_ROWS = 2;
 
-  typedef logic [1:0] row_t;
+  // S24 candidates: the next body of each row of the packet ahead, its found row A, its
+  // found row U or S (zeros after an insert), and the forwarded state
+  localparam int unsigned CANDIDATE_FOUND = CTX_COMP_ROWS;
+  localparam int unsigned CANDIDATE_OTHER = CTX_COMP_ROWS + 1;
+  localparam int unsigned CANDIDATE_FORWARD = CTX_COMP_ROWS + 2;
+  localparam int unsigned CANDIDATES = CTX_COMP_ROWS + 3;
 
+  // ways of the applied row: the next bodies of the packet ahead, then the other candidate
+  localparam int unsigned APPLIED_WAYS = CTX_COMP_ROWS + 1;
+
+  // ways of the unchanged row of a same-context packet
+  localparam int unsigned UNCHANGED_FOUND = 0;
+  localparam int unsigned UNCHANGED_OTHER = 1;
+  localparam int unsigned UNCHANGED_WAYS = 2;
+
+  // ways of the other candidate
+  localparam int unsigned OTHER_UNCHANGED = 0;
+  localparam int unsigned OTHER_START = 1;
+  localparam int unsigned OTHER_WAYS = 2;
+
+  typedef logic [CTX_COMP_ROWS-1:0] row_select_t;
+
+  // row results besides the next body
+  typedef struct packed {
+    logic [FORMATS-1:0] fit;
+    logic               dynamic_change;
+    logic               offset_change;
+    logic               count_zero;
+    ctx_value_t         sn;
+    ctx_value_t         did;
+  } row_outcome_t;
+
+  typedef struct packed {
+    ctx_comp_body_t body;
+    ctx_comp_body_t next_body;
+    row_outcome_t   outcome;
+  } row_work_t;
+
+  typedef struct packed {
+    row_work_t       work;
+    ctx_comp_typed_t typed;
+    logic            due;
+    logic            restart;
+  } found_work_t;
+
+  typedef struct packed {
+    ctx_comp_body_t  body;
+    ctx_comp_typed_t typed;
+  } found_state_t;
+
+  typedef struct packed {
+    row_outcome_t outcome;
+    logic         due;
+  } effective_t;
+
+  ctx_op_e op_s24;
   ctx_op_e op_s25;
-  logic    learned_s25;
+  logic    learned_s24;
 
+  assign op_s24      = engine_comp_slot[CTX_LOOP_STAGE].op;
   assign op_s25      = engine_comp_slot[CTX_WRITE_STAGE].op;
-  assign learned_s25 = engine_comp_slot[CTX_WRITE_STAGE].learned;
-
-  // s25 registers of the packet ahead, read at s24 by the packet behind
-  ctx_comp_packet_t                                  packet_s25;
-  ctx_comp_body_t   [CTX_COMP_ROWS-1:0]              row_body_s25;
-  ctx_comp_body_t   [CTX_COMP_ROWS-1:0]              next_body_s25;
-  ctx_comp_typed_t                                   unchanged_typed_s25;
-  logic             [     FIT_ROWS-1:0][FORMATS-1:0] fit_s25;
-  logic             [CTX_COMP_ROWS-1:0]              dynamic_change_s25;
-  logic             [CTX_COMP_ROWS-1:0]              offset_change_s25;
-  logic             [CTX_COMP_ROWS-1:0]              count_zero_s25;
-  logic                                              due_unchanged_s25;
-  ctx_value_t       [CTX_COMP_ROWS-1:0]              sn_s25;
-  ctx_value_t       [CTX_COMP_ROWS-1:0]              did_s25;
-  logic                                              pred_same_s25;
-
-  // s26 registers of the packet two ahead
-  logic                                              applied_s26;
-  logic                                              ir_s26;
-  ctx_comp_typed_t                                   typed_s26;
+  assign learned_s24 = engine_comp_slot[CTX_LOOP_STAGE].learned;
 
   // start state of a packet, from its own fields
   /* verilator lint_off UNUSEDSIGNAL */
@@ -108,50 +143,56 @@ module pmap_ctx_engine_comp
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // s25 row choice of the packet there, shared with the packet behind at s24
-  row_t            found_row_s25;
-  row_t            effective_row_s25;
-  ctx_comp_typed_t found_typed_s25;
-  ctx_comp_typed_t effective_typed_s25;
-  logic            restart_s25;
+  // s25 registers of the packet ahead, read at s24 by the packet behind
+  ctx_comp_packet_t                     packet_s25;
+  ctx_comp_body_t   [CTX_COMP_ROWS-1:0] row_body_s25;
+  ctx_comp_body_t   [CTX_COMP_ROWS-1:0] next_body_s25;
+  row_outcome_t     [CTX_COMP_ROWS-1:0] outcome_s25;
+  ctx_comp_typed_t                      unchanged_typed_s25;
+  logic                                 due_unchanged_s25;
+
+  // s26 registers of the packet two ahead
+  logic                                 ir_s26;
+  ctx_comp_typed_t                      typed_s26;
+
+  // s25 outcome of the packet ahead, which the selects of the packet at s24 take
+  logic                                 applied;
+  ctx_comp_typed_t                      applied_typed;
+
+  // s24: the other found state of the packet ahead, row U or its start, or zeros after an
+  // insert; its select is registered from the slot at s24, so it waits for no outcome
+  found_state_t     [   OTHER_WAYS-1:0] other_ways_s25;
+  found_state_t                         other_state_s24;
+  logic             [   OTHER_WAYS-1:0] other_select_s24;
+
+  assign other_ways_s25[OTHER_UNCHANGED] = '{
+          body: row_body_s25[ROW_UNCHANGED],
+          typed: unchanged_typed_s25
+      };
+  assign other_ways_s25[OTHER_START] = '{
+          body: row_body_s25[ROW_START],
+          typed: start_typed(packet_s25)
+      };
 
   always_comb begin
-    if (learned_s25) begin
-      found_row_s25 = row_t'(ROW_START);
-    end else if (pred_same_s25 && applied_s26) begin
-      found_row_s25 = row_t'(ROW_APPLIED);
-    end else begin
-      found_row_s25 = row_t'(ROW_UNCHANGED);
-    end
-
-    case (found_row_s25)
-      row_t'(ROW_APPLIED):   found_typed_s25 = typed_s26;
-      row_t'(ROW_UNCHANGED): found_typed_s25 = unchanged_typed_s25;
-      default:               found_typed_s25 = start_typed(packet_s25);
-    endcase
-
-    // none with no update to repeat is how a control insert leaves an entry
-    restart_s25 = (found_row_s25 != row_t'(ROW_START)) &&
-        (found_typed_s25.state == MACHINE_NONE) && (found_typed_s25.update_repeat == '0);
-    effective_row_s25 = restart_s25 ? row_t'(ROW_START) : found_row_s25;
-    effective_typed_s25 = restart_s25 ? start_typed(packet_s25) : found_typed_s25;
-  end
-
-  // s24: states the packet ahead can leave
-  ctx_comp_body_t  ahead_next_body;
-  ctx_comp_body_t  ahead_found_body;
-  ctx_comp_typed_t ahead_found_typed;
-
-  always_comb begin
-    ahead_next_body   = next_body_s25[effective_row_s25];
-    ahead_found_body  = row_body_s25[found_row_s25];
-    ahead_found_typed = found_typed_s25;
-    if (op_s25 == CTX_OP_INSERT) begin
-      ahead_next_body   = '0;
-      ahead_found_body  = '0;
-      ahead_found_typed = '0;
+    other_select_s24 = '0;
+    if (op_s24 != CTX_OP_INSERT) begin
+      other_select_s24[OTHER_START]     = learned_s24;
+      other_select_s24[OTHER_UNCHANGED] = !learned_s24;
     end
   end
+
+  pmap_ctx_engine_comp_pick #(
+      .WIDTH($bits(found_state_t)),
+      .WAYS (OTHER_WAYS)
+  ) u_other_pick (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pipe_en         (pipe_en),
+      .pick_select_next(other_select_s24),
+      .pick_ways       (other_ways_s25),
+      .pick_value      (other_state_s24)
+  );
 
   // s24: forwarded state when the packet ahead is another context
   ctx_comp_body_t  forward_body;
@@ -171,189 +212,340 @@ module pmap_ctx_engine_comp
     end
   end
 
-  // s24: the three rows
-  ctx_comp_packet_t                     packet_s24;
-  ctx_comp_body_t   [CTX_COMP_ROWS-1:0] row_body_s24;
-  ctx_comp_typed_t                      unchanged_typed_s24;
+  // s24: the packet's update of every state the packet ahead can leave, and of its own
+  // start state, each at most one add deep
+  ctx_comp_packet_t                  packet_s24;
+  ctx_comp_body_t   [CANDIDATES-1:0] candidate_body_s24;
+  ctx_comp_body_t   [CANDIDATES-1:0] candidate_next_s24;
+  row_outcome_t     [CANDIDATES-1:0] candidate_outcome_s24;
+  ctx_comp_body_t                    start_body_s24;
+  ctx_comp_body_t                    start_next_s24;
+  row_outcome_t                      start_outcome_s24;
 
   assign packet_s24 = prep_comp_packet_s24;
+  assign start_body_s24 = start_body(packet_s24);
 
   always_comb begin
-    row_body_s24[ROW_APPLIED]   = ahead_next_body;
-    row_body_s24[ROW_UNCHANGED] = engine_comp_pred_same_s24 ? ahead_found_body : forward_body;
-    row_body_s24[ROW_START]     = start_body(packet_s24);
-    unchanged_typed_s24         = engine_comp_pred_same_s24 ? ahead_found_typed : forward_typed;
+    for (int unsigned row = 0; row < CTX_COMP_ROWS; row++) begin
+      candidate_body_s24[row] = next_body_s25[row];
+    end
+    candidate_body_s24[CANDIDATE_FOUND]   = row_body_s25[ROW_APPLIED];
+    candidate_body_s24[CANDIDATE_OTHER]   = other_state_s24.body;
+    candidate_body_s24[CANDIDATE_FORWARD] = forward_body;
   end
 
-  // s24: each row's update and tests, one add deep
-  ctx_comp_body_t [CTX_COMP_ROWS-1:0]              next_body_s24;
-  logic           [     FIT_ROWS-1:0][FORMATS-1:0] fit_s24;
-  logic           [CTX_COMP_ROWS-1:0]              dynamic_change_s24;
-  logic           [CTX_COMP_ROWS-1:0]              offset_change_s24;
-  logic           [CTX_COMP_ROWS-1:0]              count_zero_s24;
-  ctx_value_t     [CTX_COMP_ROWS-1:0]              sn_s24;
-  ctx_value_t     [CTX_COMP_ROWS-1:0]              did_s24;
-  logic                                            due_unchanged_s24;
+  for (genvar candidate = 0; candidate < CANDIDATES; candidate++) begin : g_candidate
+    pmap_ctx_engine_comp_row #(
+        .FIT(1'b1)
+    ) u_row (
+        .packet            (packet_s24),
+        .row_body          (candidate_body_s24[candidate]),
+        .row_next_body     (candidate_next_s24[candidate]),
+        .row_fit           (candidate_outcome_s24[candidate].fit),
+        .row_dynamic_change(candidate_outcome_s24[candidate].dynamic_change),
+        .row_offset_change (candidate_outcome_s24[candidate].offset_change),
+        .row_count_zero    (candidate_outcome_s24[candidate].count_zero),
+        .row_sn            (candidate_outcome_s24[candidate].sn),
+        .row_did           (candidate_outcome_s24[candidate].did)
+    );
+  end
 
-  assign due_unchanged_s24 = packet_s24.refresh_timed && period_due(
-      packet_s24.now_less_period, packet_s24.now, unchanged_typed_s24.refresh_time
+  pmap_ctx_engine_comp_row #(
+      .FIT(1'b0)
+  ) u_start_row (
+      .packet            (packet_s24),
+      .row_body          (start_body_s24),
+      .row_next_body     (start_next_s24),
+      .row_fit           (start_outcome_s24.fit),
+      .row_dynamic_change(start_outcome_s24.dynamic_change),
+      .row_offset_change (start_outcome_s24.offset_change),
+      .row_count_zero    (start_outcome_s24.count_zero),
+      .row_sn            (start_outcome_s24.sn),
+      .row_did           (start_outcome_s24.did)
   );
 
-  for (genvar row = 0; row < CTX_COMP_ROWS; row++) begin : g_row
-    ctx_comp_body_t body;
-    ctx_repeat_t    count_next;
-    logic           complete;
-    logic           empty_next;
-    ctx_track_t     sn_track;
-    ctx_track_t     ts_track;
+  // s24: typed fields, time test and restart test of the found-state candidates
+  ctx_comp_typed_t [UNCHANGED_WAYS:0] candidate_typed_s24;
+  logic            [UNCHANGED_WAYS:0] candidate_due_s24;
+  logic            [UNCHANGED_WAYS:0] candidate_restart_s24;
 
-    assign body = row_body_s24[row];
+  assign candidate_typed_s24[UNCHANGED_FOUND] = typed_s26;
+  assign candidate_typed_s24[UNCHANGED_OTHER] = other_state_s24.typed;
+  assign candidate_typed_s24[UNCHANGED_WAYS]  = forward_typed;
 
-    // the master sequence number follows the last one
-    assign sn_s24[row] = packet_s24.master ? body.residue + 1'b1 : packet_s24.sn;
-    assign did_s24[row] = !packet_s24.master ? packet_s24.did :
-        (packet_s24.ipv6 ? '0 : packet_s24.ip_id_before - body.residue);
-
-    assign count_next = body.block_count + 1'b1;
-    assign complete = count_next == packet_s24.loss_window;
-    assign empty_next = complete || (count_next == '0);
-
-    pmap_ctx_engine_track u_sn_track (
-        .row_track          (body.sn),
-        .block_fresh        (body.block_count == '0),
-        .block_complete     (complete),
-        .block_empty_next   (empty_next),
-        .value              (sn_s24[row]),
-        .value_delta        (packet_s24.master ? ctx_value_t'(1) : packet_s24.sn),
-        .value_delta_negated(packet_s24.sn_negated),
-        .move_anchor        (packet_s24.master),
-        .next_track         (sn_track)
+  for (genvar way = 0; way <= UNCHANGED_WAYS; way++) begin : g_typed
+    assign candidate_due_s24[way] = packet_s24.refresh_timed && period_due(
+        packet_s24.now_less_period, packet_s24.now, candidate_typed_s24[way].refresh_time
     );
 
-    pmap_ctx_engine_track u_ts_track (
-        .row_track          (body.ts),
-        .block_fresh        (body.block_count == '0),
-        .block_complete     (complete),
-        .block_empty_next   (empty_next),
-        .value              (packet_s24.ts),
-        .value_delta        (packet_s24.ts),
-        .value_delta_negated(packet_s24.ts_negated),
-        .move_anchor        (1'b0),
-        .next_track         (ts_track)
-    );
-
-    always_comb begin
-      next_body_s24[row] = body;
-      next_body_s24[row].block_count = complete ? '0 : count_next;
-      next_body_s24[row].df = packet_s24.df;
-      next_body_s24[row].padding = packet_s24.padding;
-      next_body_s24[row].checksum_present = packet_s24.checksum_present;
-      next_body_s24[row].payload_type = packet_s24.payload_type;
-      next_body_s24[row].refresh_count    = ((packet_s24.refresh_packets == '0) ||
-                                            (body.refresh_count == packet_s24.refresh_last)) ? '0 :
-          body.refresh_count + 1'b1;
-      next_body_s24[row].sn = sn_track;
-      next_body_s24[row].ts = ts_track;
-      next_body_s24[row].dts = packet_s24.dts;
-      next_body_s24[row].did = did_s24[row];
-      next_body_s24[row].residue = packet_s24.master ? sn_s24[row] : packet_s24.residue;
-      next_body_s24[row].tos = packet_s24.tos;
-      next_body_s24[row].ttl = packet_s24.ttl;
-      next_body_s24[row].ip_id_next = packet_s24.ip_id_after;
-    end
-
-    assign dynamic_change_s24[row] = (packet_s24.tos != body.tos) ||
-        (packet_s24.ttl != body.ttl) || (packet_s24.df != body.df) ||
-        (packet_s24.checksum_present != body.checksum_present) ||
-        (packet_s24.padding != body.padding) || (packet_s24.payload_type != body.payload_type) ||
-        (!packet_s24.master && (packet_s24.residue != body.residue));
-
-    assign offset_change_s24[row] = packet_s24.master ?
-        (!packet_s24.ipv6 && (packet_s24.ip_id != body.ip_id_next)) :
-        ((packet_s24.dts != body.dts) || (packet_s24.did != body.did));
-
-    assign count_zero_s24[row] = body.refresh_count == '0;
-
-    if (row < FIT_ROWS) begin : g_fit
-      logic [FORMATS-1:0] fit;
-
-      pmap_ctx_engine_fit u_fit (
-          .sn_gaps  (body.sn.gaps),
-          .ts_gaps  (body.ts.gaps),
-          .sn_offset(packet_s24.sn_offset),
-          .ts_offset(packet_s24.ts_offset),
-          .sn_width (packet_s24.sn_width),
-          .ts_width (packet_s24.ts_width),
-          .fit      (fit)
-      );
-
-      assign fit_s24[row] = fit & packet_s24.static_ok;
-    end
+    // none with no update to repeat is how a control insert leaves an entry
+    assign candidate_restart_s24[way] = (candidate_typed_s24[way].state == MACHINE_NONE) &&
+        (candidate_typed_s24[way].update_repeat == '0);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pred_same_s25 <= 1'b0;
-    end else if (pipe_en) begin
-      pred_same_s25 <= engine_comp_pred_same_s24;
+  // s24: the applied row, picked by the registered row the packet ahead took
+  row_work_t [APPLIED_WAYS-1:0] applied_ways_s24;
+  row_work_t                    applied_work_s24;
+  logic      [APPLIED_WAYS-1:0] applied_select_s24;
+
+  always_comb begin
+    for (int unsigned row = 0; row < CTX_COMP_ROWS; row++) begin
+      applied_ways_s24[row] = '{
+          body: next_body_s25[row],
+          next_body: candidate_next_s24[row],
+          outcome: candidate_outcome_s24[row]
+      };
+    end
+    applied_ways_s24[CTX_COMP_ROWS] = '{
+        body: candidate_body_s24[CANDIDATE_OTHER],
+        next_body: candidate_next_s24[CANDIDATE_OTHER],
+        outcome: candidate_outcome_s24[CANDIDATE_OTHER]
+    };
+  end
+
+  pmap_ctx_engine_comp_pick #(
+      .WIDTH($bits(row_work_t)),
+      .WAYS (APPLIED_WAYS)
+  ) u_applied_pick (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pipe_en         (pipe_en),
+      .pick_select_next(applied_select_s24),
+      .pick_ways       (applied_ways_s24),
+      .pick_value      (applied_work_s24)
+  );
+
+  // s24: the unchanged row, picked by the registered found row of the packet ahead, or the
+  // forwarded state
+  found_work_t [UNCHANGED_WAYS-1:0] unchanged_ways_s24;
+  found_work_t                      unchanged_found_s24;
+  found_work_t                      forward_work_s24;
+  found_work_t                      unchanged_work_s24;
+  logic        [UNCHANGED_WAYS-1:0] unchanged_select_s24;
+
+  always_comb begin
+    unchanged_ways_s24[UNCHANGED_FOUND] = '{
+        work: '{
+            body: candidate_body_s24[CANDIDATE_FOUND],
+            next_body: candidate_next_s24[CANDIDATE_FOUND],
+            outcome: candidate_outcome_s24[CANDIDATE_FOUND]
+        },
+        typed: candidate_typed_s24[UNCHANGED_FOUND],
+        due: candidate_due_s24[UNCHANGED_FOUND],
+        restart: candidate_restart_s24[UNCHANGED_FOUND]
+    };
+    unchanged_ways_s24[UNCHANGED_OTHER] = '{
+        work: applied_ways_s24[CTX_COMP_ROWS],
+        typed: candidate_typed_s24[UNCHANGED_OTHER],
+        due: candidate_due_s24[UNCHANGED_OTHER],
+        restart: candidate_restart_s24[UNCHANGED_OTHER]
+    };
+    forward_work_s24 = '{
+        work: '{
+            body: candidate_body_s24[CANDIDATE_FORWARD],
+            next_body: candidate_next_s24[CANDIDATE_FORWARD],
+            outcome: candidate_outcome_s24[CANDIDATE_FORWARD]
+        },
+        typed: candidate_typed_s24[UNCHANGED_WAYS],
+        due: candidate_due_s24[UNCHANGED_WAYS],
+        restart: candidate_restart_s24[UNCHANGED_WAYS]
+    };
+  end
+
+  pmap_ctx_engine_comp_pick #(
+      .WIDTH($bits(found_work_t)),
+      .WAYS (UNCHANGED_WAYS)
+  ) u_unchanged_pick (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pipe_en         (pipe_en),
+      .pick_select_next(unchanged_select_s24),
+      .pick_ways       (unchanged_ways_s24),
+      .pick_value      (unchanged_found_s24)
+  );
+
+  assign unchanged_work_s24 = engine_comp_pred_same_s24 ? unchanged_found_s24 : forward_work_s24;
+
+  // s24: rows the packet takes at s25, registered from the outcome of the packet ahead
+  logic        ahead_applied;
+  logic        ahead_restart;
+  logic        found_applied_s24;
+  logic        found_unchanged_s24;
+  row_select_t found_select_s24;
+  row_select_t effective_select_s24;
+
+  always_comb begin
+    ahead_applied = (op_s25 == CTX_OP_INSERT) || applied;
+    ahead_restart = (op_s25 == CTX_OP_INSERT) ||
+        ((applied_typed.state == MACHINE_NONE) && (applied_typed.update_repeat == '0));
+    found_applied_s24 = !learned_s24 && engine_comp_pred_same_s24 && ahead_applied;
+    found_unchanged_s24 = !learned_s24 && !found_applied_s24;
+
+    found_select_s24 = '0;
+    found_select_s24[ROW_APPLIED] = found_applied_s24;
+    found_select_s24[ROW_UNCHANGED] = found_unchanged_s24;
+    found_select_s24[ROW_START] = learned_s24;
+
+    effective_select_s24 = '0;
+    effective_select_s24[ROW_APPLIED] = found_applied_s24 && !ahead_restart;
+    effective_select_s24[ROW_UNCHANGED] = found_unchanged_s24 && !unchanged_work_s24.restart;
+    effective_select_s24[ROW_START] = learned_s24 || (found_applied_s24 && ahead_restart) ||
+        (found_unchanged_s24 && unchanged_work_s24.restart);
+
+    // the packet behind sees zeros after an insert
+    applied_select_s24 = {1'b0, effective_select_s24};
+    unchanged_select_s24 = '0;
+    unchanged_select_s24[UNCHANGED_FOUND] = found_applied_s24;
+    unchanged_select_s24[UNCHANGED_OTHER] = !found_applied_s24;
+    if (op_s24 == CTX_OP_INSERT) begin
+      applied_select_s24 = '0;
+      applied_select_s24[CTX_COMP_ROWS] = 1'b1;
+      unchanged_select_s24 = '0;
+      unchanged_select_s24[UNCHANGED_OTHER] = 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      packet_s25          <= packet_s24;
-      row_body_s25        <= row_body_s24;
-      next_body_s25       <= next_body_s24;
-      unchanged_typed_s25 <= unchanged_typed_s24;
-      fit_s25             <= fit_s24;
-      dynamic_change_s25  <= dynamic_change_s24;
-      offset_change_s25   <= offset_change_s24;
-      count_zero_s25      <= count_zero_s24;
-      due_unchanged_s25   <= due_unchanged_s24;
-      sn_s25              <= sn_s24;
-      did_s25             <= did_s24;
+      packet_s25                   <= packet_s24;
+      row_body_s25[ROW_APPLIED]    <= applied_work_s24.body;
+      row_body_s25[ROW_UNCHANGED]  <= unchanged_work_s24.work.body;
+      row_body_s25[ROW_START]      <= start_body_s24;
+      next_body_s25[ROW_APPLIED]   <= applied_work_s24.next_body;
+      next_body_s25[ROW_UNCHANGED] <= unchanged_work_s24.work.next_body;
+      next_body_s25[ROW_START]     <= start_next_s24;
+      outcome_s25[ROW_APPLIED]     <= applied_work_s24.outcome;
+      outcome_s25[ROW_UNCHANGED]   <= unchanged_work_s24.work.outcome;
+      outcome_s25[ROW_START]       <= start_outcome_s24;
+      unchanged_typed_s25          <= unchanged_work_s24.typed;
+      due_unchanged_s25            <= unchanged_work_s24.due;
+    end
+  end
+
+  // s25: rows picked by the registered selects
+  ctx_comp_typed_t [CTX_COMP_ROWS-1:0] typed_ways_s25;
+  effective_t      [CTX_COMP_ROWS-1:0] effective_ways_s25;
+  ctx_comp_typed_t                     found_typed_s25;
+  ctx_comp_typed_t                     effective_typed_s25;
+  effective_t                          effective_s25;
+  ctx_comp_body_t                      found_body_s25;
+  ctx_comp_body_t                      effective_next_s25;
+  logic                                start_s25;
+
+  always_comb begin
+    typed_ways_s25[ROW_APPLIED] = typed_s26;
+    typed_ways_s25[ROW_UNCHANGED] = unchanged_typed_s25;
+    typed_ways_s25[ROW_START] = start_typed(packet_s25);
+
+    // the start row never fits, and a row A after an IR is timed from that IR
+    effective_ways_s25[ROW_APPLIED] = '{
+        outcome: outcome_s25[ROW_APPLIED],
+        due: ir_s26 ? packet_s25.due_after_ahead : due_unchanged_s25
+    };
+    effective_ways_s25[ROW_UNCHANGED] = '{
+        outcome: outcome_s25[ROW_UNCHANGED],
+        due: due_unchanged_s25
+    };
+    effective_ways_s25[ROW_START] = '{outcome: outcome_s25[ROW_START], due: 1'b0};
+    effective_ways_s25[ROW_START].outcome.fit = '0;
+  end
+
+  pmap_ctx_engine_comp_pick #(
+      .WIDTH($bits(ctx_comp_typed_t)),
+      .WAYS (CTX_COMP_ROWS)
+  ) u_found_typed_pick (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pipe_en         (pipe_en),
+      .pick_select_next(found_select_s24),
+      .pick_ways       (typed_ways_s25),
+      .pick_value      (found_typed_s25)
+  );
+
+  pmap_ctx_engine_comp_pick #(
+      .WIDTH($bits(ctx_comp_typed_t)),
+      .WAYS (CTX_COMP_ROWS)
+  ) u_effective_typed_pick (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pipe_en         (pipe_en),
+      .pick_select_next(effective_select_s24),
+      .pick_ways       (typed_ways_s25),
+      .pick_value      (effective_typed_s25)
+  );
+
+  pmap_ctx_engine_comp_pick #(
+      .WIDTH($bits(effective_t)),
+      .WAYS (CTX_COMP_ROWS)
+  ) u_effective_pick (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pipe_en         (pipe_en),
+      .pick_select_next(effective_select_s24),
+      .pick_ways       (effective_ways_s25),
+      .pick_value      (effective_s25)
+  );
+
+  pmap_ctx_engine_comp_pick #(
+      .WIDTH($bits(ctx_comp_body_t)),
+      .WAYS (CTX_COMP_ROWS)
+  ) u_found_body_pick (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pipe_en         (pipe_en),
+      .pick_select_next(found_select_s24),
+      .pick_ways       (row_body_s25),
+      .pick_value      (found_body_s25)
+  );
+
+  pmap_ctx_engine_comp_pick #(
+      .WIDTH($bits(ctx_comp_body_t)),
+      .WAYS (CTX_COMP_ROWS)
+  ) u_effective_next_pick (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pipe_en         (pipe_en),
+      .pick_select_next(effective_select_s24),
+      .pick_ways       (next_body_s25),
+      .pick_value      (effective_next_s25)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_s25 <= 1'b0;
+    end else if (pipe_en) begin
+      start_s25 <= effective_select_s24[ROW_START];
     end
   end
 
   // s25: the sequential steps on the chosen row, selects and small counters only
   ctx_comp_typed_t                step_typed;
   logic                           refresh_due;
-  logic                           due_time;
   logic            [ FORMATS-1:0] format_fit;
   logic                           any_fit;
   logic            [FORMAT_W-1:0] first_fit;
   comp_type_e                     packet_type;
   logic                           carries_offsets;
   logic                           growth_ok;
-  ctx_comp_typed_t                applied_typed;
-  logic                           applied;
 
   always_comb begin
     step_typed = effective_typed_s25;
-    if (dynamic_change_s25[effective_row_s25]) begin
+    if (effective_s25.outcome.dynamic_change) begin
       step_typed.update_repeat = packet_s25.loss_window;
       if (step_typed.state == MACHINE_FULL) begin
         step_typed.state = MACHINE_STATIC;
       end
     end
-    if (offset_change_s25[effective_row_s25]) begin
+    if (effective_s25.outcome.offset_change) begin
       step_typed.offset_repeat = packet_s25.loss_window;
     end
 
-    case (effective_row_s25)
-      row_t'(ROW_APPLIED):   due_time = ir_s26 ? packet_s25.due_after_ahead : due_unchanged_s25;
-      row_t'(ROW_UNCHANGED): due_time = due_unchanged_s25;
-      default:               due_time = 1'b0;
-    endcase
-    refresh_due = (count_zero_s25[effective_row_s25] && (packet_s25.refresh_packets != '0)) ||
-        due_time;
+    refresh_due = (effective_s25.outcome.count_zero && (packet_s25.refresh_packets != '0)) ||
+        effective_s25.due;
 
-    format_fit = '0;
-    if (effective_row_s25 != row_t'(ROW_START)) begin
-      format_fit = fit_s25[effective_row_s25[0]] &
-          ((step_typed.offset_repeat == '0) ? '1 : packet_s25.carries_offsets);
-    end
-    any_fit   = |format_fit;
+    format_fit = effective_s25.outcome.fit &
+        ((step_typed.offset_repeat == '0) ? '1 : packet_s25.carries_offsets);
+    any_fit = |format_fit;
     first_fit = '0;
     for (int unsigned format = FORMATS; format > 0; format--) begin
       if (format_fit[format-1]) begin
@@ -415,10 +607,10 @@ module pmap_ctx_engine_comp
   always_comb begin
     if (applied) begin
       final_typed = applied_typed;
-      final_body  = next_body_s25[effective_row_s25];
+      final_body  = effective_next_s25;
     end else begin
       final_typed = found_typed_s25;
-      final_body  = row_body_s25[found_row_s25];
+      final_body  = found_body_s25;
     end
     comp_engine_final_s25.word       = comp_word(final_typed, final_body);
     comp_engine_final_s25.sn_gaps    = final_body.sn.gaps;
@@ -428,13 +620,11 @@ module pmap_ctx_engine_comp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      applied_s26 <= 1'b0;
-      ir_s26      <= 1'b0;
-      typed_s26   <= '0;
+      ir_s26    <= 1'b0;
+      typed_s26 <= '0;
     end else if (pipe_en) begin
-      applied_s26 <= (op_s25 == CTX_OP_INSERT) || applied;
-      ir_s26      <= (op_s25 == CTX_OP_COMPRESS) && (packet_type == COMP_TYPE_IR);
-      typed_s26   <= (op_s25 == CTX_OP_INSERT) ? '0 : applied_typed;
+      ir_s26    <= (op_s25 == CTX_OP_COMPRESS) && (packet_type == COMP_TYPE_IR);
+      typed_s26 <= (op_s25 == CTX_OP_INSERT) ? '0 : applied_typed;
     end
   end
 
@@ -451,12 +641,12 @@ module pmap_ctx_engine_comp
       COMP_TYPE_UNUSED:     ctx_compress_result_s25.format = first_fit;
       default:              ctx_compress_result_s25.format = first_fit;
     endcase
-    ctx_compress_result_s25.sn  = sn_s25[effective_row_s25];
-    ctx_compress_result_s25.did = did_s25[effective_row_s25];
+    ctx_compress_result_s25.sn  = effective_s25.outcome.sn;
+    ctx_compress_result_s25.did = effective_s25.outcome.did;
   end
 
   // observation for the checker
-  assign comp_engine_found_s25 = comp_word(found_typed_s25, row_body_s25[found_row_s25]);
-  assign comp_engine_start_s25 = effective_row_s25 == row_t'(ROW_START);
+  assign comp_engine_found_s25 = comp_word(found_typed_s25, found_body_s25);
+  assign comp_engine_start_s25 = start_s25;
 
 endmodule

@@ -9,6 +9,8 @@ rtl/pmap_decompress_prepare.sv
 rtl/pmap_decompress_decode.sv
 rtl/pmap_ctx_engine_track.sv
 rtl/pmap_ctx_engine_fit.sv
+rtl/pmap_ctx_engine_comp_row.sv
+rtl/pmap_ctx_engine_comp_pick.sv
 rtl/pmap_ctx_engine_comp_prep.sv
 rtl/pmap_ctx_engine_comp.sv
 rtl/pmap_ctx_engine_decomp.sv

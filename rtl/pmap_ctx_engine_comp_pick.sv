@@ -1,0 +1,42 @@
+module pmap_ctx_engine_comp_pick #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned WAYS  = 2,
+    parameter int unsigned LOADS = 32
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        pipe_en,
+    input  logic [ WAYS-1:0]            pick_select_next,
+    input  logic [ WAYS-1:0][WIDTH-1:0] pick_ways,
+    output logic [WIDTH-1:0]            pick_value
+);
+
+  localparam int unsigned COPIES = (WIDTH + LOADS - 1) / LOADS;
+
+  // One register copy drives each slice of LOADS bits, so no select net fans out to the
+  // whole vector. The keep attribute stops synthesis from merging the copies again.
+  logic [COPIES-1:0][WAYS-1:0] select_copy;
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        select_copy[copy] <= '0;
+      end else if (pipe_en) begin
+        select_copy[copy] <= pick_select_next;
+      end
+    end
+  end
+
+  // one-hot and-or per bit; no select leaves zero
+  always_comb begin
+    pick_value = '0;
+    for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        pick_value[bit_index] = pick_value[bit_index] |
+            (select_copy[bit_index/LOADS][way] & pick_ways[way][bit_index]);
+      end
+    end
+  end
+
+endmodule
