@@ -28,13 +28,16 @@ module pmap_ctx_engine_comp_pick #(
     end
   end
 
-  // one-hot and-or per bit; no select leaves zero
-  always_comb begin
-    pick_value = '0;
-    for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+  // one-hot and-or per slice; no select leaves zero
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_slice
+    localparam int unsigned LOW = copy * LOADS;
+    localparam int unsigned SLICE_W = (WIDTH - LOW < LOADS) ? WIDTH - LOW : LOADS;
+
+    always_comb begin
+      pick_value[LOW+:SLICE_W] = '0;
       for (int unsigned way = 0; way < WAYS; way++) begin
-        pick_value[bit_index] = pick_value[bit_index] |
-            (select_copy[bit_index/LOADS][way] & pick_ways[way][bit_index]);
+        pick_value[LOW+:SLICE_W] = pick_value[LOW+:SLICE_W] |
+            ({SLICE_W{select_copy[copy][way]}} & pick_ways[way][LOW+:SLICE_W]);
       end
     end
   end
