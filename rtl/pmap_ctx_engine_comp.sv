@@ -194,21 +194,26 @@ module pmap_ctx_engine_comp
       .pick_value      (other_state_s24)
   );
 
-  // s24: forwarded state when the packet ahead is another context
+  // s24: forwarded state when the packet ahead is another context; the engine's select is
+  // one-hot with the memory word last, so an and-or replaces its priority chain
   ctx_comp_body_t  forward_body;
   ctx_comp_typed_t forward_typed;
 
   always_comb begin
-    forward_body  = prep_comp_body_s24;
-    forward_typed = prep_comp_typed_s24;
-    for (int depth = CTX_FORWARD_DEPTH - 1; depth >= 0; depth--) begin
-      if (engine_comp_forward_s24[depth]) begin
-        forward_typed           = comp_typed(engine_comp_final[depth].word);
-        forward_body            = comp_body(engine_comp_final[depth].word, 1'b0);
-        forward_body.sn.gaps    = engine_comp_final[depth].sn_gaps;
-        forward_body.ts.gaps    = engine_comp_final[depth].ts_gaps;
-        forward_body.ip_id_next = engine_comp_final[depth].ip_id_next;
-      end
+    forward_body = prep_comp_body_s24 &
+        {$bits(ctx_comp_body_t) {engine_comp_forward_s24[CTX_FORWARD_DEPTH]}};
+    forward_typed = prep_comp_typed_s24 &
+        {$bits(ctx_comp_typed_t) {engine_comp_forward_s24[CTX_FORWARD_DEPTH]}};
+    for (int unsigned depth = 0; depth < CTX_FORWARD_DEPTH; depth++) begin
+      ctx_comp_body_t stage_body;
+      stage_body = comp_body(engine_comp_final[depth].word, 1'b0);
+      stage_body.sn.gaps = engine_comp_final[depth].sn_gaps;
+      stage_body.ts.gaps = engine_comp_final[depth].ts_gaps;
+      stage_body.ip_id_next = engine_comp_final[depth].ip_id_next;
+      forward_body = forward_body |
+          (stage_body & {$bits(ctx_comp_body_t) {engine_comp_forward_s24[depth]}});
+      forward_typed = forward_typed | (comp_typed(engine_comp_final[depth].word) &
+                                       {$bits(ctx_comp_typed_t) {engine_comp_forward_s24[depth]}});
     end
   end
 
