@@ -16,8 +16,8 @@ module pmap_ctx_engine_comp
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_slots_t                               engine_comp_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                     engine_comp_pred_same_s24,
-    input  logic             [  CTX_FORWARD_DEPTH:0] engine_comp_forward_s24,
+    input  logic                                     engine_comp_pred_same_s23,
+    input  logic             [  CTX_FORWARD_DEPTH:0] engine_comp_forward_s23,
     input  ctx_final_t       [CTX_FORWARD_DEPTH-1:0] engine_comp_final,
     input  ctx_comp_packet_t                         prep_comp_packet_s24,
     input  ctx_comp_typed_t                          prep_comp_typed_s24,
@@ -43,10 +43,11 @@ module pmap_ctx_engine_comp
   // ways of the applied row: the next bodies of the packet ahead, then the other candidate
   localparam int unsigned APPLIED_WAYS = CTX_COMP_ROWS + 1;
 
-  // ways of the unchanged row of a same-context packet
+  // ways of the unchanged row
   localparam int unsigned UNCHANGED_FOUND = 0;
   localparam int unsigned UNCHANGED_OTHER = 1;
-  localparam int unsigned UNCHANGED_WAYS = 2;
+  localparam int unsigned UNCHANGED_FORWARD = 2;
+  localparam int unsigned UNCHANGED_WAYS = 3;
 
   // ways of the other candidate
   localparam int unsigned OTHER_UNCHANGED = 0;
@@ -194,28 +195,38 @@ module pmap_ctx_engine_comp
       .pick_value      (other_state_s24)
   );
 
-  // s24: forwarded state when the packet ahead is another context; the engine's select is
-  // one-hot with the memory word last, so an and-or replaces its priority chain
-  ctx_comp_body_t  forward_body;
-  ctx_comp_typed_t forward_typed;
+  // s24: forwarded state when the packet ahead is another context, picked by own copies of
+  // the engine's one-hot select, memory word last
+  found_state_t    [CTX_FORWARD_DEPTH:0] forward_ways_s24;
+  found_state_t                          forward_state_s24;
+  ctx_comp_body_t                        forward_body;
+  ctx_comp_typed_t                       forward_typed;
 
   always_comb begin
-    forward_body = prep_comp_body_s24 &
-        {$bits(ctx_comp_body_t) {engine_comp_forward_s24[CTX_FORWARD_DEPTH]}};
-    forward_typed = prep_comp_typed_s24 &
-        {$bits(ctx_comp_typed_t) {engine_comp_forward_s24[CTX_FORWARD_DEPTH]}};
     for (int unsigned depth = 0; depth < CTX_FORWARD_DEPTH; depth++) begin
-      ctx_comp_body_t stage_body;
-      stage_body = comp_body(engine_comp_final[depth].word, 1'b0);
-      stage_body.sn.gaps = engine_comp_final[depth].sn_gaps;
-      stage_body.ts.gaps = engine_comp_final[depth].ts_gaps;
-      stage_body.ip_id_next = engine_comp_final[depth].ip_id_next;
-      forward_body = forward_body |
-          (stage_body & {$bits(ctx_comp_body_t) {engine_comp_forward_s24[depth]}});
-      forward_typed = forward_typed | (comp_typed(engine_comp_final[depth].word) &
-                                       {$bits(ctx_comp_typed_t) {engine_comp_forward_s24[depth]}});
+      forward_ways_s24[depth].body = comp_body(engine_comp_final[depth].word, 1'b0);
+      forward_ways_s24[depth].body.sn.gaps = engine_comp_final[depth].sn_gaps;
+      forward_ways_s24[depth].body.ts.gaps = engine_comp_final[depth].ts_gaps;
+      forward_ways_s24[depth].body.ip_id_next = engine_comp_final[depth].ip_id_next;
+      forward_ways_s24[depth].typed = comp_typed(engine_comp_final[depth].word);
     end
+    forward_ways_s24[CTX_FORWARD_DEPTH] = '{body: prep_comp_body_s24, typed: prep_comp_typed_s24};
   end
+
+  pmap_ctx_engine_comp_pick #(
+      .WIDTH($bits(found_state_t)),
+      .WAYS (CTX_FORWARD_DEPTH + 1)
+  ) u_forward_pick (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pipe_en         (pipe_en),
+      .pick_select_next(engine_comp_forward_s23),
+      .pick_ways       (forward_ways_s24),
+      .pick_value      (forward_state_s24)
+  );
+
+  assign forward_body  = forward_state_s24.body;
+  assign forward_typed = forward_state_s24.typed;
 
   // s24: the packet's update of every state the packet ahead can leave, and of its own
   // start state, each at most one add deep
@@ -270,15 +281,15 @@ module pmap_ctx_engine_comp
   );
 
   // s24: typed fields, time test and restart test of the found-state candidates
-  ctx_comp_typed_t [UNCHANGED_WAYS:0] candidate_typed_s24;
-  logic            [UNCHANGED_WAYS:0] candidate_due_s24;
-  logic            [UNCHANGED_WAYS:0] candidate_restart_s24;
+  ctx_comp_typed_t [UNCHANGED_WAYS-1:0] candidate_typed_s24;
+  logic            [UNCHANGED_WAYS-1:0] candidate_due_s24;
+  logic            [UNCHANGED_WAYS-1:0] candidate_restart_s24;
 
-  assign candidate_typed_s24[UNCHANGED_FOUND] = typed_s26;
-  assign candidate_typed_s24[UNCHANGED_OTHER] = other_state_s24.typed;
-  assign candidate_typed_s24[UNCHANGED_WAYS]  = forward_typed;
+  assign candidate_typed_s24[UNCHANGED_FOUND]   = typed_s26;
+  assign candidate_typed_s24[UNCHANGED_OTHER]   = other_state_s24.typed;
+  assign candidate_typed_s24[UNCHANGED_FORWARD] = forward_typed;
 
-  for (genvar way = 0; way <= UNCHANGED_WAYS; way++) begin : g_typed
+  for (genvar way = 0; way < UNCHANGED_WAYS; way++) begin : g_typed
     assign candidate_due_s24[way] = packet_s24.refresh_timed && period_due(
         packet_s24.now_less_period, packet_s24.now, candidate_typed_s24[way].refresh_time
     );
@@ -320,11 +331,9 @@ module pmap_ctx_engine_comp
       .pick_value      (applied_work_s24)
   );
 
-  // s24: the unchanged row, picked by the registered found row of the packet ahead, or the
-  // forwarded state
+  // s24: the unchanged row, picked by the registered found row of a same-context packet
+  // ahead, or the forwarded state
   found_work_t [UNCHANGED_WAYS-1:0] unchanged_ways_s24;
-  found_work_t                      unchanged_found_s24;
-  found_work_t                      forward_work_s24;
   found_work_t                      unchanged_work_s24;
   logic        [UNCHANGED_WAYS-1:0] unchanged_select_s24;
 
@@ -345,15 +354,15 @@ module pmap_ctx_engine_comp
         due: candidate_due_s24[UNCHANGED_OTHER],
         restart: candidate_restart_s24[UNCHANGED_OTHER]
     };
-    forward_work_s24 = '{
+    unchanged_ways_s24[UNCHANGED_FORWARD] = '{
         work: '{
             body: candidate_body_s24[CANDIDATE_FORWARD],
             next_body: candidate_next_s24[CANDIDATE_FORWARD],
             outcome: candidate_outcome_s24[CANDIDATE_FORWARD]
         },
-        typed: candidate_typed_s24[UNCHANGED_WAYS],
-        due: candidate_due_s24[UNCHANGED_WAYS],
-        restart: candidate_restart_s24[UNCHANGED_WAYS]
+        typed: candidate_typed_s24[UNCHANGED_FORWARD],
+        due: candidate_due_s24[UNCHANGED_FORWARD],
+        restart: candidate_restart_s24[UNCHANGED_FORWARD]
     };
   end
 
@@ -366,12 +375,12 @@ module pmap_ctx_engine_comp
       .pipe_en         (pipe_en),
       .pick_select_next(unchanged_select_s24),
       .pick_ways       (unchanged_ways_s24),
-      .pick_value      (unchanged_found_s24)
+      .pick_value      (unchanged_work_s24)
   );
 
-  assign unchanged_work_s24 = engine_comp_pred_same_s24 ? unchanged_found_s24 : forward_work_s24;
-
-  // s24: rows the packet takes at s25, registered from the outcome of the packet ahead
+  // s24: rows the packet takes at s25, registered from the outcome of the packet ahead; the
+  // unchanged-row select of the packet behind takes its same-context bit from S23
+  logic        pred_same_s24;
   logic        ahead_applied;
   logic        ahead_restart;
   logic        found_applied_s24;
@@ -383,7 +392,7 @@ module pmap_ctx_engine_comp
     ahead_applied = (op_s25 == CTX_OP_INSERT) || applied;
     ahead_restart = (op_s25 == CTX_OP_INSERT) ||
         ((applied_typed.state == MACHINE_NONE) && (applied_typed.update_repeat == '0));
-    found_applied_s24 = !learned_s24 && engine_comp_pred_same_s24 && ahead_applied;
+    found_applied_s24 = !learned_s24 && pred_same_s24 && ahead_applied;
     found_unchanged_s24 = !learned_s24 && !found_applied_s24;
 
     found_select_s24 = '0;
@@ -400,13 +409,24 @@ module pmap_ctx_engine_comp
     // the packet behind sees zeros after an insert
     applied_select_s24 = {1'b0, effective_select_s24};
     unchanged_select_s24 = '0;
-    unchanged_select_s24[UNCHANGED_FOUND] = found_applied_s24;
-    unchanged_select_s24[UNCHANGED_OTHER] = !found_applied_s24;
+    if (!engine_comp_pred_same_s23) begin
+      unchanged_select_s24[UNCHANGED_FORWARD] = 1'b1;
+    end else if (found_applied_s24 && (op_s24 != CTX_OP_INSERT)) begin
+      unchanged_select_s24[UNCHANGED_FOUND] = 1'b1;
+    end else begin
+      unchanged_select_s24[UNCHANGED_OTHER] = 1'b1;
+    end
     if (op_s24 == CTX_OP_INSERT) begin
       applied_select_s24 = '0;
       applied_select_s24[CTX_COMP_ROWS] = 1'b1;
-      unchanged_select_s24 = '0;
-      unchanged_select_s24[UNCHANGED_OTHER] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pred_same_s24 <= 1'b0;
+    end else if (pipe_en) begin
+      pred_same_s24 <= engine_comp_pred_same_s23;
     end
   end
 
@@ -523,10 +543,38 @@ module pmap_ctx_engine_comp
     end
   end
 
+  // s25: first fit with and without the offset repeat, formed from registers alone so that
+  // the typed fields only select between them
+  function automatic logic [FORMAT_W-1:0] lowest_format(input logic [FORMATS-1:0] fits);
+    logic [FORMAT_W-1:0] lowest;
+    lowest = '0;
+    for (int unsigned format = FORMATS; format > 0; format--) begin
+      if (fits[format-1]) begin
+        lowest = FORMAT_W'(format - 1);
+      end
+    end
+    return lowest;
+  endfunction
+
+  logic [ FORMATS-1:0] offset_fit;
+  logic [FORMAT_W-1:0] first_fit_any;
+  logic [FORMAT_W-1:0] first_fit_offsets;
+
+  logic                growth_any;
+  logic                growth_offsets;
+  logic                carries_any;
+
+  assign offset_fit        = effective_s25.outcome.fit & packet_s25.carries_offsets;
+  assign first_fit_any     = lowest_format(effective_s25.outcome.fit);
+  assign first_fit_offsets = lowest_format(offset_fit);
+  assign growth_any        = packet_s25.growth_format[first_fit_any];
+  assign growth_offsets    = packet_s25.growth_format[first_fit_offsets];
+  assign carries_any       = packet_s25.carries_offsets[first_fit_any];
+
   // s25: the sequential steps on the chosen row, selects and small counters only
   ctx_comp_typed_t                step_typed;
   logic                           refresh_due;
-  logic            [ FORMATS-1:0] format_fit;
+  logic                           offsets_free;
   logic                           any_fit;
   logic            [FORMAT_W-1:0] first_fit;
   comp_type_e                     packet_type;
@@ -548,15 +596,9 @@ module pmap_ctx_engine_comp
     refresh_due = (effective_s25.outcome.count_zero && (packet_s25.refresh_packets != '0)) ||
         effective_s25.due;
 
-    format_fit = effective_s25.outcome.fit &
-        ((step_typed.offset_repeat == '0) ? '1 : packet_s25.carries_offsets);
-    any_fit = |format_fit;
-    first_fit = '0;
-    for (int unsigned format = FORMATS; format > 0; format--) begin
-      if (format_fit[format-1]) begin
-        first_fit = FORMAT_W'(format - 1);
-      end
-    end
+    offsets_free = step_typed.offset_repeat == '0;
+    any_fit = offsets_free ? |effective_s25.outcome.fit : |offset_fit;
+    first_fit = offsets_free ? first_fit_any : first_fit_offsets;
 
     if ((step_typed.state == MACHINE_NONE) || refresh_due) begin
       packet_type = COMP_TYPE_IR;
@@ -576,8 +618,8 @@ module pmap_ctx_engine_comp
         growth_ok       = !packet_s25.growth_ir_dyn;
       end
       COMP_TYPE_COMPRESSED: begin
-        carries_offsets = packet_s25.carries_offsets[first_fit];
-        growth_ok       = !packet_s25.growth_format[first_fit];
+        carries_offsets = offsets_free ? carries_any : 1'b1;
+        growth_ok       = offsets_free ? !growth_any : !growth_offsets;
       end
       COMP_TYPE_UNUSED: begin
         carries_offsets = 1'b0;
