@@ -171,13 +171,29 @@ join, the refresh count, the window fits of every format, and the dynamic and of
 The time test is formed twice, against the found refresh time and against the time of the packet
 ahead, and S25 picks the second when that packet was an IR.
 
-At S25 the row is S for a learned packet, A when the same-context packet ahead applied its update,
-else U, and S again when that row is the none state with no update to repeat. The sequential steps
-then run on selects and 5-bit counters only: a dynamic change reloads the update repeat and turns
-full into static-only, an offset change reloads the offset repeat, and the refresh test, the
-packet type, the first fitting format (fits of the row masked by the offset repeat), the growth
-bit of the chosen type and the update of the type's fields follow. A passed packet writes the row as
-it was found, a learned one its start state.
+The packet ahead has not chosen its row when this work starts, so the work is done on every state it
+can leave and the result is picked afterwards. There are six candidates: the next state of each of
+the three rows of the packet ahead, its found row A, its other found state (row U, its start state
+when it learned its entry, or zeros after an insert) and the forwarded state. The packet's own start
+state is a seventh, without fits. Row A is picked from the first three candidates, or the zeros
+after an insert, by the effective row of the packet ahead. Row U is picked from its found row A and
+its other found state by its found row, or is the forwarded candidate when the packet ahead is
+another context. Both that choice and the forwarded state itself are picked by the compressor's own
+copies of the engine's same-context bit and forwarding select, registered from S23. The typed fields
+of the found row A, the other found state and the forwarded state get their time and restart tests
+at S24 in the same way.
+
+At S25 the row is S for a learned packet, A when the same-context packet ahead applied its update or
+was an insert, else U, and S again when that row is the none state with no update to repeat. These
+found and effective rows are decided at the end of S24, from the applied bit and type fields that
+the packet ahead forms at S25 and from the restart test of row U, and are registered one-hot. The
+sequential steps then run on selects and 5-bit counters only: a dynamic change reloads the update
+repeat and turns full into static-only, an offset change reloads the offset repeat, and the refresh
+test, the packet type, the first fitting format, the growth bit of the chosen type and the update of
+the type's fields follow. The first fitting format and its growth bit are formed twice from the
+registered fits, once over all fits and once over the fits that carry the offsets, and the offset
+repeat then picks one. A passed packet writes the row as it was found, a learned one its start
+state.
 
 For IP-only and UDP the sequence number is the master one, ``SN = last SN + 1``. The start state
 holds last SN 0xFFFF, so the packet that starts a context gets SN 0 from the same rule.
@@ -298,8 +314,9 @@ arithmetic.
 Timing
 ------
 
-The loop stages are built for one add per stage. Each recurrence closes in one cycle, from a
-register at S26 back to a register at S25 or S26.
+The loop stages are built for one add per stage. Each decompressor recurrence closes in one cycle,
+from a register at S26 back to a register at S25 or S26. The compressor's close from its
+row-select registers at S25 back to the same registers.
 
 .. list-table::
    :header-rows: 1
@@ -313,11 +330,17 @@ register at S26 back to a register at S25 or S26.
      - Verdict at S26, row select of the candidates of the packet ahead, one decode (a 32-bit
        carry-select add and a select), changed-offset compare, S25 registers.
    * - Compressor outcome
-     - Applied bit and type fields at S26, row select, restart test, 5-bit repeat logic, 16-way
-       first-fit priority, growth select, S26 registers.
+     - Row selects at S25, pick of the typed fields, dynamic and offset reloads, 5-bit repeat
+       logic, choice of one of the two first fits and growth bits, growth select, restart test,
+       row selects of the packet behind. The two 16-way first-fit priorities run beside it from
+       the picked fits.
    * - Compressor data
-     - The same row select, the mux of the rows of the packet ahead, one 16-bit add per gap, fit
-       or join select, S25 registers.
+     - Candidate rows of the packet ahead at S25, one 16-bit add per gap, fit or join select, pick
+       by a row select, S25 registers.
+
+Every compressor row select is held in one register copy per 32 bits it picks
+(``pmap_ctx_engine_comp_pick``), so no select net drives a whole row. The copies carry the
+``keep`` attribute because synthesis would otherwise merge them back into one register.
 
 The CRC compares at S25 are an XOR tree of at most 80 field bits and the base term per CRC bit,
 then a 32-bit compare, in parallel for all twenty candidates. ``pmap_decompress_prepare`` runs at
