@@ -14,16 +14,18 @@ module pmap_ctx_engine_comp_pick #(
   localparam int unsigned COPIES = (WIDTH + LOADS - 1) / LOADS;
 
   // One register copy drives each slice of LOADS bits, so no select net fans out to the
-  // whole vector. The keep attribute stops synthesis from merging the copies again.
-  logic [COPIES-1:0][WAYS-1:0] select_copy;
+  // whole vector. The keep attribute stops synthesis from merging the copies again. The
+  // copies hold the complement, because a register elsewhere that holds the select itself
+  // would otherwise be merged into one of them and hand it all its own loads.
+  logic [COPIES-1:0][WAYS-1:0] select_copy_n;
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        select_copy[copy] <= '0;
+        select_copy_n[copy] <= '1;
       end else if (pipe_en) begin
-        select_copy[copy] <= pick_select_next;
+        select_copy_n[copy] <= ~pick_select_next;
       end
     end
   end
@@ -37,7 +39,7 @@ module pmap_ctx_engine_comp_pick #(
       pick_value[LOW+:SLICE_W] = '0;
       for (int unsigned way = 0; way < WAYS; way++) begin
         pick_value[LOW+:SLICE_W] = pick_value[LOW+:SLICE_W] |
-            ({SLICE_W{select_copy[copy][way]}} & pick_ways[way][LOW+:SLICE_W]);
+            ({SLICE_W{!select_copy_n[copy][way]}} & pick_ways[way][LOW+:SLICE_W]);
       end
     end
   end
