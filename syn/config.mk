@@ -7,18 +7,18 @@ PMAP_HOME := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
 # layout is the reduced build, full is the 16,384-context block
 PMAP_BUILD ?= layout
+PMAP_FILE_LIST ?= $(PMAP_HOME)/rtl/pmap_full.f
 ifeq ($(PMAP_BUILD),full)
-  PMAP_FILE_LIST ?= $(PMAP_HOME)/rtl/pmap_full.f
   export VERILOG_DEFINES = -DPMAP_ASAP7_MACROS
 else
-  PMAP_FILE_LIST ?= $(PMAP_HOME)/rtl/pmap_layout.f
   export VERILOG_DEFINES = -DPMAP_LAYOUT -DPMAP_ASAP7_MACROS
 endif
 
-# file lists hold one path per line relative to the repository root, plus +incdir+ lines
+# File lists hold one path per line relative to the repository root, plus +incdir+ lines.
+# The unit lists also name the bound checkers, which are left out of synthesis.
 PMAP_FILE_LIST_LINES := $(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(PMAP_FILE_LIST))
 PMAP_ROOTED = $(foreach path,$(1),$(if $(filter /%,$(path)),$(path),$(PMAP_HOME)/$(path)))
-export VERILOG_FILES = $(call PMAP_ROOTED,$(filter %.sv %.v,$(PMAP_FILE_LIST_LINES)))
+export VERILOG_FILES = $(call PMAP_ROOTED,$(filter-out %_checker.sv,$(filter %.sv %.v,$(PMAP_FILE_LIST_LINES))))
 export VERILOG_INCLUDE_DIRS = $(call PMAP_ROOTED,$(patsubst +incdir+%,%,$(filter +incdir+%,$(PMAP_FILE_LIST_LINES))))
 export SDC_FILE = $(PMAP_HOME)/syn/constraint.sdc
 
@@ -42,4 +42,4 @@ export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
-export NUM_CORES ?= 4
+export NUM_CORES ?= 3
