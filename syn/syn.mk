@@ -15,35 +15,46 @@ elab:
 
 SYNTH_BUILD := build/synth
 SYNTH_UNIT_BUILD := build/synth-unit
+PLACE_UNIT_BUILD := build/place-unit
 
-# The report is read from the netlist before placement at the slow corner.
-# Arguments: work area, report folder, design name, file list.
-define SYNTH_RUN
+# One flow run and its timing report, which lands in the work area as report.txt.
+# Arguments: work area, design name, file list, build, flow target, placed.
+define FLOW_REPORT
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
-	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=full NUM_CORES=3 \
-	  DESIGN_NAME=$(3) DESIGN_NICKNAME=$(3) PMAP_FILE_LIST=$(CURDIR)/$(4) synth
-	rm -rf $(2) $(2).log $(2).txt
-	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=full NUM_CORES=3 \
-	  DESIGN_NAME=$(3) DESIGN_NICKNAME=$(3) PMAP_FILE_LIST=$(CURDIR)/$(4) \
-	  PMAP_REPORT_DIR=$(CURDIR)/$(2) RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run > $(CURDIR)/$(2).log 2>&1
-	$(PYTHON) syn/synth_figures.py $(2) $(1)/results/asap7/$(3)/base/mem.json > $(2).txt
-	@cat $(2).txt
+	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=$(4) NUM_CORES=3 \
+	  DESIGN_NAME=$(2) DESIGN_NICKNAME=$(2) PMAP_FILE_LIST=$(CURDIR)/$(3) $(5)
+	rm -rf $(1)/report $(1)/report.log $(1)/report.txt
+	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=$(4) NUM_CORES=3 \
+	  DESIGN_NAME=$(2) DESIGN_NICKNAME=$(2) PMAP_FILE_LIST=$(CURDIR)/$(3) \
+	  PMAP_PLACED=$(6) PMAP_REPORT_DIR=$(CURDIR)/$(1)/report RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+	  run > $(1)/report.log 2>&1
+	$(PYTHON) syn/synth_figures.py $(1)/report $(1)/results/asap7/$(2)/base/mem.json > $(1)/report.txt
+	@cat $(1)/report.txt
 endef
 
 # full-size synthesis of the top
 .PHONY: synth
 synth:
-	$(call SYNTH_RUN,$(SYNTH_BUILD),$(SYNTH_BUILD)/report,pmap_top,rtl/pmap_full.f)
+	$(call FLOW_REPORT,$(SYNTH_BUILD),pmap_top,rtl/pmap_full.f,full,synth,0)
 
-# full-size synthesis of one unit from its own file list
+# one unit from its own file list
 UNIT_NAME = $(patsubst pmap_%,%,$(UNIT))
 UNIT_FILE_LIST = $(firstword $(wildcard rtl/unit_$(UNIT_NAME).f rtl/unit_$(firstword $(subst _, ,$(UNIT_NAME))).f))
 
-.PHONY: synth-unit
-synth-unit:
+.PHONY: unit-check
+unit-check:
 	@test -n "$(UNIT)" || (echo "UNIT is not set"; exit 1)
 	@test -n "$(UNIT_FILE_LIST)" || (echo "no file list for $(UNIT)"; exit 1)
-	$(call SYNTH_RUN,$(SYNTH_UNIT_BUILD)/$(UNIT),$(SYNTH_UNIT_BUILD)/$(UNIT)/report,$(UNIT),$(UNIT_FILE_LIST))
+
+# full-size synthesis of one unit
+.PHONY: synth-unit
+synth-unit: unit-check
+	$(call FLOW_REPORT,$(SYNTH_UNIT_BUILD)/$(UNIT),$(UNIT),$(UNIT_FILE_LIST),full,synth,0)
+
+# layout-size placement of one unit with repair_design, without routing
+.PHONY: place-unit
+place-unit: unit-check
+	$(call FLOW_REPORT,$(PLACE_UNIT_BUILD)/$(UNIT),$(UNIT),$(UNIT_FILE_LIST),layout,place,1)
 
 # layout build through routing and the final report
 .PHONY: pnr

@@ -1,10 +1,16 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
 
-# The reset net reaches every asynchronous clear and is not buffered before
-# placement, so its recovery and removal checks and the data paths through it
-# are left out. Only data pins are timed here. The driving cell is disabled
-# rather than the net given a false path, which takes minutes on the full top.
+set placed [expr { [info exists ::env(PMAP_PLACED)] && $::env(PMAP_PLACED) }]
+if { $placed } {
+  load_design 3_place.odb 3_place.sdc
+  estimate_parasitics -placement
+} else {
+  load_design 1_synth.odb 1_synth.sdc
+}
+
+# Only data pins are timed. Before placement the reset net is not buffered, so
+# the data paths through it are cut at its driving cell as well, which is far
+# faster than a false path through the net on the full top.
 set sta_recovery_removal_checks_enabled 0
 set reset_fanout 0
 set reset_nets [dict create]
@@ -21,7 +27,9 @@ foreach net [dict values $reset_nets] {
     if { [string match TIE* [get_property $cell ref_name]] } {
       continue
     }
-    set_disable_timing $cell
+    if { !$placed } {
+      set_disable_timing $cell
+    }
   }
   set fanout [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
   set reset_fanout [expr { max($reset_fanout, $fanout) }]
