@@ -88,6 +88,17 @@ Built tests
        padded 64-byte and long frames all leave in compressed formats. Over its two versions each
        kind sends IR and IR-DYN with CRC-8 and CRC-32 and compressed formats with CRC-3, 7 and 8.
        Random backpressure on both egress ports, on two seeds.
+   * - ``top_ctx_decomp_errors``
+     - After the voice flows have been looped back, the decompressing carrier on port 1 receives
+       plain IPv4 and IPv6 UDP frames, which a parser entry for a first byte below 0x80 sends on
+       to the IP walk. They leave unchanged with ``REASON_PASS_PROFILE``. Frames edited from the
+       egress of port 0 follow, one at a time: packet type 3, a format index whose entry is
+       invalid or of another type, and a format without a length field on a frame longer than the
+       header window (``REASON_DROP_FORMAT``), an IR and an IR-DYN with a corrupted CRC and a
+       compressed packet whose CRC no candidate passes (``REASON_DROP_CRC``), and an IR-DYN and a
+       compressed packet of an unknown CID (``REASON_DROP_NO_CTX``). Each frame must raise the
+       counter of its reason by one. A held-back packet of the context that failed its CRC is then
+       rebuilt byte for byte, and every pass and drop counter of port 1 equals the count sent.
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value and the hash
        CRC equals zlib's ``crc32`` on strings from Python. RTP, UDP and IP-only flows built with

@@ -477,6 +477,7 @@
   `include "tb_top_throughput.svh"
   `include "tb_top_context.svh"
   `include "tb_top_kinds.svh"
+  `include "tb_top_decomp_errors.svh"
 
   // test selection
   initial begin : main
@@ -564,7 +565,7 @@
       "top_lending_rate", "top_window_gaps", "top_commit_write_lock", "top_reset_each_port",
       "top_long_stall", "top_ctx_loopback", "top_ctx_both_ports", "top_ctx_sn_wrap",
       "top_ctx_no_room", "top_ctx_refresh_count", "top_ctx_loss_bursts", "top_ctx_repair_last",
-      "top_ctx_kinds":
+      "top_ctx_kinds", "top_ctx_decomp_errors":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -600,6 +601,7 @@
   `PMAP_TOP_TEST("top_ctx_loss_bursts", test_ctx_loss_bursts)
   `PMAP_TOP_TEST("top_ctx_repair_last", test_ctx_repair_last)
   `PMAP_TOP_TEST("top_ctx_kinds", test_ctx_kinds)
+  `PMAP_TOP_TEST("top_ctx_decomp_errors", test_ctx_decomp_errors)
 
 `undef PMAP_TOP_TEST
 

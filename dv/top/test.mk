@@ -38,7 +38,8 @@ TOP_TB_RUNS := \
   top_ctx_loss_bursts:2 \
   top_ctx_repair_last:1 \
   top_ctx_kinds:1 \
-  top_ctx_kinds:2
+  top_ctx_kinds:2 \
+  top_ctx_decomp_errors:1
 
 # the context tests take the table programmes of the unit tests
 TOP_TB_INCLUDES += dv/common/pmap_programs.svh
