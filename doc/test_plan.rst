@@ -93,8 +93,9 @@ Built tests
        plain IPv4 and IPv6 UDP frames, which a parser entry for a first byte below 0x80 sends on
        to the IP walk. They leave unchanged with ``REASON_PASS_PROFILE``. Frames edited from the
        egress of port 0 follow, one at a time: packet type 3, a format index whose entry is
-       invalid or of another type, and a format without a length field on a frame longer than the
-       header window (``REASON_DROP_FORMAT``), an IR and an IR-DYN with a corrupted CRC and a
+       invalid or of another type, a format without a length field on a frame longer than the
+       header window, an IR-DYN cut inside its header, and an IR of kind 3 or with a wrong ``SN``
+       copy (``REASON_DROP_FORMAT``), an IR and an IR-DYN with a corrupted CRC and a
        compressed packet whose CRC no candidate passes (``REASON_DROP_CRC``), and an IR-DYN and a
        compressed packet of an unknown CID (``REASON_DROP_NO_CTX``). Each frame must raise the
        counter of its reason by one. A held-back packet of the context that failed its CRC is then

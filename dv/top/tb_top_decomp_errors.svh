@@ -6,6 +6,9 @@
   // a long frame under a format without a length field
   localparam int unsigned UNKNOWN_LENGTH_BYTES = WINDOW_BYTES + 64;
 
+  // a runt that ends before the fixed part of an IR-DYN does
+  localparam int unsigned IR_DYN_CUT_BYTES = 20;
+
   int errors_tally[16];
 
   task automatic program_decomp_errors(int unsigned broken_format);
@@ -224,6 +227,15 @@
     data = no_length.out;
     while (data.size() < UNKNOWN_LENGTH_BYTES) data.push_back(8'(rng.next()));
     errors_expect("no length field past the header window", no_length, data, REASON_DROP_FORMAT);
+    data = ir_dyn.out;
+    while (data.size() > IR_DYN_CUT_BYTES) void'(data.pop_back());
+    errors_expect("IR-DYN cut inside its header", ir_dyn, data, REASON_DROP_FORMAT);
+    data = ir.out;
+    data[3] = data[3] | 8'hC0;
+    errors_expect("IR of kind 3", ir, data, REASON_DROP_FORMAT);
+    data = ir.out;
+    data[5] = data[5] ^ 8'h01;
+    errors_expect("IR whose SN copy differs from the RTP sequence", ir, data, REASON_DROP_FORMAT);
 
     // IR CRC, then keys that miss
     data = ir.out;
