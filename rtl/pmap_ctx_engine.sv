@@ -178,7 +178,7 @@ module pmap_ctx_engine
   ctx_word_t memory_data_s23;
   logic      memory_write_s25;
   ctx_word_t final_word_s25;
-  ctx_word_t stash_state      [STASH_DEPTH];
+  ctx_word_t [STASH_DEPTH-1:0] stash_state;
   ctx_word_t stash_read_s22;
   ctx_word_t stash_read_s23;
   logic      stash_s22;

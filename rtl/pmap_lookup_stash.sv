@@ -30,7 +30,7 @@ module pmap_lookup_stash
 
   // entries, valid bits reset and words unreset
   logic          [STASH_DEPTH-1:0] entry_valid;
-  lookup_word_t                    entry_word  [STASH_DEPTH];
+  lookup_word_t [STASH_DEPTH-1:0] entry_word;
   /* verilator lint_off UNUSEDSIGNAL */
   lookup_write_t                   write;
   /* verilator lint_on UNUSEDSIGNAL */
