@@ -191,7 +191,7 @@ module pmap_ctx_engine_comp
       .rst_n           (rst_n),
       .pipe_en         (pipe_en),
       .pick_select_next(other_select_s24),
-      .pick_ways       (other_ways_s25),
+      .pick_ways       ($bits(other_ways_s25)'(other_ways_s25)),
       .pick_value      (other_state_s24)
   );
 
@@ -221,7 +221,7 @@ module pmap_ctx_engine_comp
       .rst_n           (rst_n),
       .pipe_en         (pipe_en),
       .pick_select_next(engine_comp_forward_s23),
-      .pick_ways       (forward_ways_s24),
+      .pick_ways       ($bits(forward_ways_s24)'(forward_ways_s24)),
       .pick_value      (forward_state_s24)
   );
 
@@ -327,7 +327,7 @@ module pmap_ctx_engine_comp
       .rst_n           (rst_n),
       .pipe_en         (pipe_en),
       .pick_select_next(applied_select_s24),
-      .pick_ways       (applied_ways_s24),
+      .pick_ways       ($bits(applied_ways_s24)'(applied_ways_s24)),
       .pick_value      (applied_work_s24)
   );
 
@@ -374,7 +374,7 @@ module pmap_ctx_engine_comp
       .rst_n           (rst_n),
       .pipe_en         (pipe_en),
       .pick_select_next(unchanged_select_s24),
-      .pick_ways       (unchanged_ways_s24),
+      .pick_ways       ($bits(unchanged_ways_s24)'(unchanged_ways_s24)),
       .pick_value      (unchanged_work_s24)
   );
 
@@ -483,7 +483,7 @@ module pmap_ctx_engine_comp
       .rst_n           (rst_n),
       .pipe_en         (pipe_en),
       .pick_select_next(found_select_s24),
-      .pick_ways       (typed_ways_s25),
+      .pick_ways       ($bits(typed_ways_s25)'(typed_ways_s25)),
       .pick_value      (found_typed_s25)
   );
 
@@ -495,7 +495,7 @@ module pmap_ctx_engine_comp
       .rst_n           (rst_n),
       .pipe_en         (pipe_en),
       .pick_select_next(effective_select_s24),
-      .pick_ways       (typed_ways_s25),
+      .pick_ways       ($bits(typed_ways_s25)'(typed_ways_s25)),
       .pick_value      (effective_typed_s25)
   );
 
@@ -507,7 +507,7 @@ module pmap_ctx_engine_comp
       .rst_n           (rst_n),
       .pipe_en         (pipe_en),
       .pick_select_next(effective_select_s24),
-      .pick_ways       (effective_ways_s25),
+      .pick_ways       ($bits(effective_ways_s25)'(effective_ways_s25)),
       .pick_value      (effective_s25)
   );
 
@@ -519,7 +519,7 @@ module pmap_ctx_engine_comp
       .rst_n           (rst_n),
       .pipe_en         (pipe_en),
       .pick_select_next(found_select_s24),
-      .pick_ways       (row_body_s25),
+      .pick_ways       ($bits(row_body_s25)'(row_body_s25)),
       .pick_value      (found_body_s25)
   );
 
@@ -531,7 +531,7 @@ module pmap_ctx_engine_comp
       .rst_n           (rst_n),
       .pipe_en         (pipe_en),
       .pick_select_next(effective_select_s24),
-      .pick_ways       (next_body_s25),
+      .pick_ways       ($bits(next_body_s25)'(next_body_s25)),
       .pick_value      (effective_next_s25)
   );
 

@@ -7,7 +7,7 @@ module pmap_ctx_engine_comp_pick #(
     input  logic                        rst_n,
     input  logic                        pipe_en,
     input  logic [ WAYS-1:0]            pick_select_next,
-    input  logic [ WAYS-1:0][WIDTH-1:0] pick_ways,
+    input  logic [WAYS*WIDTH-1:0]       pick_ways,
     output logic [WIDTH-1:0]            pick_value
 );
 
@@ -39,7 +39,7 @@ module pmap_ctx_engine_comp_pick #(
       pick_value[LOW+:SLICE_W] = '0;
       for (int unsigned way = 0; way < WAYS; way++) begin
         pick_value[LOW+:SLICE_W] = pick_value[LOW+:SLICE_W] |
-            ({SLICE_W{!select_copy_n[copy][way]}} & pick_ways[way][LOW+:SLICE_W]);
+            ({SLICE_W{!select_copy_n[copy][way]}} & pick_ways[way*WIDTH+LOW+:SLICE_W]);
       end
     end
   end

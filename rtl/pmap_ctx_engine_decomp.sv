@@ -169,7 +169,7 @@ module pmap_ctx_engine_decomp
   always_comb begin
     select_next = KEEP_SELECT;
     if (engine_decomp_pred_same_s24) begin
-      select_next.row    = CTX_DECOMP_ROWS'(1) << verdict_row(verdict_s25);
+      select_next.row    = CTX_DECOMP_ROWS'(1'b1) << verdict_row(verdict_s25);
       select_next.failed = verdict_s25 == VERDICT_FAIL;
     end
   end
@@ -346,7 +346,7 @@ module pmap_ctx_engine_decomp
       keep_decoded_options[choice] = '0;
     end
     for (int unsigned ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin
-      pass_decoded_options[ahead][PASS_DECODED_W-1:0] = exit_decoded[ahead][PASS_ROWS-1:0];
+      pass_decoded_options[ahead][PASS_DECODED_W-1:0] = PASS_DECODED_W'(exit_decoded[ahead][PASS_ROWS-1:0]);
       keep_decoded_options[ahead][KEEP_DECODED_W-1:0] = exit_decoded[ahead][CTX_ROW_KEEP];
     end
     pass_decoded_options[PICK_BASE][PASS_DECODED_W-1:0] = {PASS_ROWS{base_decoded_s24}};
@@ -360,7 +360,7 @@ module pmap_ctx_engine_decomp
       keep_row_options[choice]  = '0;
     end
     for (int unsigned ahead = 0; ahead < CTX_DECOMP_ROWS; ahead++) begin
-      pass_rows_options[ahead][PASS_ROWS_W-1:0] = exit_row[ahead][PASS_ROWS-1:0];
+      pass_rows_options[ahead][PASS_ROWS_W-1:0] = PASS_ROWS_W'(exit_row[ahead][PASS_ROWS-1:0]);
       keep_row_options[ahead][KEEP_ROW_W-1:0]   = exit_row[ahead][CTX_ROW_KEEP];
     end
     pass_rows_options[PICK_BASE][PASS_ROWS_W-1:0] = {PASS_ROWS{base_row_s24}};
@@ -406,14 +406,14 @@ module pmap_ctx_engine_decomp
     end
   end
 
-  assign decoded_s24 = {
+  assign decoded_s24 = decoded_set_t'({
     decoded_t'(keep_decoded_picked[KEEP_DECODED_W-1:0]),
     pass_decoded_t'(pass_decoded_picked[PASS_DECODED_W-1:0])
-  };
-  assign row_s24 = {
+  });
+  assign row_s24 = row_set_t'({
     ctx_decomp_row_t'(keep_row_picked[KEEP_ROW_W-1:0]),
     pass_rows_t'(pass_rows_picked[PASS_ROWS_W-1:0])
-  };
+  });
 
   always_comb begin
     if (pick_s24[PICK_CONTROL].keep[PICK_BASE]) begin
