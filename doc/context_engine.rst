@@ -340,7 +340,15 @@ row-select registers at S25 back to the same registers.
 
 Every compressor row select is held in one register copy per 32 bits it picks
 (``pmap_ctx_engine_comp_pick``), so no select net drives a whole row. The copies carry the
-``keep`` attribute because synthesis would otherwise merge them back into one register.
+``keep`` attribute because synthesis would otherwise merge them back into one register. They hold
+the complement of the select, so that a register elsewhere holding the select itself cannot be
+merged into a copy and hand it its own loads.
+
+An unplaced synthesis of the reduced build of ``pmap_ctx_engine``, timed at the slow corner on data
+pins only, puts the longest compressor-loop path at 1.61 ns. It runs from the registered packet
+record at S24 through one candidate's row work and the applied-row pick to the S25 registers. The
+path from the row selects through the outcome to the final state takes 1.36 ns. No placed run of
+the engine has been made.
 
 The CRC compares at S25 are an XOR tree of at most 80 field bits and the base term per CRC bit,
 then a 32-bit compare, in parallel for all twenty candidates. ``pmap_decompress_prepare`` runs at
