@@ -41,8 +41,8 @@ Stages
        decided before the loop.
    * - S24
      - Forwarding select. The context term of the CRC, twenty-seven decodes, the choice of the
-       row the operation ahead takes and the decompressor's failure limit, or three compressor
-       rows with their window tests and updates.
+       row the operation ahead takes and the decompressor's failure limit, or the window tests
+       and updates of every compressor row the operation ahead can leave, and the row selects.
    * - S25
      - Selection by the registered outcome of the operation ahead, the decompressor's twenty CRC
        compares and verdict, the compressor's packet type, format and growth decision. State write,
