@@ -224,9 +224,10 @@ What runs where
      - Verilator, eqy
      - The deliberate one-line faults of ``dv/mutants/mutants.tsv``, each run against its unit test
        on a copy of the tree. A unit's rows join when its own tests first pass. In CI.
-   * - coverage
+   * - ``make coverage``
      - Verilator
-     - Joins CI once every unit runs at the top level.
+     - Line and branch coverage of the RTL over every unit and top-level run, and the test plan's
+       cover points, against 90% per unit, with exclusions in ``dv/coverage``. In CI.
    * - ``make synth``
      - Yosys, OpenROAD
      - Full-size synthesis and timing on ASAP7. Outside CI.
