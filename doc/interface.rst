@@ -294,8 +294,13 @@ The metadata word (``meta_t``, ``tuser[104:73]``):
      - ``REASON_DROP_CRC``
      - ``CNT_DROP_CRC``
      - CRC failed after every repair candidate.
+   * - 12
+     - ``REASON_PASS_EXTENSION``
+     - ``CNT_PASS_EXTENSION``
+     - An extension header follows the IPv6 header of a packet on an IPv6 profile
+       (`Outcome checks`_).
 
-Codes 12 to 15 are never used. A pass also counts in ``CNT_TX_PASS`` and every packet sent in
+Codes 13 to 15 are never used. A pass also counts in ``CNT_TX_PASS`` and every packet sent in
 ``CNT_TX_PACKETS`` (`Counters`_).
 
 Admission and shaping
@@ -725,20 +730,27 @@ that holds decides.
        not a valid IR or IR-DYN format.
      - Pass, ``REASON_PASS_PROFILE``
    * - 2
+     - The profile is IPv6, the parser found an IPv6 layer, and the next header field of that
+       IPv6 header is an extension header (0, 43, 44, 50, 51, 60, 135, 139, 140, 253 or 254).
+     - Pass, ``REASON_PASS_EXTENSION``
+   * - 3
      - The packet does not fit the profile (`Profile fit`_).
      - Pass, ``REASON_PASS_PROFILE``
-   * - 3
+   * - 4
      - The maximum length check of the profile fails.
      - Drop, ``REASON_DROP_LENGTH``
-   * - 4
+   * - 5
      - Lookup and learning find no room for a new context.
      - Pass, ``REASON_PASS_NO_ROOM``
-   * - 5
+   * - 6
      - The chosen compressed header makes the frame need more beats than reserved.
      - Pass, ``REASON_PASS_GROWTH``
    * -
      - None of the above.
      - Compressed, ``REASON_NONE``
+
+IPv6 extension headers and chains of them are not supported. A packet that passes at order 1, 2
+or 3 learns and touches no context.
 
 .. _Profile fit:
 
@@ -2222,7 +2234,10 @@ All counters are 32 bits and wrap.
    * - 20
      - ``CNT_LEARN``
      - Contexts learned by packets of the port.
-   * - 21 to 31
+   * - 21
+     - ``CNT_PASS_EXTENSION``
+     - Passes, ``REASON_PASS_EXTENSION``.
+   * - 22 to 31
      - 
      - Reserved, read zero.
 
@@ -2248,7 +2263,7 @@ All counters are 32 bits and wrap.
 
 Packets are counted at S48, once each. Once the pipeline has drained, ``CNT_RX_PACKETS`` equals
 ``CNT_TX_PACKETS`` plus the seven drop counters, ``CNT_TX_PACKETS`` equals the sum of the three
-``CNT_TX_*`` mode counters, and ``CNT_TX_PASS`` equals the sum of the four pass counters.
+``CNT_TX_*`` mode counters, and ``CNT_TX_PASS`` equals the sum of the five pass counters.
 
 Reset
 -----

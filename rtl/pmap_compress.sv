@@ -45,32 +45,36 @@ module pmap_compress
   );
 
   // profile fit, S13 to S15
+  logic fit_prepare_extension_s15;
+
   pmap_compress_fit u_fit (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .pipe_en                (pipe_en),
-      .ctrl_profile_table     (ctrl_profile_table),
-      .ctrl_format_table      (ctrl_format_table),
-      .parser_class_phv_s12   (parser_class_phv_s12),
-      .class_lookup_ctrl_s15  (class_lookup_ctrl_s15),
-      .compress_lookup_fit_s15(compress_lookup_fit_s15)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .pipe_en                  (pipe_en),
+      .ctrl_profile_table       (ctrl_profile_table),
+      .ctrl_format_table        (ctrl_format_table),
+      .parser_class_phv_s12     (parser_class_phv_s12),
+      .class_lookup_ctrl_s15    (class_lookup_ctrl_s15),
+      .compress_lookup_fit_s15  (compress_lookup_fit_s15),
+      .fit_prepare_extension_s15(fit_prepare_extension_s15)
   );
 
   // preparation, S16 to S23
   comp_side_t prepare_pack_side_s23;
 
   pmap_compress_prepare u_prepare (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .pipe_en                 (pipe_en),
-      .ctrl_profile_table      (ctrl_profile_table),
-      .ctrl_format_table       (ctrl_format_table),
-      .reciprocal_prepare_table(reciprocal_prepare_table),
-      .class_lookup_ctrl_s15   (class_lookup_ctrl_s15),
-      .class_lookup_phv_s15    (class_lookup_phv_s15),
-      .fit_prepare_fit_s15     (compress_lookup_fit_s15),
-      .compress_ctx_prep_s23   (compress_ctx_prep_s23),
-      .prepare_pack_side_s23   (prepare_pack_side_s23)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .pipe_en                  (pipe_en),
+      .ctrl_profile_table       (ctrl_profile_table),
+      .ctrl_format_table        (ctrl_format_table),
+      .reciprocal_prepare_table (reciprocal_prepare_table),
+      .class_lookup_ctrl_s15    (class_lookup_ctrl_s15),
+      .class_lookup_phv_s15     (class_lookup_phv_s15),
+      .fit_prepare_fit_s15      (compress_lookup_fit_s15),
+      .fit_prepare_extension_s15(fit_prepare_extension_s15),
+      .compress_ctx_prep_s23    (compress_ctx_prep_s23),
+      .prepare_pack_side_s23    (prepare_pack_side_s23)
   );
 
   // the packing's own copy of the preparation waits out the loop, S24 and S25

@@ -86,6 +86,10 @@ module pmap_compress_checker
   assert property (side_valid_s25 |-> packet_s25 && side_s25.fit)
   else $error("pmap_compress: preparation record without its packet");
 
+  extension_never_fits :
+  assert property (ctrl_s25.valid |-> !(side_s25.extension && side_s25.fit))
+  else $error("pmap_compress: tag %0d fits its profile with an extension header", ctrl_s25.tag);
+
   result_for_context :
   assert property (result_s25.valid == loop_packet_s25)
   else

@@ -12,7 +12,8 @@ module pmap_compress_fit
     input  phv_t                             parser_class_phv_s12,
     input  pkt_ctrl_t                        class_lookup_ctrl_s15,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                             compress_lookup_fit_s15
+    output logic                             compress_lookup_fit_s15,
+    output logic                             fit_prepare_extension_s15
 );
 
   localparam int unsigned BANKS = 2;
@@ -35,6 +36,7 @@ module pmap_compress_fit
   typedef struct packed {
     logic ipv4_shape;
     logic ipv6;
+    logic extension;
     logic udp;
     logic rtp;
   } layer_facts_t;
@@ -127,6 +129,7 @@ module pmap_compress_fit
     facts.ipv4_shape = phv.ip_valid && !phv.ip.version6 && (phv.ip.ihl == IPV4_IHL) &&
         !phv.ip.flags[IPV4_RESERVED_BIT] && !phv.ip.flags[IPV4_MF_BIT] && (phv.ip.fragment == '0);
     facts.ipv6 = phv.ip_valid && phv.ip.version6;
+    facts.extension = facts.ipv6 && ipv6_extension(phv.ip.protocol);
     facts.udp = phv.udp_valid && (phv.udp_offset == ip_end) && (phv.udp.length == ip_payload);
     facts.rtp = phv.rtp_valid && (phv.rtp_offset == phv.udp_offset + hdr_offset_t'(UDP_BYTES)) &&
         (phv.rtp.version == RTP_VERSION) && !phv.rtp.extension && (phv.rtp.csrc_count == '0);
@@ -161,26 +164,40 @@ module pmap_compress_fit
   logic            checksum_good;
   fit_set_t        fit_set;
   fit_set_t        fit_set_s15;
+  fit_set_t        extension_set;
+  fit_set_t        extension_set_s15;
 
   always_comb begin
     folded = 17'(sum_s14[15:0]) + 17'(sum_s14[CHECKSUM_SUM_W-1:16]);
     checksum_good = folded == {1'b0, CHECKSUM_GOOD};
+    extension_set = '0;
     for (int unsigned ipv6 = 0; ipv6 < 2; ipv6++) begin
       logic ip_good;
-      ip_good = (ipv6 != 0) ? facts_s14.ipv6 : (facts_s14.ipv4_shape && checksum_good);
+      ip_good = (ipv6 != 0) ? (facts_s14.ipv6 && !facts_s14.extension) :
+          (facts_s14.ipv4_shape && checksum_good);
       fit_set[fit_index(COMP_KIND_IP, ipv6!=0)] = ip_good;
       fit_set[fit_index(COMP_KIND_UDP, ipv6!=0)] = ip_good && facts_s14.udp;
       fit_set[fit_index(COMP_KIND_RTP, ipv6!=0)] = ip_good && facts_s14.udp && facts_s14.rtp;
     end
+
+    // an extension header passes an IPv6 profile ahead of the fit
+    extension_set[fit_index(COMP_KIND_IP, 1'b1)]  = facts_s14.extension;
+    extension_set[fit_index(COMP_KIND_UDP, 1'b1)] = facts_s14.extension;
+    extension_set[fit_index(COMP_KIND_RTP, 1'b1)] = facts_s14.extension;
   end
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      fit_set_s15 <= fit_set;
+      fit_set_s15       <= fit_set;
+      extension_set_s15 <= extension_set;
     end
   end
 
-  assign compress_lookup_fit_s15 =
-      |(fit_set_s15 & profile_select_q[class_lookup_ctrl_s15.bank][class_lookup_ctrl_s15.profile]);
+  fit_set_t profile_select_s15;
+
+  assign profile_select_s15 =
+      profile_select_q[class_lookup_ctrl_s15.bank][class_lookup_ctrl_s15.profile];
+  assign compress_lookup_fit_s15 = |(fit_set_s15 & profile_select_s15);
+  assign fit_prepare_extension_s15 = |(extension_set_s15 & profile_select_s15);
 
 endmodule

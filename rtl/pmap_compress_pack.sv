@@ -474,7 +474,7 @@ module pmap_compress_pack
 
     if (slot_s29.profile_pass) begin
       ctrl_out.mode = MODE_PASS;
-      ctrl_out.reason = REASON_PASS_PROFILE;
+      ctrl_out.reason = slot_s29.side.extension ? REASON_PASS_EXTENSION : REASON_PASS_PROFILE;
       ctrl_out.drop = 1'b0;
       ctrl_out.format = '0;
       ctrl_out.ctx_valid = 1'b0;

@@ -173,6 +173,7 @@ package pmap_compress_pkg;
   // what the packing needs besides the loop result, the control and the header vector
   typedef struct packed {
     logic                fit;
+    logic                extension;
     tag_t                tag;
     ctx_comp_prep_t      prep;
     logic [STRIDE_W-1:0] stride;
@@ -262,6 +263,14 @@ package pmap_compress_pkg;
 
   function automatic int unsigned fit_index(input comp_kind_e kind, input logic ipv6);
     return 2 * unsigned'(kind) + 32'(ipv6);
+  endfunction
+
+  // next header values that start an IPv6 extension header
+  function automatic logic ipv6_extension(input logic [7:0] next_header);
+    case (next_header)
+      8'd0, 8'd43, 8'd44, 8'd50, 8'd51, 8'd60, 8'd135, 8'd139, 8'd140, 8'd253, 8'd254: return 1'b1;
+      default: return 1'b0;
+    endcase
   endfunction
 
   function automatic logic [31:0] low_mask(input logic [K_TS_W-1:0] width);

@@ -15,6 +15,7 @@ module pmap_compress_prepare
     input  phv_t                                 class_lookup_phv_s15,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                 fit_prepare_fit_s15,
+    input  logic                                 fit_prepare_extension_s15,
     output ctx_comp_prep_t                       compress_ctx_prep_s23,
     output comp_side_t                           prepare_pack_side_s23
 );
@@ -71,6 +72,7 @@ module pmap_compress_prepare
 
     slot = '0;
     slot.side.fit = fit_prepare_fit_s15;
+    slot.side.extension = fit_prepare_extension_s15;
     slot.side.tag = ctrl.tag;
     slot.side.prep.valid = packet && fit_prepare_fit_s15;
     slot.side.prep.kind = profile.kind;

@@ -74,6 +74,8 @@ module pmap_ctrl_counters
         (packet_event.reason == REASON_PASS_PROFILE);
     port_event[packet_event.port][CNT_PASS_CONFIG] = packet_left &&
         (packet_event.reason == REASON_PASS_CONFIG);
+    port_event[packet_event.port][CNT_PASS_EXTENSION] = packet_left &&
+        (packet_event.reason == REASON_PASS_EXTENSION);
 
     // dropped packets by reason
     port_event[packet_event.port][CNT_DROP_PARSE] = packet_dropped &&

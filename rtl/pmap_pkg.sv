@@ -131,7 +131,8 @@ package pmap_pkg;
     REASON_DROP_NO_CTX   = 4'd8,
     REASON_DROP_CTX_STATE = 4'd9,
     REASON_DROP_FORMAT   = 4'd10,
-    REASON_DROP_CRC      = 4'd11
+    REASON_DROP_CRC      = 4'd11,
+    REASON_PASS_EXTENSION = 4'd12
   } reason_e;
 
   typedef enum logic [2:0] {
@@ -484,7 +485,8 @@ package pmap_pkg;
     CNT_REPAIR_WRAP     = 5'd17,
     CNT_REPAIR_PREV     = 5'd18,
     CNT_REPAIR_STRIDE   = 5'd19,
-    CNT_LEARN           = 5'd20
+    CNT_LEARN           = 5'd20,
+    CNT_PASS_EXTENSION  = 5'd21
   } port_counter_e;
 
   // global counter index

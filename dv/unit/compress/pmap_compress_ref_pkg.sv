@@ -192,6 +192,17 @@ package pmap_compress_ref_pkg;
     return ~sum[15:0];
   endfunction
 
+  // IPv6 next header values that start an extension header
+  function automatic bit extension_header(logic [7:0] next_header);
+    return next_header inside {8'd0, 8'd43, 8'd44, 8'd50, 8'd51, 8'd60, 8'd135, 8'd139, 8'd140,
+                               8'd253, 8'd254};
+  endfunction
+
+  // an IPv6 profile whose packet's IPv6 header is followed by an extension header
+  function automatic bit packet_extension(ref_profile_t profile, phv_t phv);
+    return profile.ipv6 && phv.ip_valid && phv.ip.version6 && extension_header(phv.ip.protocol);
+  endfunction
+
   // profile fit, with the layers required back to back from the IP header
   function automatic bit packet_fits(ref_profile_t profile, phv_t phv);
     int ip_length;

@@ -106,6 +106,7 @@ module pmap_compress_tb;
     result_t   result;
     bit        compress15;
     bit        fit;
+    bit        extension;
     prep_t     prep;
     bit        compressed_valid_mask[FORMATS];
     bit        encode;
@@ -130,6 +131,7 @@ module pmap_compress_tb;
   localparam int OUTCOME_PROFILE = 1;
   localparam int OUTCOME_GROWTH = 2;
   localparam int OUTCOME_ENCODED = 3;
+  localparam int OUTCOME_EXTENSION = 4;
 
   slot_c        pipe           [LAST_STAGE+1];
 
@@ -167,6 +169,7 @@ module pmap_compress_tb;
   int     count_type            [3];
   int     count_kind            [3] [2];
   int     count_profile_pass;
+  int     count_extension_pass;
   int     count_growth_pass;
   int     count_padded;
   int     count_inferable;
@@ -429,7 +432,7 @@ module pmap_compress_tb;
     phv.udp.length = 16'(payload);
 
     // at most one fault
-    fault = chance(18) ? rand_range(0, 13) : -1;
+    fault = chance(20) ? rand_range(0, 14) : -1;
     case (fault)
       0: phv.ip.ihl = 4'd6;
       1: phv.ip.flags[0] = 1'b1;
@@ -445,6 +448,10 @@ module pmap_compress_tb;
       11: phv.udp_offset = phv.udp_offset + 8'd2;
       12: phv.ip_valid = 1'b0;
       13: phv.rtp_offset = phv.rtp_offset + 8'd1;
+      14: begin
+        logic [7:0] next_headers[11] = '{0, 43, 44, 50, 51, 60, 135, 139, 140, 253, 254};
+        phv.ip.protocol = next_headers[rand_range(0, 10)];
+      end
       default: ;
     endcase
     if (!ipv6) begin
@@ -611,7 +618,7 @@ module pmap_compress_tb;
     if (!slot.fit) begin
       if (chance(50)) begin
         slot.ctrl25.mode   = MODE_PASS;
-        slot.ctrl25.reason = REASON_PASS_PROFILE;
+        slot.ctrl25.reason = slot.extension ? REASON_PASS_EXTENSION : REASON_PASS_PROFILE;
       end
       return;
     end
@@ -679,18 +686,20 @@ module pmap_compress_tb;
     packet25 = slot.ctrl25.valid && (slot.ctrl25.maint_op == MAINT_NONE) && !slot.ctrl25.drop &&
         (slot.ctrl25.mode == MODE_COMPRESS);
     if (!packet25) begin
-      if (slot.compress15 && !slot.fit) slot.outcome = OUTCOME_PROFILE;
+      if (slot.compress15 && !slot.fit) begin
+        slot.outcome = slot.extension ? OUTCOME_EXTENSION : OUTCOME_PROFILE;
+      end
       return;
     end
     if (!slot.fit) begin
       slot.ctrl_out.mode = MODE_PASS;
-      slot.ctrl_out.reason = REASON_PASS_PROFILE;
+      slot.ctrl_out.reason = slot.extension ? REASON_PASS_EXTENSION : REASON_PASS_PROFILE;
       slot.ctrl_out.drop = 1'b0;
       slot.ctrl_out.format = '0;
       slot.ctrl_out.ctx_valid = 1'b0;
       slot.ctrl_out.ctx_id = '0;
       slot.ctrl_out.crc_outcome = CRC_NOT_CHECKED;
-      slot.outcome = OUTCOME_PROFILE;
+      slot.outcome = slot.extension ? OUTCOME_EXTENSION : OUTCOME_PROFILE;
       return;
     end
 
@@ -829,7 +838,11 @@ module pmap_compress_tb;
 
     slot.compress15 = (slot.ctrl15.maint_op == MAINT_NONE) && !slot.ctrl15.drop &&
         (slot.ctrl15.mode == MODE_COMPRESS);
-    slot.fit = profile_valid(slot.bank, slot.ctrl15.profile) && packet_fits(profile, slot.phv);
+    // order 1 the profile, order 2 an extension header, order 3 the fit
+    slot.extension = profile_valid(slot.bank, slot.ctrl15.profile) &&
+        packet_extension(profile, slot.phv);
+    slot.fit = profile_valid(slot.bank, slot.ctrl15.profile) && !slot.extension &&
+        packet_fits(profile, slot.phv);
     slot.kind = profile.kind;
     slot.ipv6 = profile.ipv6;
     expect_prep(slot, profile);
@@ -985,6 +998,7 @@ module pmap_compress_tb;
     if (slot.inferable && slot.compress15 && slot.fit) count_inferable++;
     case (slot.outcome)
       OUTCOME_PROFILE: count_profile_pass++;
+      OUTCOME_EXTENSION: count_extension_pass++;
       OUTCOME_GROWTH: count_growth_pass++;
       OUTCOME_ENCODED: begin
         count_type[slot.packet_type]++;
@@ -1194,7 +1208,8 @@ module pmap_compress_tb;
         problems = {problems, $sformatf(" %s=%0d", FEATURE_NAME[index], count_feature[index])};
       end
     end
-    if (count_profile_pass < 40 || count_growth_pass < 10 || count_padded < 40 ||
+    if (count_profile_pass < 40 || count_extension_pass < 10 || count_growth_pass < 10 ||
+        count_padded < 40 ||
         count_inferable < 40 || count_no_length < 10 || commits < 4 || resets < 1 ||
         count_stall_cycles < 100 || count_longest_image < 5) begin
       enough = 0;
@@ -1202,10 +1217,11 @@ module pmap_compress_tb;
         problems,
         $sformatf(
             {
-              " profile=%0d growth=%0d padded=%0d inferable=%0d nolength=%0d",
+              " profile=%0d extension=%0d growth=%0d padded=%0d inferable=%0d nolength=%0d",
               " commits=%0d resets=%0d stalls=%0d longest=%0d"
             },
             count_profile_pass,
+            count_extension_pass,
             count_growth_pass,
             count_padded,
             count_inferable,
@@ -1225,6 +1241,7 @@ module pmap_compress_tb;
     $display("  IR %0d, IR-DYN %0d, compressed %0d; profile passes %0d, growth passes %0d",
              count_type[TYPE_IR], count_type[TYPE_IR_DYN], count_type[TYPE_COMPRESSED],
              count_profile_pass, count_growth_pass);
+    $display("  extension header passes %0d", count_extension_pass);
     $display("  padded %0d, inferable %0d, length carried %0d, no length %0d", count_padded,
              count_inferable, count_length_carried, count_no_length);
     $display("  timestamps at a multiple of stride' or one below %0d", count_timestamp_edges);

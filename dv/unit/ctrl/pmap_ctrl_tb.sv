@@ -781,11 +781,12 @@ module pmap_ctrl_tb;
           default:         ;
         endcase
         case (packet.reason)
-          REASON_PASS_NO_ROOM: pending_port_inc[packet.port][CNT_PASS_NO_ROOM] = 1'b1;
-          REASON_PASS_GROWTH:  pending_port_inc[packet.port][CNT_PASS_GROWTH] = 1'b1;
-          REASON_PASS_PROFILE: pending_port_inc[packet.port][CNT_PASS_PROFILE] = 1'b1;
-          REASON_PASS_CONFIG:  pending_port_inc[packet.port][CNT_PASS_CONFIG] = 1'b1;
-          default:             ;
+          REASON_PASS_NO_ROOM:   pending_port_inc[packet.port][CNT_PASS_NO_ROOM] = 1'b1;
+          REASON_PASS_GROWTH:    pending_port_inc[packet.port][CNT_PASS_GROWTH] = 1'b1;
+          REASON_PASS_PROFILE:   pending_port_inc[packet.port][CNT_PASS_PROFILE] = 1'b1;
+          REASON_PASS_CONFIG:    pending_port_inc[packet.port][CNT_PASS_CONFIG] = 1'b1;
+          REASON_PASS_EXTENSION: pending_port_inc[packet.port][CNT_PASS_EXTENSION] = 1'b1;
+          default:               ;
         endcase
       end
       if (valid && packet.drop) begin
@@ -1032,6 +1033,7 @@ module pmap_ctrl_tb;
       packet.reason = reason_e'($urandom_range(int'(REASON_DROP_PARSE), int'(REASON_DROP_CRC)));
     end else begin
       packet.reason = reason_e'($urandom_range(int'(REASON_NONE), int'(REASON_PASS_PROFILE)));
+      if ($urandom_range(0, 5) == 0) packet.reason = REASON_PASS_EXTENSION;
     end
     packet.crc_outcome = crc_outcome_e'($urandom_range(int'(CRC_NOT_CHECKED), int'(CRC_FAIL)));
     packet.length_mismatch = $urandom_range(0, 9) == 0;
