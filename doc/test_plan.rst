@@ -115,7 +115,8 @@ Built tests
        ``test-ram_1r1w``, ``test-reset_sync``
      - Unit testbenches, each against its own reference. The realigner test runs every shift from
        -127 to +64 bytes and every frame length from 64 to 1,518 bytes. The CRC test checks every
-       width against a bitwise model and the 32-bit setting against zlib's ``crc32``. The lookup
+       width against a bitwise model and the 32-bit example setting against zlib's ``crc32``
+       alone, on random, all-zero and all-one images of every length from 0 to 72 bytes. The lookup
        test checks every decision against a sequential key-table model. The decompressor image test
        checks every IR verdict and base term from the real CRC lanes against a bitwise CRC of the
        specification's image.

@@ -96,6 +96,20 @@ class Writer:
                 handle.write(line + "\n")
 
 
+class ZlibWriter(Writer):
+    """Expected values from zlib.crc32 alone, under the 32-bit example setting."""
+
+    def add(self, setting, image):
+        assert setting == ZLIB_SETTING
+        if setting != self.last_setting:
+            self.settings += 1
+            self.last_setting = setting
+        image_text = image.hex() if image else "00"
+        self.lines.append(
+            f"{WIDTHS.index(32)} {setting[1]:08x} {setting[2]:08x} {setting[3]:08x} "
+            f"{setting[4]:x} {len(image)} {image_text} {zlib.crc32(image):08x}")
+
+
 def random_image(rng, length):
     return bytes(rng.getrandbits(8) for _ in range(length))
 
@@ -164,6 +178,17 @@ def main():
             for _ in range(8):
                 randoms.add(setting, random_image(rng, rng.randint(1, IMAGE_BYTES)))
     writers.append(randoms)
+
+    # CRC-32 against zlib: random images of every length, and images of all zeros and all ones
+    zlib_images = ZlibWriter(os.path.join(args.out, "zlib.txt"),
+                             "the 32-bit example setting against zlib.crc32 on random images of "
+                             "every length 0 to 72")
+    for length in range(IMAGE_BYTES + 1):
+        for _ in range(8):
+            zlib_images.add(ZLIB_SETTING, random_image(rng, length))
+        zlib_images.add(ZLIB_SETTING, bytes(length))
+        zlib_images.add(ZLIB_SETTING, b"\xff" * length)
+    writers.append(zlib_images)
 
     for writer in writers:
         writer.write()

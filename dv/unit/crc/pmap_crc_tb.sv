@@ -2,7 +2,7 @@ module pmap_crc_tb;
   import pmap_pkg::*;
   import pmap_crc_pkg::*;
 
-  localparam string CASE_FILES[3] = '{"check.txt", "lengths.txt", "random.txt"};
+  localparam string CASE_FILES[4] = '{"check.txt", "lengths.txt", "random.txt", "zlib.txt"};
   localparam string ZERO_FILE = "zero.txt";
   localparam int LANES = CRC_LANES;
   localparam int BASE_LANE = 1;

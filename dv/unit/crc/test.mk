@@ -5,7 +5,7 @@ CRC_BUILD := build/crc/crc
 CRC_SEEDS := 1 2 3
 CRC_CASES := dv/tests/cases/crc
 CRC_VECTORS := $(CRC_CASES)/check.txt $(CRC_CASES)/lengths.txt $(CRC_CASES)/random.txt \
-  $(CRC_CASES)/zero.txt
+  $(CRC_CASES)/zero.txt $(CRC_CASES)/zlib.txt
 CRC_SOURCES := $(shell cat rtl/unit_crc.f) $(CRC_DIR)/pmap_crc_tb.sv
 
 # the committed vectors are used as they are; the script runs only when one is missing
