@@ -456,18 +456,50 @@ module pmap_ctx_engine
   );
 
   // s25: state written, and the final states forwarded from S26 to S28
+  typedef struct packed {
+    logic comp;
+    logic decomp;
+  } final_select_t;
+
+  function automatic final_select_t final_select(input ctx_op_e op);
+    final_select_t select;
+    select.comp = op == CTX_OP_COMPRESS;
+    select.decomp = (op == CTX_OP_DECOMP_IR) || (op == CTX_OP_DECOMP_DYN) ||
+        (op == CTX_OP_DECOMP_COMP);
+    return select;
+  endfunction
+
+  // The loop select of the final state has one register copy per FINAL_LOADS bits, so the
+  // write-stage operation does not fan out to the whole state. The copies hold the
+  // complement, so no other register of the same select is merged into one of them.
+  localparam int unsigned FINAL_W = $bits(ctx_final_t);
+  localparam int unsigned FINAL_LOADS = 48;
+  localparam int unsigned FINAL_COPIES = (FINAL_W + FINAL_LOADS - 1) / FINAL_LOADS;
+
+  final_select_t [FINAL_COPIES-1:0] final_select_n_s25;
+
+  for (genvar copy = 0; copy < FINAL_COPIES; copy++) begin : g_final_select
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        final_select_n_s25[copy] <= '1;
+      end else if (pipe_en) begin
+        final_select_n_s25[copy] <= ~final_select(slot[CTX_LOOP_STAGE].op);
+      end
+    end
+  end
+
   ctx_final_t final_s25;
+  ctx_final_t decomp_final_s25;
 
   always_comb begin
-    final_s25 = '0;
-    case (slot[CTX_WRITE_STAGE].op)
-      CTX_OP_COMPRESS: final_s25 = comp_engine_final_s25;
-      CTX_OP_DECOMP_IR, CTX_OP_DECOMP_DYN, CTX_OP_DECOMP_COMP: begin
-        final_s25.word = decomp_engine_final_s25;
-      end
-      CTX_OP_IDLE, CTX_OP_INSERT, CTX_OP_READOUT: final_s25 = '0;
-      default: final_s25 = '0;
-    endcase
+    decomp_final_s25      = '0;
+    decomp_final_s25.word = decomp_engine_final_s25;
+    for (int unsigned index = 0; index < FINAL_W; index++) begin
+      final_s25[index] =
+          (!final_select_n_s25[index/FINAL_LOADS].comp && comp_engine_final_s25[index]) ||
+          (!final_select_n_s25[index/FINAL_LOADS].decomp && decomp_final_s25[index]);
+    end
   end
 
   assign final_word_s25 = final_s25.word;

@@ -112,47 +112,62 @@ module pmap_ctx_engine_track
     return result;
   endfunction
 
+  // The gaps and the span are picked by and-or on one-hot ends. A case here lets synthesis
+  // share the add of arms with a common operand and put the late end select ahead of it,
+  // which makes the path two adds deep.
+  localparam int unsigned END_WAYS = 32'(END_VALUE) + 1;
+
+  typedef logic [END_WAYS-1:0] end_hot_t;
+
+  function automatic end_hot_t end_hot(input end_e end_select);
+    end_hot_t hot;
+    hot = '0;
+    hot[end_select] = 1'b1;
+    return hot;
+  endfunction
+
+  ctx_value_t [END_WAYS-1:0] gap_ways;
+
+  always_comb begin
+    gap_ways[END_PREVIOUS_LOW]  = move_anchor ? value_less_previous_low : gaps.previous_low;
+    gap_ways[END_PREVIOUS_HIGH] = move_anchor ? value_less_previous_high : gaps.previous_high;
+    gap_ways[END_CURRENT_LOW]   = move_anchor ? value_less_current_low : gaps.current_low;
+    gap_ways[END_CURRENT_HIGH]  = move_anchor ? value_less_current_high : gaps.current_high;
+    gap_ways[END_VALUE]         = move_anchor ? '0 : value_delta_negated;
+  end
+
   function automatic ctx_value_t end_gap(input end_e end_select);
+    end_hot_t   hot;
     ctx_value_t result;
-    if (move_anchor) begin
-      case (end_select)
-        END_PREVIOUS_LOW:  result = value_less_previous_low;
-        END_PREVIOUS_HIGH: result = value_less_previous_high;
-        END_CURRENT_LOW:   result = value_less_current_low;
-        END_CURRENT_HIGH:  result = value_less_current_high;
-        END_VALUE:         result = '0;
-        default:           result = '0;
-      endcase
-    end else begin
-      case (end_select)
-        END_PREVIOUS_LOW:  result = gaps.previous_low;
-        END_PREVIOUS_HIGH: result = gaps.previous_high;
-        END_CURRENT_LOW:   result = gaps.current_low;
-        END_CURRENT_HIGH:  result = gaps.current_high;
-        END_VALUE:         result = value_delta_negated;
-        default:           result = value_delta_negated;
-      endcase
+    hot = end_hot(end_select);
+    result = '0;
+    for (int unsigned way = 0; way < END_WAYS; way++) begin
+      result = result | ({CTX_VALUE_W{hot[way]}} & gap_ways[way]);
     end
     return result;
   endfunction
 
   // span by the ends chosen; a high end never comes from a low and the reverse
   function automatic ctx_value_t end_span(input end_e high_select, input end_e low_select);
-    ctx_value_t result;
-    case ({
-      high_select, low_select
-    })
-      {END_PREVIOUS_HIGH, END_PREVIOUS_LOW} : result = previous_high_less_previous_low;
-      {END_PREVIOUS_HIGH, END_CURRENT_LOW} :  result = previous_high_less_current_low;
-      {END_PREVIOUS_HIGH, END_VALUE} :        result = previous_high_less_value;
-      {END_CURRENT_HIGH, END_PREVIOUS_LOW} :  result = current_high_less_previous_low;
-      {END_CURRENT_HIGH, END_CURRENT_LOW} :   result = current_high_less_current_low;
-      {END_CURRENT_HIGH, END_VALUE} :         result = current_high_less_value;
-      {END_VALUE, END_PREVIOUS_LOW} :         result = value_less_previous_low;
-      {END_VALUE, END_CURRENT_LOW} :          result = value_less_current_low;
-      default:                                result = '0;
-    endcase
-    return result;
+    // the low ends of high and the high ends of low are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    end_hot_t high;
+    end_hot_t low;
+    /* verilator lint_on UNUSEDSIGNAL */
+    high = end_hot(high_select);
+    low  = end_hot(low_select);
+    return ({CTX_VALUE_W{high[END_PREVIOUS_HIGH] && low[END_PREVIOUS_LOW]}} &
+            previous_high_less_previous_low) |
+        ({CTX_VALUE_W{high[END_PREVIOUS_HIGH] && low[END_CURRENT_LOW]}} &
+         previous_high_less_current_low) |
+        ({CTX_VALUE_W{high[END_PREVIOUS_HIGH] && low[END_VALUE]}} & previous_high_less_value) |
+        ({CTX_VALUE_W{high[END_CURRENT_HIGH] && low[END_PREVIOUS_LOW]}} &
+         current_high_less_previous_low) |
+        ({CTX_VALUE_W{high[END_CURRENT_HIGH] && low[END_CURRENT_LOW]}} &
+         current_high_less_current_low) |
+        ({CTX_VALUE_W{high[END_CURRENT_HIGH] && low[END_VALUE]}} & current_high_less_value) |
+        ({CTX_VALUE_W{high[END_VALUE] && low[END_PREVIOUS_LOW]}} & value_less_previous_low) |
+        ({CTX_VALUE_W{high[END_VALUE] && low[END_CURRENT_LOW]}} & value_less_current_low);
   endfunction
 
   always_comb begin
