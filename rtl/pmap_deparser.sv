@@ -53,7 +53,8 @@ module pmap_deparser
   count_t                                  replace_start;
   count_t                                  replace_end;
   logic          [COMP_HDR_BYTES-1:0][7:0] comp_masked;
-  logic          [    EXPECTED_W-1:0]      expected_full;
+  logic          [    EXPECTED_W-1:0]      expected_base;
+  logic          [    EXPECTED_W-1:0]      expected_change;
   request_side_t                           side_next;
 
   assign ctrl = action_deparser_ctrl_s34;
@@ -92,14 +93,16 @@ module pmap_deparser
 
     // A rebuilt header states the egress frame length through its IP length field. A compressed
     // one is checked on the ingress frame, which differs from the egress frame by the edit.
+    // The two parts are summed and clamped at s35.
     if (edit.kind == EDIT_COMPRESSED) begin
-      expected_full = EXPECTED_W'(phv.ip_offset) + EXPECTED_W'(phv.ip.length) +
-          EXPECTED_W'(edit.comp_length) - EXPECTED_W'(replace_end - replace_start);
+      expected_base   = EXPECTED_W'(phv.ip_offset) + EXPECTED_W'(phv.ip.length);
+      expected_change = EXPECTED_W'(edit.comp_length) - EXPECTED_W'(replace_end - replace_start);
     end else begin
-      expected_full = EXPECTED_W'(phv.comp_offset) + EXPECTED_W'(phv.ip.length);
+      expected_base   = EXPECTED_W'(phv.comp_offset) + EXPECTED_W'(phv.ip.length);
+      expected_change = '0;
     end
     if (phv.ip.version6) begin
-      expected_full = expected_full + EXPECTED_W'(IPV6_FIXED_BYTES);
+      expected_base = expected_base + EXPECTED_W'(IPV6_FIXED_BYTES);
     end
 
     side_next.port = ctrl.port;
@@ -108,8 +111,7 @@ module pmap_deparser
     side_next.pbuf_start = ctrl.pbuf_start;
     side_next.check_length = ((edit.kind == EDIT_REBUILD) || (edit.kind == EDIT_COMPRESSED)) &&
         phv.ip_valid;
-    side_next.expected_length = (expected_full > EXPECTED_W'({FRAME_LEN_W{1'b1}})) ?
-        '1 : frame_len_t'(expected_full);
+    side_next.expected_length = '0;
     side_next.user.user = ctrl.user;
     side_next.user.meta = '0;
     side_next.user.meta.ctx_id = ctrl.ctx_id;
@@ -176,6 +178,8 @@ module pmap_deparser
   logic          [               7:0]      cut_skip_s35;
   logic          [               7:0]      window_skip_s35;
   logic          [COMP_HDR_BYTES-1:0][7:0] comp_s35;
+  logic          [    EXPECTED_W-1:0]      expected_base_s35;
+  logic          [    EXPECTED_W-1:0]      expected_change_s35;
   request_side_t                           side_s35;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -188,15 +192,17 @@ module pmap_deparser
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      kind_s35          <= edit.kind;
-      replace_start_s35 <= replace_start;
-      insert_end_s35    <= insert_end;
-      tail_length_s35   <= tail_length;
-      rotate_s35        <= $unsigned(skip_delta[ROTATE_W-1:0]);
-      cut_skip_s35      <= cut_skip_clamped;
-      window_skip_s35   <= window_skip;
-      comp_s35          <= comp_masked;
-      side_s35          <= side_next;
+      kind_s35            <= edit.kind;
+      replace_start_s35   <= replace_start;
+      insert_end_s35      <= insert_end;
+      tail_length_s35     <= tail_length;
+      rotate_s35          <= $unsigned(skip_delta[ROTATE_W-1:0]);
+      cut_skip_s35        <= cut_skip_clamped;
+      window_skip_s35     <= window_skip;
+      comp_s35            <= comp_masked;
+      expected_base_s35   <= expected_base;
+      expected_change_s35 <= expected_change;
+      side_s35            <= side_next;
     end
   end
 
@@ -218,12 +224,19 @@ module pmap_deparser
   );
 
   // output lengths
-  count_t available_length;
-  logic   window_cut;
+  count_t                         available_length;
+  logic                           window_cut;
+  logic          [EXPECTED_W-1:0] expected_full;
+  request_side_t                  side_s35_next;
 
   always_comb begin
     available_length = insert_end_s35 + tail_length_s35;
     window_cut = (available_length > count_t'(HDR_BYTES));
+
+    expected_full = expected_base_s35 + expected_change_s35;
+    side_s35_next = side_s35;
+    side_s35_next.expected_length = (expected_full > EXPECTED_W'({FRAME_LEN_W{1'b1}})) ?
+        '1 : frame_len_t'(expected_full);
   end
 
   // s36
@@ -254,7 +267,7 @@ module pmap_deparser
       source_skip_s36   <= window_cut ? cut_skip_s35 : window_skip_s35;
       rotate_s36        <= rotate_s35;
       comp_s36          <= comp_s35;
-      side_s36          <= side_s35;
+      side_s36          <= side_s35_next;
     end
   end
 
