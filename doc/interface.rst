@@ -1215,6 +1215,9 @@ For each packet, in the order the packets were admitted and as if one at a time:
 #. An offset change is a difference in ``DTS`` or ``DID``. It sets the offset repeat to ``L``.
 #. A refresh is due when the refresh count is zero and the packet interval ``N`` is not zero, or when
    the time interval ``T`` is not zero and ``(tod_sample[31:16] - last_refresh_time) mod 2^16 >= T``.
+   Here ``tod_sample`` is the value of the ``tod`` input that the packet sampled at S0. The ``tuser``
+   time-of-day stamp is never used. The first packet at or after the interval refreshes, and a
+   packet one count of ``tod[31:16]`` short of it does not.
 #. The packet is an IR when the state is none or a refresh is due. Otherwise it is an IR-DYN when
    the state is static-only. Otherwise it takes the first compressed format that fits (below), or
    is an IR-DYN when none fits.
