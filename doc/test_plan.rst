@@ -36,7 +36,17 @@ Built tests
        packet rate on both ports.
    * - ``top_throughput`` and ``make throughput``
      - Packets per second at every size against 100 Gb/s as Ethernet packet rate and bare byte rate,
-       and the admission delay.
+       and the admission delay, with both ports loaded. Pass-through traffic is measured at growth 0
+       and 64. Compression traffic (learned UDP-RTP, UDP and IP-only flows over IPv4 and IPv6, a
+       new flow learning with IRs at each point) and decompression traffic (what a second model
+       instance compresses of such flows, IRs first) follow. Their rate targets come from the
+       ingress frames, each counted as at least 64 bytes, and the decompressed rate is also given
+       against the Ethernet rate of the original size. Every frame must be compressed, or rebuilt
+       to its original byte for byte, with none lost. ``make throughput`` covers every size from
+       64 to 1,518 bytes in every mode. The CI run keeps sizes up to 256 bytes and every 16th above
+       for pass-through, and 16 sizes around the beat and window edges for the other modes. Frames
+       of these flows are cut from scapy templates (``perf_flows``), and the lengths and checksums
+       of each template rebuilt by the testbench must equal scapy's.
    * - ``top_backpressure``, ``top_long_stall``
      - Backpressure on one port while the other streams; a 5,000-cycle stall with packets in
        flight. Latency in enabled cycles stays 48 and nothing is lost.

@@ -14,7 +14,7 @@ egress=$folder/$test.seed$seed.egress.txt
 status=PASS
 
 rm -f "$egress"
-timeout 900 "$binary" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
+timeout "${RUN_TIMEOUT:-900}" "$binary" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
   +test="$test" +egress="$egress" "$@" > "$log" 2>&1 || status=FAIL
 grep -q "^PASS $test " "$log" || status=FAIL
 

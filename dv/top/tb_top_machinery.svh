@@ -547,6 +547,9 @@
   // long runs log every egress_every-th frame for the header check
   function automatic void write_egress(pmap_flight flight);
     if (egress_file == 0) return;
+
+    // a frame the testbench built itself has no case line to compare with
+    if (flight.frame.case_index < 0) return;
     egress_considered++;
     if (egress_every > 1 && (egress_considered - 1) % egress_every != 0) return;
     $fwrite(egress_file, "%s %0d %0d %08h %0d ", flight.frame.case_name, flight.frame.case_index,

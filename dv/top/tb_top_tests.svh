@@ -478,6 +478,7 @@
   `include "tb_top_context.svh"
   `include "tb_top_kinds.svh"
   `include "tb_top_decomp_errors.svh"
+  `include "tb_top_throughput_modes.svh"
 
   // test selection
   initial begin : main

@@ -260,10 +260,6 @@
                   verdict);
       end
     end
-    if (table_file != 0) begin
-      $fclose(table_file);
-      $display("INFO throughput table written to %s", table_path);
-    end
 
     $display("INFO throughput %s sweep: %0d sizes from %0d to %0d bytes at growth 0 and %0d, both ports, %0d cycles",
              sweep, sweep_sizes.size(), sweep_sizes[0], sweep_sizes[$], KNOWN_LIMIT_GROWTH,
@@ -275,6 +271,12 @@
     $display("INFO throughput known limit band (size/port measured/bare Mpps):%s", band);
     $display("INFO throughput: %0d points below the Ethernet rate, %0d below the bare rate outside the known limit, %0d in the known limit, %0d with losses",
              below_ethernet, below_bare, limited, lost);
+
+    throughput_modes(sweep, sweep_sizes, span, table_file);
+    if (table_file != 0) begin
+      $fclose(table_file);
+      $display("INFO throughput table written to %s", table_path);
+    end
   endtask
 
   // design review: alternating slots alone give 65-byte frames growing by 64 only 143.75 Mpps;
