@@ -110,6 +110,22 @@ Built tests
        compressed packet of an unknown CID (``REASON_DROP_NO_CTX``). Each frame must raise the
        counter of its reason by one. A held-back packet of the context that failed its CRC is then
        rebuilt byte for byte, and every pass and drop counter of port 1 equals the count sent.
+   * - ``top_mixed``
+     - Flows of all six profiles on both ports at once (``mixed_modes``). Each mode is chosen by a
+       carrier and by a classifier entry: compression by carrier 27 and by the kinds entries of
+       carrier 20, decompression by carrier 26 and by the entry of carrier 21, pass-through by
+       carriers 1 and 2 and by an entry of carrier 20, and IPv4 UDP is compressed by an entry of
+       the decompressing carrier 26. Every compressed frame of one port is fed at once into the
+       other port on a decompressing carrier, so each port compresses and decompresses together.
+       Every frame is checked against the model, every frame fed back must equal its original,
+       and each port must send IR, IR-DYN and compressed packets of every profile and rebuild
+       compressed formats with CRC-3, 7, 8 and 32. Random backpressure on both egress ports, on
+       two seeds.
+   * - ``top_mixed_loss``
+     - The mix of ``top_mixed`` with every profile at a loss window of 16. Bursts of 1 to 15
+       compressed frames of a flow are dropped between the ports, and at least 99% of the later
+       packets of each flow must be rebuilt. Every miss is printed with its flow, packet and
+       reason.
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value and the hash
        CRC equals zlib's ``crc32`` on strings from Python. RTP, UDP and IP-only flows built with

@@ -251,6 +251,7 @@
   // tracking runs beside the scoreboard and uses only the ports and observation points
   bit           ctx_tracking = 1'b0;
   bit           ctx_stream = 1'b0;
+  bit           ctx_mixed = 1'b0;
   ctx_packet    ctx_waiting[PORTS][$];
   ctx_packet    ctx_flying[PORTS][$];
   ctx_packet    ctx_leaving[PORTS][$];
@@ -318,7 +319,8 @@
     packet.meta = ctx_first_meta[port];
     packet.meta.length_mismatch = egress_tuser[port].meta.length_mismatch;
     packet.delivered = 1'b1;
-    if (ctx_stream && packet.frame.carrier != CARRIER_DECOMPRESS) begin
+    if (ctx_mixed) mixed_delivered(packet);
+    else if (ctx_stream && packet.frame.carrier != CARRIER_DECOMPRESS) begin
       if (ctx_withhold.exists(packet.index)) packet.withheld = 1'b1;
       else ctx_feed(packet);
     end

@@ -479,6 +479,7 @@
   `include "tb_top_kinds.svh"
   `include "tb_top_decomp_errors.svh"
   `include "tb_top_throughput_modes.svh"
+  `include "tb_top_mixed.svh"
 
   // test selection
   initial begin : main
@@ -566,7 +567,7 @@
       "top_lending_rate", "top_window_gaps", "top_commit_write_lock", "top_reset_each_port",
       "top_long_stall", "top_ctx_loopback", "top_ctx_both_ports", "top_ctx_sn_wrap",
       "top_ctx_no_room", "top_ctx_refresh_count", "top_ctx_loss_bursts", "top_ctx_repair_last",
-      "top_ctx_kinds", "top_ctx_decomp_errors":
+      "top_ctx_kinds", "top_ctx_decomp_errors", "top_mixed", "top_mixed_loss":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -603,6 +604,8 @@
   `PMAP_TOP_TEST("top_ctx_repair_last", test_ctx_repair_last)
   `PMAP_TOP_TEST("top_ctx_kinds", test_ctx_kinds)
   `PMAP_TOP_TEST("top_ctx_decomp_errors", test_ctx_decomp_errors)
+  `PMAP_TOP_TEST("top_mixed", test_mixed)
+  `PMAP_TOP_TEST("top_mixed_loss", test_mixed_loss)
 
 `undef PMAP_TOP_TEST
 

@@ -39,7 +39,11 @@ TOP_TB_RUNS := \
   top_ctx_repair_last:1 \
   top_ctx_kinds:1 \
   top_ctx_kinds:2 \
-  top_ctx_decomp_errors:1
+  top_ctx_decomp_errors:1 \
+  top_mixed:1 \
+  top_mixed:2 \
+  top_mixed_loss:1 \
+  top_mixed_loss:2
 
 # the context tests take the table programmes of the unit tests
 TOP_TB_INCLUDES += dv/common/pmap_programs.svh
