@@ -1320,7 +1320,8 @@ Build configurations
 --------------------
 
 The block is built in one of three configurations selected by a define. The values below appear in
-the context ID, the hash, the sweep and the reset time, so a testbench must know which one it runs.
+the context ID, the hash, the sweep, the epoch and the reset time, so a testbench must know which one
+it runs.
 
 .. list-table::
    :header-rows: 1
@@ -1358,6 +1359,14 @@ the context ID, the hash, the sweep and the reset time, so a testbench must know
      - 16,384 (28.5 us)
      - 1,024
      - 4
+   * - Epoch counter width (``EPOCH_W``)
+     - 24
+     - 24
+     - 8
+   * - Epoch counter wrap (enabled cycles)
+     - 2^38 (478 s)
+     - 2^34
+     - 1,024
 
 Every other width and depth in this document is the same in all three.
 
@@ -1401,7 +1410,7 @@ first word. An IPv4 address is in the last word of its four, with the others zer
      - Field
    * - 0
      - 15:0
-     - Expiry epoch (`Timeouts and the sweep`_). Ignored on insert.
+     - Reserved, zero.
    * - 0
      - 18:16
      - Profile.
@@ -1444,7 +1453,11 @@ first word. An IPv4 address is in the last word of its four, with the others zer
    * - 12
      - 19:0
      - IPv6 flow label.
-   * - 13 to 15
+   * - 13
+     - 23:0
+     - Expiry epoch (`Timeouts and the sweep`_), in the low ``EPOCH_W`` bits with the rest zero.
+       Ignored on insert.
+   * - 14, 15
      - 
      - Reserved, zero.
 
@@ -1458,9 +1471,26 @@ Lookup and learning
 ~~~~~~~~~~~~~~~~~~~
 
 The key selects one bucket in each way. The hash image is words 0 to 12 of the key word with the
-expiry, the valid bit and every field outside the key's match set set to zero, 52 bytes, word 0
-first, each word most significant byte first. The bucket of way ``w`` is the low ``BUCKET_W`` bits of
-zlib's ``crc32`` over one byte of value ``w`` followed by the hash image.
+valid bit and every field outside the key's match set set to zero, 52 bytes, word 0 first, each word
+most significant byte first. The bucket of way ``w`` is the low ``BUCKET_W`` bits of a reflected
+CRC-32 over the hash image (input and output reflected, initial value and final XOR 0xFFFFFFFF) with
+the way's own polynomial below, so way 0 is zlib's ``crc32`` of the image. The proof build's two ways
+use the polynomials of ways 0 and 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Way
+     - Polynomial (normal form)
+   * - 0
+     - 0x04C11DB7
+   * - 1
+     - 0x1EDC6F41
+   * - 2
+     - 0x741B8CD7
+   * - 3
+     - 0x814141AB
 
 A packet's key hits when a valid, unexpired entry with the same match fields sits in one of its four
 bucket locations or in the stash. The newest word for a location is used, including writes by older
@@ -1587,8 +1617,8 @@ Timeouts and the sweep
 
 The sweep follows the heartbeat and check-pulse scheme of the reference thesis (sections 3.5 and
 5.1.2). Every touch is a heartbeat. The sweep pointer visits one sweep position per enabled cycle, from
-0 to ``TABLE_LOCATIONS - 1``, and the 16-bit epoch counter advances when the pointer wraps, so one
-pass is one epoch (28.5 us in the full build). Stash entry ``i`` is visited at position
+0 to ``TABLE_LOCATIONS - 1``, and the ``EPOCH_W``-bit epoch counter advances when the pointer wraps,
+so one pass is one epoch (28.5 us in the full build). Stash entry ``i`` is visited at position
 ``i x STASH_STRIDE`` in the same pass. The ``EPOCH`` and ``SWEEP`` registers read the epoch and
 the pointer.
 
@@ -1596,21 +1626,23 @@ A packet at its lookup decision (S19) sees the sweep as it stands in that cycle:
 and epoch ``E``, every position below ``P`` has been visited in epoch ``E`` and every other in epoch
 ``E - 1``.
 
-* A touch stores ``expiry = E + T`` (mod ``2^16``), plus one if the entry's position is below
-  ``P``, where ``T`` is the profile's timeout in epochs (0 to 32,767).
+* A touch stores ``expiry = E + T`` (mod ``2^EPOCH_W``), plus one if the entry's position is below
+  ``P``, where ``T`` is the profile's timeout in epochs (0 to 8,388,607).
 * An entry times out at the first visit whose epoch ``V`` satisfies
-  ``(V - expiry) mod 2^16 < 32,768`` with no touch or rewrite of it in flight. That is the visit in
-  epoch ``expiry``, or a later one if the entry is still valid then.
+  ``(V - expiry) mod 2^EPOCH_W < 2^(EPOCH_W - 1)`` with no touch or rewrite of it in flight. That is
+  the visit in epoch ``expiry``, or a later one if the entry is still valid then.
 
 A timeout therefore happens between ``T`` and ``T + 1`` sweeps after the last touch, so within one
-sweep of the configured time. The maximum timeout is 32,767 epochs (0.93 s in the full build). From
+sweep of the configured time. The maximum timeout is 8,388,607 epochs (239 s in the full build), and
+60 s is 2,105,713 epochs. In the proof build ``T`` must be below 128. A larger value there is a
+software error, and the timing of that profile's timeouts is not specified. From
 its timing-out visit on, an entry counts as free to every packet and lookup, and the sweep sends a
 conditional invalidate through a maintenance slot. The invalidate clears the entry only if it still
 holds the key and expiry the visit saw. When it clears it, it counts one in ``GCNT_TIMEOUTS`` and
 raises ``IRQ_TIMEOUT``. An invalidate that finds the entry touched or replaced has no effect and is
 not counted. A visit that finds an entry still valid past its expiry sends the invalidate again, and
 a full table drains in about 66 passes when control operations take every other maintenance slot,
-far inside the 65,536-epoch wrap.
+far inside the 2^24-epoch wrap.
 
 Requests that meet
 ------------------
@@ -1738,7 +1770,7 @@ Register map
      - ``EPOCH``
      - RO
      - 0
-     - Bits 15:0 the epoch counter.
+     - Bits 23:0 the epoch counter (bits 7:0 in the proof build, the rest zero).
    * - 0x0020
      - ``SWEEP``
      - RO
@@ -2057,8 +2089,8 @@ Profile and format words are held in full.
      - 31:16
      - Refresh interval in time ``T``, in units of 65,536 ``tod`` counts, 0 off.
    * - 2
-     - 14:0
-     - Timeout in epochs, 0 to 32,767.
+     - 15:0
+     - Reserved.
    * - 2
      - 31:16
      - Timestamp stride (compressor), 0 leaves the timestamp unscaled.
@@ -2083,7 +2115,10 @@ Profile and format words are held in full.
    * - 5
      - 12:8
      - LSB window width of ``TS_scaled``: the smallest ``k_ts`` below 32 the compressor may use.
-   * - 6, 7
+   * - 6
+     - 22:0
+     - Timeout in epochs, 0 to 8,388,607 (below 128 in the proof build).
+   * - 7
      - 
      - Reserved.
 

@@ -13,9 +13,9 @@ module pmap_lookup_hash
     output way_buckets_t  hash_front_bucket_s15
 );
 
-  // The bucket is affine in the hash image, so each field group is hashed on
-  // its own from the parser's fields and the groups the class selects are
-  // folded in at S15, once the classifier has chosen mode and profile.
+  // The bucket is affine in the hash image, so each way hashes every field
+  // group on its own from the parser's fields and the groups the class selects
+  // are folded in at S15, once the classifier has chosen mode and profile.
   typedef struct packed {
     bucket_t carrier;
     bucket_t address;
@@ -26,48 +26,54 @@ module pmap_lookup_hash
   } partial_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic partial_t partial_hashes(input lookup_word_t source);
+  function automatic partial_t partial_hashes(input int unsigned way, input lookup_word_t source);
     lookup_word_t group;
     partial_t     partial;
 
     group            = '0;
     group.carrier    = source.carrier;
-    partial.carrier  = hash_linear(hash_image(group));
+    partial.carrier  = hash_linear(way, hash_image(group));
 
     group            = '0;
     group.protocol   = source.protocol;
     group.src_addr   = source.src_addr;
     group.dst_addr   = source.dst_addr;
-    partial.address  = hash_linear(hash_image(group));
+    partial.address  = hash_linear(way, hash_image(group));
 
     group            = '0;
     group.src_port   = source.src_port;
     group.dst_port   = source.dst_port;
-    partial.ports    = hash_linear(hash_image(group));
+    partial.ports    = hash_linear(way, hash_image(group));
 
     group            = '0;
     group.ssrc       = source.ssrc;
-    partial.ssrc     = hash_linear(hash_image(group));
+    partial.ssrc     = hash_linear(way, hash_image(group));
 
     group            = '0;
     group.flow_label = source.flow_label;
-    partial.flow     = hash_linear(hash_image(group));
+    partial.flow     = hash_linear(way, hash_image(group));
 
     group            = '0;
     group.cid        = source.cid;
-    partial.cid      = hash_linear(hash_image(group));
+    partial.cid      = hash_linear(way, hash_image(group));
     return partial;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // S13 field groups
-  partial_t hash_partial_s13;
-  partial_t hash_partial_s14;
-  partial_t hash_partial_s15;
+  if (WAYS > HASH_POLYNOMIALS) begin : g_ways_check
+    $error("pmap_lookup_hash has a polynomial for at most four ways");
+  end
+
+  // S13 field groups per way
+  partial_t [WAYS-1:0] hash_partial_s13;
+  partial_t [WAYS-1:0] hash_partial_s14;
+  partial_t [WAYS-1:0] hash_partial_s15;
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      hash_partial_s13 <= partial_hashes(front_hash_source_s12);
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        hash_partial_s13[way] <= partial_hashes(way, front_hash_source_s12);
+      end
       hash_partial_s14 <= hash_partial_s13;
       hash_partial_s15 <= hash_partial_s14;
     end
@@ -75,7 +81,6 @@ module pmap_lookup_hash
 
   // S15 fold with the class
   lookup_word_t class_group_s15;
-  bucket_t      fold_linear_s15;
 
   always_comb begin
     class_group_s15      = '0;
@@ -85,27 +90,26 @@ module pmap_lookup_hash
       class_group_s15.kind    = front_hash_class_word_s15.kind;
       class_group_s15.ipv6    = front_hash_class_word_s15.ipv6;
     end
-
-    fold_linear_s15 = hash_linear(hash_image(class_group_s15)) ^ hash_partial_s15.carrier;
-    if (front_hash_key_class_s15.decomp) begin
-      fold_linear_s15 ^= hash_partial_s15.cid;
-    end else begin
-      fold_linear_s15 ^= hash_partial_s15.address;
-      if (front_hash_key_class_s15.ports) begin
-        fold_linear_s15 ^= hash_partial_s15.ports;
-      end
-      if (front_hash_key_class_s15.ssrc) begin
-        fold_linear_s15 ^= hash_partial_s15.ssrc;
-      end
-      if (front_hash_key_class_s15.flow) begin
-        fold_linear_s15 ^= hash_partial_s15.flow;
-      end
-    end
   end
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      hash_front_bucket_s15[way] = fold_linear_s15 ^ WAY_CONSTANTS[way];
+      hash_front_bucket_s15[way] = hash_linear(way, hash_image(class_group_s15)) ^
+          hash_partial_s15[way].carrier ^ WAY_CONSTANTS[way];
+      if (front_hash_key_class_s15.decomp) begin
+        hash_front_bucket_s15[way] ^= hash_partial_s15[way].cid;
+      end else begin
+        hash_front_bucket_s15[way] ^= hash_partial_s15[way].address;
+        if (front_hash_key_class_s15.ports) begin
+          hash_front_bucket_s15[way] ^= hash_partial_s15[way].ports;
+        end
+        if (front_hash_key_class_s15.ssrc) begin
+          hash_front_bucket_s15[way] ^= hash_partial_s15[way].ssrc;
+        end
+        if (front_hash_key_class_s15.flow) begin
+          hash_front_bucket_s15[way] ^= hash_partial_s15[way].flow;
+        end
+      end
     end
   end
 

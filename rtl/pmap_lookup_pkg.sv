@@ -5,7 +5,7 @@ package pmap_lookup_pkg;
   // key word fields and widths
   localparam int unsigned CID_W = 15;
   localparam int unsigned KIND_W = 2;
-  localparam int unsigned TIMEOUT_W = 15;
+  localparam int unsigned TIMEOUT_W = 23;
   localparam int unsigned KEY_SW_W = CTX_KEY_WORDS * 32;
   localparam int unsigned IMAGE_WORDS = 13;
   localparam int unsigned IMAGE_W = IMAGE_WORDS * 32;
@@ -37,8 +37,16 @@ package pmap_lookup_pkg;
   // is issued one stage after its decision
   localparam int unsigned INFLIGHT_DEPTH = 3;
 
-  localparam logic [31:0] CRC32_POLY = 32'hEDB8_8320;
-  localparam int unsigned HASH_MESSAGE_BYTES = 1 + IMAGE_W / 8;
+  // key word positions of the expiry and the timeout
+  localparam int unsigned KEY_EXPIRY_WORD = 13;
+  localparam int unsigned PROFILE_TIMEOUT_WORD = 6;
+
+  // one crc-32 polynomial per way, normal form
+  localparam int unsigned HASH_POLYNOMIALS = 4;
+  localparam logic [HASH_POLYNOMIALS-1:0][31:0] HASH_POLYNOMIAL = {
+    32'h8141_41AB, 32'h741B_8CD7, 32'h1EDC_6F41, 32'h04C1_1DB7
+  };
+  localparam int unsigned HASH_MESSAGE_BYTES = IMAGE_W / 8;
 
   typedef logic [TIMEOUT_W-1:0] timeout_t;
   typedef logic [KEY_SW_W-1:0] key_sw_t;
@@ -184,14 +192,14 @@ package pmap_lookup_pkg;
     lookup_profile_t profile;
     profile.kind       = raw[1:0];
     profile.ipv6       = raw[2];
-    profile.timeout    = raw[2*32+:TIMEOUT_W];
+    profile.timeout    = raw[PROFILE_TIMEOUT_WORD*32+:TIMEOUT_W];
     profile.max_header = raw[3*32+:8];
     profile.max_packet = raw[3*32+16+:16];
     return profile;
   endfunction
 
   function automatic timeout_t profile_timeout(input profile_raw_t raw);
-    return raw[2*32+:TIMEOUT_W];
+    return raw[PROFILE_TIMEOUT_WORD*32+:TIMEOUT_W];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -199,7 +207,6 @@ package pmap_lookup_pkg;
   function automatic key_sw_t word_to_sw(input lookup_word_t word);
     key_sw_t sw;
     sw            = '0;
-    sw[15:0]      = word.expiry;
     sw[18:16]     = word.profile;
     sw[20:19]     = word.mode;
     sw[22:21]     = word.kind;
@@ -216,12 +223,13 @@ package pmap_lookup_pkg;
       sw[(8+index)*32+:32] = word.dst_addr[(3-index)*32+:32];
     end
     sw[12*32+:20] = word.flow_label;
+    sw[KEY_EXPIRY_WORD*32+:EPOCH_W] = word.expiry;
     return sw;
   endfunction
 
   function automatic lookup_word_t word_from_sw(input key_sw_t sw);
     lookup_word_t word;
-    word.expiry   = sw[15:0];
+    word.expiry   = sw[KEY_EXPIRY_WORD*32+:EPOCH_W];
     word.profile  = sw[18:16];
     word.mode     = sw[20:19];
     word.kind     = sw[22:21];
@@ -292,61 +300,81 @@ package pmap_lookup_pkg;
     return IMAGE_W'(word_to_sw(word));
   endfunction
 
-  // linear part of zlib crc32 over the way byte and the hash image
+  // Each way hashes the image with a reflected crc-32 of its own polynomial.
+  // The register is linear in the image, so a matrix per way and the crc of an
+  // all-zero image give every bucket bit as a parity plus a constant.
   typedef logic [BUCKET_W-1:0][IMAGE_W-1:0] hash_matrix_t;
+  typedef logic [WAYS-1:0][BUCKET_W-1:0][IMAGE_W-1:0] hash_matrices_t;
 
-  function automatic logic [31:0] crc32_zero_step(input logic [31:0] state);
-    return state[0] ? ((state >> 1) ^ CRC32_POLY) : (state >> 1);
+  function automatic logic [31:0] reflected_polynomial(input int unsigned way);
+    logic [31:0] reflected;
+    for (int unsigned index = 0; index < 32; index++) begin
+      reflected[index] = HASH_POLYNOMIAL[way][31-index];
+    end
+    return reflected;
   endfunction
 
-  function automatic hash_matrix_t hash_matrix();
+  function automatic logic [31:0] crc32_zero_step(input logic [31:0] state,
+                                                  input logic [31:0] polynomial);
+    return state[0] ? ((state >> 1) ^ polynomial) : (state >> 1);
+  endfunction
+
+  function automatic hash_matrix_t hash_matrix(input int unsigned way);
     hash_matrix_t matrix;
+    logic [31:0] polynomial;
     logic [31:0] response;
     int unsigned image_byte;
     logic [$clog2(IMAGE_W)-1:0] image_bit;
-    matrix   = '0;
+    matrix     = '0;
+    polynomial = reflected_polynomial(way);
     // a message bit moves the register to the polynomial, then zero bits follow
-    response = CRC32_POLY;
-    for (int message_bit = HASH_MESSAGE_BYTES * 8 - 1; message_bit >= 8; message_bit--) begin
-      image_byte = unsigned'(message_bit) / 8 - 1;
+    response   = polynomial;
+    for (int message_bit = HASH_MESSAGE_BYTES * 8 - 1; message_bit >= 0; message_bit--) begin
+      image_byte = unsigned'(message_bit) / 8;
       image_bit = $clog2(IMAGE_W)
           '(32 * (image_byte / 4) + 8 * (3 - image_byte % 4) + unsigned'(message_bit) % 8);
       for (int unsigned out_bit = 0; out_bit < BUCKET_W; out_bit++) begin
         matrix[out_bit][image_bit] = response[out_bit];
       end
-      response = crc32_zero_step(response);
+      response = crc32_zero_step(response, polynomial);
     end
     return matrix;
   endfunction
 
-  function automatic logic [31:0] crc32_zero_image(input logic [7:0] way);
+  function automatic logic [31:0] crc32_zero_image(input int unsigned way);
     logic [31:0] state;
-    logic [ 7:0] message_byte;
-    state = '1;
-    for (int unsigned byte_index = 0; byte_index < HASH_MESSAGE_BYTES; byte_index++) begin
-      message_byte = (byte_index == 0) ? way : 8'd0;
-      for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
-        state = crc32_zero_step(state ^ {31'd0, message_byte[bit_index]});
-      end
+    logic [31:0] polynomial;
+    polynomial = reflected_polynomial(way);
+    state      = '1;
+    for (int unsigned step = 0; step < HASH_MESSAGE_BYTES * 8; step++) begin
+      state = crc32_zero_step(state, polynomial);
     end
     return ~state;
+  endfunction
+
+  function automatic hash_matrices_t hash_matrices();
+    hash_matrices_t matrices;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      matrices[way] = hash_matrix(way);
+    end
+    return matrices;
   endfunction
 
   function automatic way_buckets_t way_constants();
     way_buckets_t constants;
     for (int unsigned way = 0; way < WAYS; way++) begin
-      constants[way] = BUCKET_W'(crc32_zero_image(8'(way)));
+      constants[way] = BUCKET_W'(crc32_zero_image(way));
     end
     return constants;
   endfunction
 
-  localparam hash_matrix_t HASH_MATRIX = hash_matrix();
+  localparam hash_matrices_t HASH_MATRICES = hash_matrices();
   localparam way_buckets_t WAY_CONSTANTS = way_constants();
 
-  function automatic bucket_t hash_linear(input image_t image);
+  function automatic bucket_t hash_linear(input int unsigned way, input image_t image);
     bucket_t bucket;
     for (int unsigned out_bit = 0; out_bit < BUCKET_W; out_bit++) begin
-      bucket[out_bit] = ^(image & HASH_MATRIX[out_bit]);
+      bucket[out_bit] = ^(image & HASH_MATRICES[way][out_bit]);
     end
     return bucket;
   endfunction
@@ -355,10 +383,10 @@ package pmap_lookup_pkg;
   function automatic way_buckets_t key_buckets(input lookup_word_t word,
                                                input lookup_class_t key_class);
     way_buckets_t buckets;
-    bucket_t      linear;
-    linear = hash_linear(hash_image(match_view(word, key_class)));
+    image_t       image;
+    image = hash_image(match_view(word, key_class));
     for (int unsigned way = 0; way < WAYS; way++) begin
-      buckets[way] = linear ^ WAY_CONSTANTS[way];
+      buckets[way] = hash_linear(way, image) ^ WAY_CONSTANTS[way];
     end
     return buckets;
   endfunction

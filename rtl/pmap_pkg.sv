@@ -5,14 +5,17 @@ package pmap_pkg;
   localparam int unsigned WAYS = 2;
   localparam int unsigned BUCKET_W = 1;
   localparam int unsigned STASH_DEPTH = 1;
+  localparam int unsigned EPOCH_W = 8;
 `elsif PMAP_LAYOUT
   localparam int unsigned WAYS = 4;
   localparam int unsigned BUCKET_W = 8;
   localparam int unsigned STASH_DEPTH = 4;
+  localparam int unsigned EPOCH_W = 24;
 `else
   localparam int unsigned WAYS = 4;
   localparam int unsigned BUCKET_W = 12;
   localparam int unsigned STASH_DEPTH = 32;
+  localparam int unsigned EPOCH_W = 24;
 `endif
 
   localparam int unsigned WAY_W = $clog2(WAYS);
@@ -59,9 +62,6 @@ package pmap_pkg;
   localparam int unsigned SLOT_FRAME_W = 6;
   localparam int unsigned MAINT_SLOT_EVEN = 30;
   localparam int unsigned MAINT_SLOT_ODD = 63;
-
-  // time base
-  localparam int unsigned EPOCH_W = 16;
 
   // global enable fan-out copies
   localparam int unsigned PIPE_EN_COPIES = 4;

@@ -75,23 +75,56 @@ module pmap_timebase
   assign timebase_init_done = init_done_q;
 
   // sweep pointer and epoch
+  // The pointer is held in separate copies: one for the outputs, one that the
+  // increment reads and one per way for the sweep copy's read address, so no
+  // net drives the address pins of every macro. The keep attribute stops
+  // synthesis from merging the copies again.
   logic   [LOCATION_W-1:0] sweep_ptr_q;
+  logic   [LOCATION_W-1:0] sweep_count_q;
+  logic   [LOCATION_W-1:0] sweep_address_q[WAYS];
+  logic   [LOCATION_W-1:0] sweep_ptr_next;
+  logic                    sweep_wrap;
   epoch_t                  epoch_q;
   logic                    sweep_step;
 
   assign sweep_step = init_done_q && pipe_en;
+  assign sweep_wrap = (sweep_count_q == LAST_LOCATION);
+  assign sweep_ptr_next = sweep_wrap ? '0 : sweep_count_q + 1'b1;
 
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_count_q <= '0;
+    end else if (sweep_step) begin
+      sweep_count_q <= sweep_ptr_next;
+    end
+  end
+
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_ptr_q <= '0;
-      epoch_q     <= '0;
     end else if (sweep_step) begin
-      if (sweep_ptr_q == LAST_LOCATION) begin
-        sweep_ptr_q <= '0;
-        epoch_q     <= epoch_q + 1'b1;
-      end else begin
-        sweep_ptr_q <= sweep_ptr_q + 1'b1;
+      sweep_ptr_q <= sweep_ptr_next;
+    end
+  end
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_address_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sweep_address_q[way] <= '0;
+      end else if (sweep_step) begin
+        sweep_address_q[way] <= sweep_ptr_next;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+    end else if (sweep_step && sweep_wrap) begin
+      epoch_q <= epoch_q + 1'b1;
     end
   end
 
@@ -108,16 +141,12 @@ module pmap_timebase
   end
 
   // sweep copy, one bank per way
-  logic                 [   WAY_W-1:0] sweep_way;
-  logic                 [BUCKET_W-1:0] sweep_bucket;
   logic                 [   WAY_W-1:0] lookup_write_way;
   logic                 [BUCKET_W-1:0] lookup_write_bucket;
   logic                 [BUCKET_W-1:0] copy_write_bucket;
   timebase_copy_entry_t                copy_write_entry;
   logic                 [  COPY_W-1:0] copy_read_data      [WAYS];
 
-  assign sweep_way = sweep_ptr_q[LOCATION_W-1-:WAY_W];
-  assign sweep_bucket = sweep_ptr_q[BUCKET_W-1:0];
   assign lookup_write_way = lookup_timebase_copy_wr_addr[LOCATION_W-1-:WAY_W];
   assign lookup_write_bucket = lookup_timebase_copy_wr_addr[BUCKET_W-1:0];
   assign copy_write_bucket = clear_write ? clear_bucket_q : lookup_write_bucket;
@@ -129,7 +158,7 @@ module pmap_timebase
     logic read_en;
     logic write_en;
 
-    assign read_en = init_done_q && (sweep_way == WAY_INDEX);
+    assign read_en = init_done_q && (sweep_address_q[way][LOCATION_W-1-:WAY_W] == WAY_INDEX);
     assign write_en = clear_write || (lookup_timebase_copy_wr_en && (lookup_write_way == WAY_INDEX));
 
     pmap_ram_1r1w #(
@@ -139,7 +168,7 @@ module pmap_timebase
         .clk     (clk),
         .stage_en(pipe_en),
         .rd_en   (read_en),
-        .rd_addr (sweep_bucket),
+        .rd_addr (sweep_address_q[way][BUCKET_W-1:0]),
         .rd_data (copy_read_data[way]),
         .wr_en   (write_en),
         .wr_addr (copy_write_bucket),

@@ -20,7 +20,9 @@ module pmap_timebase_formal_checker
     input logic                    ingress_timebase_maint_ready,
     input logic                    timebase_lookup_clear_valid,
     input logic   [  BUCKET_W-1:0] timebase_lookup_clear_bucket,
-    input logic                    timebase_init_done
+    input logic                    timebase_init_done,
+    input logic   [LOCATION_W-1:0] sweep_count_q,
+    input logic   [LOCATION_W-1:0] sweep_address_q                 [WAYS]
 );
 
   localparam int unsigned MODEL_DEPTH = INVALIDATE_DEPTH + 2;
@@ -140,6 +142,19 @@ module pmap_timebase_formal_checker
   assert property (timebase_sweep_ptr == position_q)
   else $error("pmap_timebase: sweep pointer %0d, expected %0d", timebase_sweep_ptr, position_q);
 
+  logic copies_agree;
+
+  always_comb begin
+    copies_agree = (sweep_count_q == position_q);
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      copies_agree &= (sweep_address_q[way] == position_q);
+    end
+  end
+
+  pointer_copies_agree :
+  assert property (copies_agree)
+  else $error("pmap_timebase: a sweep pointer copy differs from %0d", position_q);
+
   epoch_at_wrap :
   assert property (timebase_epoch == epoch_q)
   else $error("pmap_timebase: epoch %0d, expected %0d", timebase_epoch, epoch_q);
@@ -213,5 +228,7 @@ bind pmap_timebase pmap_timebase_formal_checker #(
     .ingress_timebase_maint_ready    (ingress_timebase_maint_ready),
     .timebase_lookup_clear_valid     (timebase_lookup_clear_valid),
     .timebase_lookup_clear_bucket    (timebase_lookup_clear_bucket),
-    .timebase_init_done              (timebase_init_done)
+    .timebase_init_done              (timebase_init_done),
+    .sweep_count_q                   (sweep_count_q),
+    .sweep_address_q                 (sweep_address_q)
 );

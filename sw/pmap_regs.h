@@ -39,7 +39,8 @@
 #define PMAP_IRQ_CTX_DONE (1u << 6)
 #define PMAP_IRQ_ALL 0x0000007Fu
 
-#define PMAP_EPOCH_MASK 0x0000FFFFu
+/* bits 7:0 in the proof build */
+#define PMAP_EPOCH_MASK 0x00FFFFFFu
 
 /* crc registers, one group of four words per width */
 #define PMAP_REG_CRC_BASE 0x0100u
@@ -65,6 +66,11 @@
 #define PMAP_CTX_STATE_WORDS 8u
 #define PMAP_REG_CTX_KEY(word) (PMAP_REG_CTX_KEY_BASE + 4u * (uint32_t)(word))
 #define PMAP_REG_CTX_STATE(word) (PMAP_REG_CTX_STATE_BASE + 4u * (uint32_t)(word))
+
+/* key word 13: expiry epoch, ignored on insert */
+#define PMAP_CTX_KEY_WORD_EXPIRY 13u
+#define PMAP_CTX_KEY_EXPIRY_SHIFT 0u
+#define PMAP_CTX_KEY_EXPIRY_MASK 0x00FFFFFFu
 
 #define PMAP_CTX_OP_MASK 0x00000003u
 #define PMAP_CTX_OP_INSERT 1u
@@ -226,6 +232,11 @@
 #define PMAP_PROFILE_WORDS 8u
 #define PMAP_REG_PROFILE(entry, word) \
   (PMAP_REG_PROFILE_BASE + (uint32_t)(entry) * PMAP_PROFILE_STRIDE + 4u * (uint32_t)(word))
+
+/* profile timeout in epochs, below 128 in the proof build */
+#define PMAP_PROFILE_WORD_TIMEOUT 6u
+#define PMAP_PROFILE_TIMEOUT_SHIFT 0u
+#define PMAP_PROFILE_TIMEOUT_MASK 0x007FFFFFu
 
 #define PMAP_REG_FORMAT_BASE 0x5000u
 #define PMAP_FORMAT_STRIDE 0x10u

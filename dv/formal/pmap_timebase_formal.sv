@@ -184,6 +184,10 @@ module pmap_timebase_formal
         assert (timebase_lookup_clear_bucket == BUCKET_W'(clear_count_q));
       end
       assert (timebase_sweep_ptr == position_q);
+      assert (u_dut.sweep_count_q == position_q);
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        assert (u_dut.sweep_address_q[way] == position_q);
+      end
       assert (timebase_epoch == epoch_q);
       if (!init_done) begin
         assert ((position_q == '0) && (epoch_q == '0));

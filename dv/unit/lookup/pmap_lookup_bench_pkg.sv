@@ -13,6 +13,7 @@ package pmap_lookup_bench_pkg;
   localparam int unsigned GROUPS = 1;
   localparam int unsigned GROUP_FLOWS = 8;
   localparam int unsigned LOOSE_FLOWS = 4;
+  localparam int unsigned SPREAD_FLOWS = 2;
   localparam int unsigned CIDS = 6;
   localparam int unsigned TIMEOUT_CHOICES[4] = '{0, 1, 3, 12};
   localparam int unsigned TOGGLE_PERIOD = 20;
@@ -26,8 +27,9 @@ package pmap_lookup_bench_pkg;
   localparam int unsigned GROUPS = 2;
   localparam int unsigned GROUP_FLOWS = 9;
   localparam int unsigned LOOSE_FLOWS = 24;
+  localparam int unsigned SPREAD_FLOWS = 6;
   localparam int unsigned CIDS = 12;
-  localparam int unsigned TIMEOUT_CHOICES[4] = '{0, 1, 1, 3};
+  localparam int unsigned TIMEOUT_CHOICES[4] = '{0, 1, 3, 4_194_305};
   localparam int unsigned TOGGLE_PERIOD = 60;
   localparam bit RACE_BOTH_SIDES = 1'b1;
   localparam int unsigned RACE_TIMEOUT = 0;
@@ -39,8 +41,9 @@ package pmap_lookup_bench_pkg;
   localparam int unsigned GROUPS = 3;
   localparam int unsigned GROUP_FLOWS = 20;
   localparam int unsigned LOOSE_FLOWS = 24;
+  localparam int unsigned SPREAD_FLOWS = 6;
   localparam int unsigned CIDS = 12;
-  localparam int unsigned TIMEOUT_CHOICES[4] = '{0, 0, 1, 3};
+  localparam int unsigned TIMEOUT_CHOICES[4] = '{0, 0, 1, 8_388_607};
   localparam int unsigned TOGGLE_PERIOD = 300;
   localparam bit RACE_BOTH_SIDES = 1'b0;
   localparam int unsigned RACE_TIMEOUT = 0;
@@ -56,20 +59,10 @@ package pmap_lookup_bench_pkg;
   localparam int unsigned MAX_ERRORS = 20;
   localparam int unsigned RACE_FLOW = 0;
 
-  // known zlib.crc32 values
-  localparam bit [31:0] CRC_CHECK = 32'hCBF4_3926;
-  localparam bit [31:0] CRC_ZERO_IMAGE[4] = '{
-      32'h19AF_770E,
-      32'h6777_C74F,
-      32'hE41E_178C,
-      32'h9AC6_A7CD
-  };
-  localparam bit [31:0] CRC_COUNT_IMAGE[4] = '{
-      32'h44A2_C3A5,
-      32'h3A7A_73E4,
-      32'hB913_A327,
-      32'hC7CB_1366
-  };
+  // crc check values: zlib.crc32 of "123456789" and CRC-32/ISCSI of the same
+  // (Catalogue of parametrised CRC algorithms), the polynomial of way 1
+  localparam bit [31:0] CRC_CHECK[2] = '{32'hCBF4_3926, 32'hE306_9283};
+  localparam string HASH_VECTORS = "dv/tests/cases/lookup_hash_vectors.txt";
 
   typedef struct {
     bit          decomp;
@@ -86,6 +79,7 @@ package pmap_lookup_bench_pkg;
     bit [19:0]   flow_label;
     int unsigned cid;
     bit          hot;
+    bit          spread;
   } flow_t;
   typedef struct {
     bit                    valid;
@@ -111,6 +105,7 @@ package pmap_lookup_bench_pkg;
     logic                  rst_n;
     logic                  pipe_en;
     logic                  init_done;
+    way_buckets_t          bucket_s16;
     epoch_t                epoch;
     logic [LOCATION_W-1:0] pointer;
     pkt_ctrl_t             ctrl;
@@ -153,6 +148,7 @@ package pmap_lookup_bench_pkg;
     /* verilator lint_on UNUSEDSIGNAL */
     int unsigned     enable_percent                      = 78;
     int unsigned     wraps_needed                        = 0;
+    int unsigned     epoch_offset                        = 0;
     int unsigned     epoch_wraps;
     int unsigned     last_epoch;
 
@@ -230,6 +226,7 @@ package pmap_lookup_bench_pkg;
       flow.flow_label = 20'(random32());
       flow.cid        = below(1 << 15);
       flow.hot        = 1'b0;
+      flow.spread     = 1'b0;
       if (decomp) begin
         flow.kind = below(3);
         flow.ipv6 = chance(50);
@@ -245,13 +242,95 @@ package pmap_lookup_bench_pkg;
       return flow;
     endfunction
 
-    function void make_flows();
-      flow_t       flow;
-      int unsigned target;
-      flows.delete();
-      // the race flow takes a profile of its own with a short timeout
+    // A flow is moved onto chosen buckets by flipping bits of the low words of
+    // its two addresses. The crc is affine in the image, so the buckets move by
+    // the xor of the columns of the flipped bits; the columns come from the
+    // reference hash and the flips are solved for over GF(2).
+    localparam int unsigned FREE_BITS = 64;
+    localparam int unsigned SOLVE_ROWS = WAYS * BUCKET_W;
+
+    typedef bit [SOLVE_ROWS-1:0] solve_vector_t;
+
+    function solve_vector_t bucket_vector(input flow_t flow, input int unsigned ways);
+      solve_vector_t vector;
+      key_t          key;
+      vector = '0;
+      key = flow_key(flow, 1'b0);
+      for (int unsigned way = 0; way < ways; way++) begin
+        vector[way*BUCKET_W+:BUCKET_W] = BUCKET_W'(bucket_of(key, way));
+      end
+      return vector;
+    endfunction
+
+    function flow_t flipped(input flow_t flow, input bit [FREE_BITS-1:0] flips);
+      flow_t moved;
+      moved = flow;
+      moved.src[31:0] ^= flips[31:0];
+      moved.dst[31:0] ^= flips[63:32];
+      return moved;
+    endfunction
+
+    function bit place_flow(ref flow_t flow, input solve_vector_t target, input int unsigned ways);
+      solve_vector_t                 base;
+      solve_vector_t                 need;
+      solve_vector_t                 column   [FREE_BITS];
+      bit            [FREE_BITS-1:0] flips    [FREE_BITS];
+      bit            [FREE_BITS-1:0] used;
+      bit            [FREE_BITS-1:0] solution;
+      int                            pivot;
+      int unsigned                   rows;
+      rows = ways * BUCKET_W;
+      base = bucket_vector(flow, ways);
+      for (int unsigned index = 0; index < FREE_BITS; index++) begin
+        column[index] = bucket_vector(flipped(flow, FREE_BITS'(1) << index), ways) ^ base;
+        flips[index]  = FREE_BITS'(1) << index;
+      end
+      need = target ^ base;
+      used = '0;
+      solution = '0;
+      for (int unsigned row = 0; row < rows; row++) begin
+        pivot = -1;
+        for (int unsigned index = 0; index < FREE_BITS; index++) begin
+          if ((pivot < 0) && !used[index] && column[index][row]) begin
+            pivot = int'(index);
+          end
+        end
+        if (pivot < 0) begin
+          continue;
+        end
+        used[pivot] = 1'b1;
+        for (int unsigned index = 0; index < FREE_BITS; index++) begin
+          if ((int'(index) != pivot) && column[index][row]) begin
+            column[index] ^= column[pivot];
+            flips[index] ^= flips[pivot];
+          end
+        end
+        if (need[row]) begin
+          need ^= column[pivot];
+          solution ^= flips[pivot];
+        end
+      end
+      if (bucket_vector(
+              flipped(flow, solution), ways
+          ) != (target & ((SOLVE_ROWS'(1) << rows) - 1))) begin
+        return 1'b0;
+      end
+      flow = flipped(flow, solution);
+      return 1'b1;
+    endfunction
+
+    function solve_vector_t random_buckets();
+      solve_vector_t vector;
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        vector[way*BUCKET_W+:BUCKET_W] = BUCKET_W'(below(BUCKETS));
+      end
+      return vector;
+    endfunction
+
+    function flow_t compression_flow(input int unsigned profile);
+      flow_t flow;
       flow = random_flow(1'b0);
-      flow.profile = PROFILES - 1;
+      flow.profile = profile;
       flow.kind = profiles[0][flow.profile].kind;
       flow.ipv6 = profiles[0][flow.profile].ipv6;
       if (!flow.ipv6) begin
@@ -259,40 +338,49 @@ package pmap_lookup_bench_pkg;
         flow.dst = 128'(flow.dst[31:0]);
         flow.flow_label = '0;
       end
-      flows.push_back(flow);
+      return flow;
+    endfunction
+
+    function void make_flows();
+      flow_t         flow;
+      int unsigned   target;
+      solve_vector_t buckets;
+      solve_vector_t spread_target;
+      flows.delete();
+      // the race flow takes a profile of its own with a short timeout
+      flows.push_back(compression_flow(PROFILES - 1));
+      // groups share their bucket in every way
       for (int unsigned group = 0; group < GROUPS; group++) begin
-        target = below(BUCKETS);
+        buckets = random_buckets();
         for (int unsigned member = 0; member < GROUP_FLOWS; member++) begin
           do begin
-            flow = random_flow(1'b0);
-            flow.profile = below(PROFILES - 1);
-            flow.kind = profiles[0][flow.profile].kind;
-            flow.ipv6 = profiles[0][flow.profile].ipv6;
-            if (!flow.ipv6) begin
-              flow.src = 128'(flow.src[31:0]);
-              flow.dst = 128'(flow.dst[31:0]);
-              flow.flow_label = '0;
-            end
-          end while (bucket_of(
-              flow_key(flow, 1'b0), 0
-          ) != target);
+            flow = compression_flow(below(PROFILES - 1));
+          end while (!place_flow(
+              flow, buckets, WAYS
+          ));
           flow.hot = 1'b1;
           flows.push_back(flow);
         end
       end
-      for (int unsigned loose = 0; loose < LOOSE_FLOWS; loose++) begin
-        flow = random_flow(1'b0);
-        flow.profile = below(PROFILES - 1);
-        flow.kind = profiles[0][flow.profile].kind;
-        flow.ipv6 = profiles[0][flow.profile].ipv6;
-        if (!flow.ipv6) begin
-          flow.src = 128'(flow.src[31:0]);
-          flow.dst = 128'(flow.dst[31:0]);
-          flow.flow_label = '0;
+      // spread flows share the bucket of way 0 and have a bucket of their own in every other way
+      buckets = random_buckets();
+      for (int unsigned member = 0; member < SPREAD_FLOWS; member++) begin
+        spread_target = buckets;
+        for (int unsigned way = 1; way < WAYS; way++) begin
+          spread_target[way*BUCKET_W+:BUCKET_W] += BUCKET_W'(member);
         end
+        do begin
+          flow = compression_flow(below(PROFILES - 1));
+        end while (!place_flow(
+            flow, spread_target, WAYS
+        ));
+        flow.spread = 1'b1;
         flows.push_back(flow);
       end
-      // decompression contexts, half of them in one bucket
+      for (int unsigned loose = 0; loose < LOOSE_FLOWS; loose++) begin
+        flows.push_back(compression_flow(below(PROFILES - 1)));
+      end
+      // decompression contexts, half of them in one bucket of way 0
       target = below(BUCKETS);
       for (int unsigned cid = 0; cid < CIDS; cid++) begin
         do begin
@@ -527,6 +615,7 @@ package pmap_lookup_bench_pkg;
       if (chance(50)) begin
         set_field(key, 0, 0, 16, 128'(random32()));
         set_field(key, 0, 31, 1, 128'(random32()));
+        set_field(key, EXPIRY_WORD, 0, 32, 128'(random32()));
       end
       if (!flow.decomp && (flow.kind == 0) && chance(50)) begin
         set_field(key, 2, 0, 32, 128'(random32()));
@@ -621,6 +710,16 @@ package pmap_lookup_bench_pkg;
     int unsigned race_timed_out;
     int unsigned race_hit;
 
+    // pass since the clear in which the epoch reaches an expiry, the nearest
+    // one, or zero when that pass is behind
+    function int unsigned visit_pass(input int unsigned expiry);
+      int unsigned passes;
+      int unsigned ahead;
+      passes = enabled_after_init / TABLE_LOCATIONS;
+      ahead  = (expiry + EPOCH_MOD - (epoch_offset + passes) % EPOCH_MOD) % EPOCH_MOD;
+      return (ahead < MSB_EPOCH) ? passes + ahead : 0;
+    endfunction
+
     function bit race_slot(output slot_t slot);
       int unsigned s19_cycle;
       int unsigned visit_cycle;
@@ -655,7 +754,7 @@ package pmap_lookup_bench_pkg;
           end
           race_offset = int'(below(4)) - 1;
           race_gap = 1 + below(3);
-          visit_cycle = race_expiry * TABLE_LOCATIONS + position_of(race_location);
+          visit_cycle = visit_pass(race_expiry) * TABLE_LOCATIONS + position_of(race_location);
           race_target = unsigned'(int'(visit_cycle) + race_offset);
           if (race_target <= s19_cycle + 1) begin
             race_phase = 0;
@@ -728,6 +827,8 @@ package pmap_lookup_bench_pkg;
     int unsigned count_bypass;
     int unsigned count_adjacent_control;
     int unsigned count_resets;
+    int unsigned count_bucket_checks;
+    bit          spread_learned[int unsigned];
     int unsigned timeouts_by_bucket[int unsigned][int unsigned];
 
     function void report_error(input string message);
@@ -742,7 +843,7 @@ package pmap_lookup_bench_pkg;
       /* verilator no_inline_task */
       key_t key;
       key = '0;
-      set_field(key, 0, 0, 16, 128'(word.expiry));
+      set_field(key, EXPIRY_WORD, 0, 24, 128'(word.expiry));
       set_field(key, 0, 16, 3, 128'(word.profile));
       set_field(key, 0, 19, 2, 128'(word.mode));
       set_field(key, 0, 21, 2, 128'(word.kind));
@@ -908,6 +1009,10 @@ package pmap_lookup_bench_pkg;
           count_invalidate_missed++;
         end
       end
+      if ((slot.flow < flows.size()) && flows[slot.flow].spread && outcome.learned &&
+          (outcome.write_location >= BUCKETS) && (outcome.write_location < STASH_BASE)) begin
+        spread_learned[outcome.write_location] = 1'b1;
+      end
       if (slot.race_first) begin
         race_timed_out += outcome.stale || outcome.learned;
         race_hit += outcome.hit;
@@ -976,7 +1081,7 @@ package pmap_lookup_bench_pkg;
         if (!sample.copy_wr_en || (32'(sample.copy_wr_addr) != location) ||
             (sample.copy_wr_data != {key_valid(
                 previous_outcome.write_word
-            ), 16'(key_expiry(
+            ), EPOCH_W'(key_expiry(
                 previous_outcome.write_word
             ))})) begin
           report_error("sweep copy write differs from the decided write");
@@ -1106,29 +1211,81 @@ package pmap_lookup_bench_pkg;
 
     function bit crc_known_values();
       /* verilator no_inline_task */
-      byte unsigned message[$];
-      bit ok;
+      byte unsigned                     message[$];
+      bit                               ok;
+      int                               file;
+      int unsigned                      way;
+      bit           [IMAGE_BYTES*8-1:0] image;
+      bit           [             31:0] crc;
+      int unsigned                      vectors[4];
+      string                            line;
       ok = 1'b1;
-      message.delete();
       for (int unsigned index = 0; index < 9; index++) begin
         message.push_back(byte'(32'h31 + index));
       end
-      ok &= (zlib_crc32(message) == CRC_CHECK);
-      for (int unsigned way = 0; way < 4; way++) begin
-        message.delete();
-        message.push_back(byte'(way));
-        for (int unsigned index = 0; index < IMAGE_BYTES; index++) begin
-          message.push_back(8'h00);
+      ok &= (zlib_crc32(message) == CRC_CHECK[0]);
+      ok &= (reflected_crc32(WAY_POLYNOMIAL[1], message) == CRC_CHECK[1]);
+
+      // images and their crc per way, way 0 from zlib.crc32
+      vectors = '{default: 0};
+      file = $fopen(HASH_VECTORS, "r");
+      if (file == 0) begin
+        report_error({"cannot read ", HASH_VECTORS});
+        return 1'b0;
+      end
+      while ($fgets(
+          line, file
+      ) != 0) begin
+        if ((line.len() == 0) || (line[0] == "#")) begin
+          continue;
         end
-        ok &= (zlib_crc32(message) == CRC_ZERO_IMAGE[way]);
-        message.delete();
-        message.push_back(byte'(way));
-        for (int unsigned index = 0; index < IMAGE_BYTES; index++) begin
-          message.push_back(byte'(index + 1));
+        if ($sscanf(line, "%d %h %h", way, image, crc) != 3) begin
+          report_error({"unreadable hash vector: ", line});
+          ok = 1'b0;
+          continue;
         end
-        ok &= (zlib_crc32(message) == CRC_COUNT_IMAGE[way]);
+        message.delete();
+        for (int index = IMAGE_BYTES - 1; index >= 0; index--) begin
+          message.push_back(image[index*8+:8]);
+        end
+        if ((way >= 4) || (reflected_crc32(WAY_POLYNOMIAL[way], message) != crc)) begin
+          report_error($sformatf("hash vector of way %0d: crc %h expected", way, crc));
+          ok = 1'b0;
+        end else begin
+          vectors[way]++;
+        end
+      end
+      $fclose(file);
+      foreach (vectors[index]) begin
+        ok &= (vectors[index] != 0);
       end
       return ok;
+    endfunction
+
+    // buckets of every way at S16, against the reference hash
+    function void check_buckets();
+      slot_t slot;
+      slot = stage[16];
+      if (!slot.valid || !((slot.request.op == REF_COMPRESS) ||
+                           (slot.request.op == REF_DECOMP_IR) ||
+                           (slot.request.op == REF_DECOMP_OTHER) ||
+                           (slot.request.op == REF_INSERT) || (slot.request.op == REF_DELETE))) begin
+        return;
+      end
+      count_bucket_checks++;
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (32'(sample.bucket_s16[way]) != bucket_of(slot.request.key, way)) begin
+          report_error($sformatf(
+                       "slot %0d way %0d bucket %0d, expected %0d",
+                       slot.serial,
+                       way,
+                       sample.bucket_s16[way],
+                       bucket_of(
+                           slot.request.key, way
+                       )
+                       ));
+        end
+      end
     endfunction
 
     function bit two_profiles_timed_out();
@@ -1182,9 +1339,11 @@ package pmap_lookup_bench_pkg;
           check_writes();
           check_events();
           if (sample.init_done) begin
+            check_buckets();
             check_decision(stage[S19], 32'(sample.pointer), 32'(sample.epoch));
             if ((32'(sample.pointer) != enabled_after_init % TABLE_LOCATIONS) ||
-                (32'(sample.epoch) != (enabled_after_init / TABLE_LOCATIONS) % 65_536)) begin
+                (32'(sample.epoch) !=
+                 (epoch_offset + enabled_after_init / TABLE_LOCATIONS) % EPOCH_MOD)) begin
               report_error("sweep does not follow the enabled cycles");
             end
           end
@@ -1270,6 +1429,8 @@ package pmap_lookup_bench_pkg;
       if (NEEDS_TWO_PROFILES && !two_profiles_timed_out()) begin
         missing = {missing, " two_profile_bucket"};
       end
+      if (count_bucket_checks == 0) missing = {missing, " bucket_check"};
+      if (spread_learned.num() < 2) missing = {missing, " spread_learn"};
       if (epoch_wraps < wraps_needed) begin
         missing = {missing, " epoch_wrap"};
       end
@@ -1290,8 +1451,10 @@ package pmap_lookup_bench_pkg;
                count_invalidate_missed, count_drop_length, count_drop_no_ctx, count_drop_crc);
         $write(" ir_rewrites=%0d bypass=%0d adjacent_control=%0d", count_ir_rewrite, count_bypass,
                count_adjacent_control);
-        $display(" race=%0d race_timed_out=%0d race_hit=%0d resets=%0d epoch_wraps=%0d",
-                 race_total, race_timed_out, race_hit, count_resets, epoch_wraps);
+        $write(" race=%0d race_timed_out=%0d race_hit=%0d resets=%0d epoch_wraps=%0d", race_total,
+               race_timed_out, race_hit, count_resets, epoch_wraps);
+        $display(" bucket_checks=%0d spread_learns=%0d epoch_offset=%0d", count_bucket_checks,
+                 spread_learned.num(), epoch_offset);
       end else begin
         $display("FAIL lookup build=%s seed=%0d errors=%0d cycles=%0d decisions=%0d", BUILD,
                  seed_value, error_count, cycle_count, decisions);

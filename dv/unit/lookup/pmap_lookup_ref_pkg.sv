@@ -6,24 +6,45 @@ package pmap_lookup_ref_pkg;
 
   localparam int unsigned KEY_BITS = CTX_KEY_WORDS * 32;
   localparam int unsigned IMAGE_BYTES = 52;
-  localparam int unsigned MSB_EPOCH = 32_768;
+  // epochs wrap at 2^EPOCH_W (build configurations table)
+  localparam int unsigned EPOCH_MOD = 1 << EPOCH_W;
+  localparam int unsigned MSB_EPOCH = EPOCH_MOD / 2;
+  localparam int unsigned EXPIRY_WORD = 13;
+  localparam int unsigned TIMEOUT_WORD = 6;
+  localparam int unsigned TIMEOUT_BITS = 23;
+  // bucket polynomials of ways 0 to 3, normal form
+  localparam bit [31:0] WAY_POLYNOMIAL[4] = '{
+      32'h04C1_1DB7,
+      32'h1EDC_6F41,
+      32'h741B_8CD7,
+      32'h8141_41AB
+  };
   localparam int unsigned STASH_BASE = TABLE_LOCATIONS;
   localparam int unsigned NO_LOCATION = 32'hFFFF_FFFF;
 
   typedef bit [KEY_BITS-1:0] key_t;
 
-  // zlib crc32: reflected 0x04C11DB7, initial value and final xor all ones
-  function automatic bit [31:0] zlib_crc32(input byte unsigned data[$]);
+  // reflected crc-32, initial value and final xor all ones, as zlib with 0x04C11DB7
+  function automatic bit [31:0] reflected_crc32(input bit [31:0] polynomial,
+                                                input byte unsigned data[$]);
     /* verilator no_inline_task */
     bit [31:0] crc;
+    bit [31:0] reversed;
+    for (int index = 0; index < 32; index++) begin
+      reversed[index] = polynomial[31-index];
+    end
     crc = 32'hFFFF_FFFF;
     foreach (data[index]) begin
       crc ^= 32'(data[index]);
       for (int bit_index = 0; bit_index < 8; bit_index++) begin
-        crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+        crc = crc[0] ? ((crc >> 1) ^ reversed) : (crc >> 1);
       end
     end
     return ~crc;
+  endfunction
+
+  function automatic bit [31:0] zlib_crc32(input byte unsigned data[$]);
+    return reflected_crc32(WAY_POLYNOMIAL[0], data);
   endfunction
 
   // word w of a key as software writes it
@@ -52,7 +73,7 @@ package pmap_lookup_ref_pkg;
 
   // key word fields (interface document, key word table)
   function automatic int unsigned key_expiry(input key_t key);
-    return int'(get_field(key, 0, 0, 16));
+    return int'(get_field(key, EXPIRY_WORD, 0, 24));
   endfunction
   function automatic int unsigned key_profile(input key_t key);
     return int'(get_field(key, 0, 16, 3));
@@ -75,13 +96,14 @@ package pmap_lookup_ref_pkg;
     /* verilator no_inline_task */
     key_t mask;
     mask = '0;
-    set_field(mask, 0, 0, 24, '1);
+    set_field(mask, 0, 16, 8, '1);
     set_field(mask, 0, 31, 1, '1);
     set_field(mask, 1, 0, 31, '1);
     for (int unsigned word = 2; word < 12; word++) begin
       set_field(mask, word, 0, 32, '1);
     end
     set_field(mask, 12, 0, 20, '1);
+    set_field(mask, EXPIRY_WORD, 0, 24, '1);
     return mask;
   endfunction
 
@@ -123,14 +145,13 @@ package pmap_lookup_ref_pkg;
     return (entry & mask) == (probe & mask);
   endfunction
 
-  // bucket of way w: crc32 over the way byte and the 52-byte hash image
+  // bucket of way w: the way's crc-32 over the 52-byte hash image
   function automatic int unsigned bucket_of(input key_t key, input int unsigned way);
     /* verilator no_inline_task */
     byte unsigned message[$];
     key_t image;
     bit [31:0] word;
     image = key & match_mask(key);
-    message.push_back(byte'(way));
     for (int unsigned index = 0; index < IMAGE_BYTES / 4; index++) begin
       word = key_word(image, index);
       message.push_back(word[31:24]);
@@ -138,7 +159,7 @@ package pmap_lookup_ref_pkg;
       message.push_back(word[15:8]);
       message.push_back(word[7:0]);
     end
-    return int'(zlib_crc32(message) & (BUCKETS - 1));
+    return int'(reflected_crc32(WAY_POLYNOMIAL[way], message) & (BUCKETS - 1));
   endfunction
 
   // profile fields the lookup uses (profile entry table)
@@ -157,7 +178,7 @@ package pmap_lookup_ref_pkg;
     raw[1:0] = 2'(profile.kind);
     raw[2] = profile.ipv6;
     raw[12:8] = 5'(window);
-    raw[64+:15] = 15'(profile.timeout);
+    raw[TIMEOUT_WORD*32+:TIMEOUT_BITS] = TIMEOUT_BITS'(profile.timeout);
     raw[96+:8] = 8'(profile.max_header);
     raw[112+:16] = 16'(profile.max_packet);
     return raw;
@@ -193,15 +214,19 @@ package pmap_lookup_ref_pkg;
                                    input int unsigned pointer, input int unsigned epoch);
     /* verilator no_inline_task */
     int unsigned last_visit;
-    last_visit = (position_of(location) < pointer) ? epoch : (epoch + 65_535) % 65_536;
-    return key_valid(entry) && (((last_visit + 65_536 - key_expiry(entry)) % 65_536) < MSB_EPOCH);
+    last_visit = (position_of(location) < pointer) ? epoch : (epoch + EPOCH_MOD - 1) % EPOCH_MOD;
+    return key_valid(
+        entry
+    ) && (((last_visit + EPOCH_MOD - key_expiry(
+        entry
+    )) % EPOCH_MOD) < MSB_EPOCH);
   endfunction
 
   function automatic int unsigned touch_expiry(input int unsigned location,
                                                input int unsigned pointer, input int unsigned epoch,
                                                input int unsigned timeout);
     /* verilator no_inline_task */
-    return (epoch + timeout + ((position_of(location) < pointer) ? 1 : 0)) % 65_536;
+    return (epoch + timeout + ((position_of(location) < pointer) ? 1 : 0)) % EPOCH_MOD;
   endfunction
 
   function automatic int unsigned ctx_id_of(input int unsigned location);
@@ -501,7 +526,7 @@ package pmap_lookup_ref_pkg;
                               input key_t key, input int unsigned expiry);
       key_t word;
       word = key & listed_bits();
-      set_field(word, 0, 0, 16, 128'(expiry));
+      set_field(word, EXPIRY_WORD, 0, 24, 128'(expiry));
       set_field(word, 0, 31, 1, 128'(1));
       entries[location] = word;
       outcome.write = 1'b1;
@@ -525,7 +550,7 @@ package pmap_lookup_ref_pkg;
       key_t word;
       word   = entry(location);
       expiry = key_expiry(word);
-      return key_valid(word) && (((epoch + 65_536 - expiry) % 65_536) < MSB_EPOCH);
+      return key_valid(word) && (((epoch + EPOCH_MOD - expiry) % EPOCH_MOD) < MSB_EPOCH);
     endfunction
 
     function void set_profile(input int unsigned bank, input int unsigned index,

@@ -27,6 +27,8 @@ module pmap_lookup_tb;
   logic                                                 crc_lookup_ir_fail_s19;
   profile_raw_t          [           1:0][PROFILES-1:0] ctrl_profile_table;
   epoch_t                                               timebase_epoch;
+  epoch_t                                               lookup_epoch;
+  int unsigned                                          epoch_offset;
   logic                  [LOCATION_W-1:0]               timebase_sweep_ptr;
   logic                                                 timebase_stash_visit_valid;
   logic                  [   STASH_W-1:0]               timebase_stash_visit_index;
@@ -68,7 +70,7 @@ module pmap_lookup_tb;
       .compress_lookup_fit_s15         (1'b1),
       .crc_lookup_ir_fail_s19          (crc_lookup_ir_fail_s19),
       .ctrl_profile_table              (ctrl_profile_table),
-      .timebase_epoch                  (timebase_epoch),
+      .timebase_epoch                  (lookup_epoch),
       .timebase_sweep_ptr              (timebase_sweep_ptr),
       .timebase_stash_visit_valid      (timebase_stash_visit_valid),
       .timebase_stash_visit_index      (timebase_stash_visit_index),
@@ -118,6 +120,10 @@ module pmap_lookup_tb;
       .timebase_init_done              (timebase_init_done)
   );
 
+  // The lookup can see the epoch moved by a fixed offset, so a short run
+  // crosses the wrap of a wide epoch.
+  assign lookup_epoch = timebase_epoch + epoch_t'(epoch_offset);
+
   lookup_bench bench;
   int unsigned cycle_count;
   logic        invalidate_turn;
@@ -130,7 +136,8 @@ module pmap_lookup_tb;
     observed.rst_n            = rst_n;
     observed.pipe_en          = pipe_en;
     observed.init_done        = timebase_init_done;
-    observed.epoch            = timebase_epoch;
+    observed.epoch            = lookup_epoch;
+    observed.bucket_s16       = u_dut.front_item_s16.bucket;
     observed.pointer          = timebase_sweep_ptr;
     observed.ctrl             = lookup_ctx_ctrl_s19;
     observed.phv              = lookup_ctx_phv_s19;
@@ -184,6 +191,10 @@ module pmap_lookup_tb;
       reset_at = RESET_AT;
     end
     bench = new();
+    if (!$value$plusargs("epoch_offset=%d", epoch_offset)) begin
+      epoch_offset = 0;
+    end
+    bench.epoch_offset = epoch_offset;
     void'($value$plusargs("enable=%d", bench.enable_percent));
     void'($value$plusargs("wraps=%d", bench.wraps_needed));
     bench.start(seed);

@@ -11,9 +11,12 @@ LOOKUP_DEFINE_full :=
 LOOKUP_DEFINE_layout := +define+PMAP_LAYOUT
 LOOKUP_DEFINE_proof := +define+PMAP_PROOF
 
-# runs as config-seed, the proof build also runs once past the 16-bit epoch wrap
-LOOKUP_RUNS := proof-1 proof-2 proof-3 proof-4 layout-1 layout-2 layout-3 full-1
-LOOKUP_ARGS_proof-4 := +cycles=290000 +reset_at=285000 +enable=96 +wraps=1
+# runs as config-seed; the proof build's 8-bit epoch wraps every 1,024 enabled cycles, and
+# layout-4 and full-2 see the epoch moved to just short of the 24-bit wrap
+LOOKUP_RUNS := proof-1 proof-2 proof-3 proof-4 layout-1 layout-2 layout-3 layout-4 full-1 full-2
+LOOKUP_ARGS_proof-4 := +cycles=40000 +reset_at=36000 +enable=96 +wraps=20
+LOOKUP_ARGS_layout-4 := +epoch_offset=16777200 +wraps=1
+LOOKUP_ARGS_full-2 := +epoch_offset=16777214 +wraps=1
 
 $(LOOKUP_BUILD)/%/Vpmap_lookup_tb: $(LOOKUP_FILES) rtl/unit_lookup.f $(LOOKUP_DIR)/test.mk
 	@mkdir -p $(@D)

@@ -3,12 +3,12 @@ module pmap_timebase_tb;
 
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned RESETS = 3;
-  // the proof build sweeps four locations, so its 16-bit epoch wraps within the run
+  // the proof build sweeps four locations, so its 8-bit epoch wraps every 1,024 enabled cycles
 `ifdef PMAP_PROOF
   localparam string BUILD = "proof";
-  localparam int unsigned CYCLES = 340_000;
+  localparam int unsigned CYCLES = 40_000;
   localparam int unsigned RESET_SPAN = 20_000;
-  localparam int unsigned MIN_EPOCH_WRAPS = 1;
+  localparam int unsigned MIN_EPOCH_WRAPS = 20;
 `elsif PMAP_LAYOUT
   localparam string BUILD = "layout";
   localparam int unsigned CYCLES = 40_000;
@@ -112,10 +112,10 @@ module pmap_timebase_tb;
   int unsigned     model_ptr;
   int unsigned     model_epoch;
   int unsigned     model_clear_cycles;
-  copy_word_t      model_copy             [TABLE_LOCATIONS];
+  copy_word_t      model_copy                [TABLE_LOCATIONS];
   visit_t          model_visit_s1;
   visit_t          model_visit_s2;
-  maint_t          model_queue            [              $];
+  maint_t          model_queue               [              $];
 
   // statistics
   int unsigned     error_count;
