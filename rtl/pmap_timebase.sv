@@ -52,20 +52,42 @@ module pmap_timebase
   end
 
   // clear pass, one bucket of every way per enabled cycle
+  // Every way's write port has its own copy of the clear state, so the clear
+  // select and address do not drive the write pins of all macros on one net.
   logic                init_done_q;
   logic [BUCKET_W-1:0] clear_bucket_q;
   logic                clear_write;
+  logic                clear_last;
+  logic                write_clear_done_q  [WAYS];
+  logic [BUCKET_W-1:0] write_clear_bucket_q[WAYS];
 
   assign clear_write = !init_done_q && pipe_en;
+  assign clear_last  = (clear_bucket_q == LAST_BUCKET);
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_done_q    <= 1'b0;
       clear_bucket_q <= '0;
     end else if (clear_write) begin
       clear_bucket_q <= clear_bucket_q + 1'b1;
-      if (clear_bucket_q == LAST_BUCKET) begin
+      if (clear_last) begin
         init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_clear_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_clear_done_q[way]   <= 1'b0;
+        write_clear_bucket_q[way] <= '0;
+      end else if (clear_write) begin
+        write_clear_bucket_q[way] <= clear_bucket_q + 1'b1;
+        if (clear_last) begin
+          write_clear_done_q[way] <= 1'b1;
+        end
       end
     end
   end
@@ -141,25 +163,26 @@ module pmap_timebase
   end
 
   // sweep copy, one bank per way
-  logic                 [   WAY_W-1:0] lookup_write_way;
-  logic                 [BUCKET_W-1:0] lookup_write_bucket;
-  logic                 [BUCKET_W-1:0] copy_write_bucket;
-  timebase_copy_entry_t                copy_write_entry;
-  logic                 [  COPY_W-1:0] copy_read_data      [WAYS];
+  logic [   WAY_W-1:0] lookup_write_way;
+  logic [BUCKET_W-1:0] lookup_write_bucket;
+  logic [  COPY_W-1:0] copy_read_data      [WAYS];
 
   assign lookup_write_way = lookup_timebase_copy_wr_addr[LOCATION_W-1-:WAY_W];
   assign lookup_write_bucket = lookup_timebase_copy_wr_addr[BUCKET_W-1:0];
-  assign copy_write_bucket = clear_write ? clear_bucket_q : lookup_write_bucket;
-  assign copy_write_entry = clear_write ? '0 : lookup_timebase_copy_wr_data;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_copy_way
     localparam logic [WAY_W-1:0] WAY_INDEX = WAY_W'(unsigned'(way));
 
-    logic read_en;
-    logic write_en;
+    logic                                read_en;
+    logic                                write_en;
+    logic                 [BUCKET_W-1:0] write_bucket;
+    timebase_copy_entry_t                write_entry;
 
     assign read_en = init_done_q && (sweep_address_q[way][LOCATION_W-1-:WAY_W] == WAY_INDEX);
-    assign write_en = clear_write || (lookup_timebase_copy_wr_en && (lookup_write_way == WAY_INDEX));
+    assign write_en = (!write_clear_done_q[way] && pipe_en) ||
+        (lookup_timebase_copy_wr_en && (lookup_write_way == WAY_INDEX));
+    assign write_bucket = write_clear_done_q[way] ? lookup_write_bucket : write_clear_bucket_q[way];
+    assign write_entry = write_clear_done_q[way] ? lookup_timebase_copy_wr_data : '0;
 
     pmap_ram_1r1w #(
         .DEPTH(BUCKETS),
@@ -171,8 +194,8 @@ module pmap_timebase
         .rd_addr (sweep_address_q[way][BUCKET_W-1:0]),
         .rd_data (copy_read_data[way]),
         .wr_en   (write_en),
-        .wr_addr (copy_write_bucket),
-        .wr_data (copy_write_entry)
+        .wr_addr (write_bucket),
+        .wr_data (write_entry)
     );
   end
 

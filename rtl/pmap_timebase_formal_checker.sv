@@ -22,7 +22,9 @@ module pmap_timebase_formal_checker
     input logic   [  BUCKET_W-1:0] timebase_lookup_clear_bucket,
     input logic                    timebase_init_done,
     input logic   [LOCATION_W-1:0] sweep_count_q,
-    input logic   [LOCATION_W-1:0] sweep_address_q                 [WAYS]
+    input logic   [LOCATION_W-1:0] sweep_address_q                 [WAYS],
+    input logic                    write_clear_done_q              [WAYS],
+    input logic   [  BUCKET_W-1:0] write_clear_bucket_q            [WAYS]
 );
 
   localparam int unsigned MODEL_DEPTH = INVALIDATE_DEPTH + 2;
@@ -148,12 +150,14 @@ module pmap_timebase_formal_checker
     copies_agree = (sweep_count_q == position_q);
     for (int unsigned way = 0; way < WAYS; way++) begin
       copies_agree &= (sweep_address_q[way] == position_q);
+      copies_agree &= (write_clear_done_q[way] == init_done);
+      copies_agree &= (write_clear_bucket_q[way] == BUCKET_W'(clear_count_q));
     end
   end
 
   pointer_copies_agree :
   assert property (copies_agree)
-  else $error("pmap_timebase: a sweep pointer copy differs from %0d", position_q);
+  else $error("pmap_timebase: a copy of the sweep pointer or the clear state differs");
 
   epoch_at_wrap :
   assert property (timebase_epoch == epoch_q)
@@ -230,5 +234,7 @@ bind pmap_timebase pmap_timebase_formal_checker #(
     .timebase_lookup_clear_bucket    (timebase_lookup_clear_bucket),
     .timebase_init_done              (timebase_init_done),
     .sweep_count_q                   (sweep_count_q),
-    .sweep_address_q                 (sweep_address_q)
+    .sweep_address_q                 (sweep_address_q),
+    .write_clear_done_q              (write_clear_done_q),
+    .write_clear_bucket_q            (write_clear_bucket_q)
 );

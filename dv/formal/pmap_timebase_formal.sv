@@ -187,6 +187,8 @@ module pmap_timebase_formal
       assert (u_dut.sweep_count_q == position_q);
       for (int unsigned way = 0; way < WAYS; way++) begin
         assert (u_dut.sweep_address_q[way] == position_q);
+        assert (u_dut.write_clear_done_q[way] == init_done);
+        assert (u_dut.write_clear_bucket_q[way] == BUCKET_W'(clear_count_q));
       end
       assert (timebase_epoch == epoch_q);
       if (!init_done) begin
