@@ -828,6 +828,7 @@ package pmap_lookup_bench_pkg;
     int unsigned count_adjacent_control;
     int unsigned count_resets;
     int unsigned count_bucket_checks;
+    int unsigned count_wrapped_expiry;
     bit          spread_learned[int unsigned];
     int unsigned timeouts_by_bucket[int unsigned][int unsigned];
 
@@ -1008,6 +1009,14 @@ package pmap_lookup_bench_pkg;
         end else begin
           count_invalidate_missed++;
         end
+      end
+      // a touch whose expiry lies past the epoch wrap
+      if (outcome.write && key_valid(
+              outcome.write_word
+          ) && (key_expiry(
+              outcome.write_word
+          ) < epoch)) begin
+        count_wrapped_expiry++;
       end
       if ((slot.flow < flows.size()) && flows[slot.flow].spread && outcome.learned &&
           (outcome.write_location >= BUCKETS) && (outcome.write_location < STASH_BASE)) begin
@@ -1431,6 +1440,9 @@ package pmap_lookup_bench_pkg;
       end
       if (count_bucket_checks == 0) missing = {missing, " bucket_check"};
       if (spread_learned.num() < 2) missing = {missing, " spread_learn"};
+      if ((wraps_needed > 0) && (count_wrapped_expiry == 0)) begin
+        missing = {missing, " wrapped_expiry"};
+      end
       if (epoch_wraps < wraps_needed) begin
         missing = {missing, " epoch_wrap"};
       end
@@ -1453,8 +1465,8 @@ package pmap_lookup_bench_pkg;
                count_adjacent_control);
         $write(" race=%0d race_timed_out=%0d race_hit=%0d resets=%0d epoch_wraps=%0d", race_total,
                race_timed_out, race_hit, count_resets, epoch_wraps);
-        $display(" bucket_checks=%0d spread_learns=%0d epoch_offset=%0d", count_bucket_checks,
-                 spread_learned.num(), epoch_offset);
+        $display(" bucket_checks=%0d spread_learns=%0d epoch_offset=%0d wrapped_expiries=%0d",
+                 count_bucket_checks, spread_learned.num(), epoch_offset, count_wrapped_expiry);
       end else begin
         $display("FAIL lookup build=%s seed=%0d errors=%0d cycles=%0d decisions=%0d", BUILD,
                  seed_value, error_count, cycle_count, decisions);
