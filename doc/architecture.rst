@@ -144,8 +144,8 @@ Memories
      - 1,024 x 256
    * - Sweep copy (valid, expiry epoch), one per way
      - 1R1W
-     - 4,096 x 17
-     - 256 x 17
+     - 4,096 x 25
+     - 256 x 25
    * - Header buffer
      - 1R1W
      - 64 x 1,024
