@@ -1606,11 +1606,21 @@ A timeout therefore happens between ``T`` and ``T + 1`` sweeps after the last to
 sweep of the configured time. The maximum timeout is 32,767 epochs (0.93 s in the full build). From
 its timing-out visit on, an entry counts as free to every packet and lookup, and the sweep sends a
 conditional invalidate through a maintenance slot. The invalidate clears the entry only if it still
-holds the key and expiry the visit saw. When it clears it, it counts one in ``GCNT_TIMEOUTS`` and
-raises ``IRQ_TIMEOUT``. An invalidate that finds the entry touched or replaced has no effect and is
-not counted. A visit that finds an entry still valid past its expiry sends the invalidate again, and
+holds the key and expiry the visit saw, and has no effect on an entry that has been touched or
+replaced since. A visit that finds an entry still valid past its expiry sends the invalidate again, and
 a full table drains in about 66 passes when control operations take every other maintenance slot,
 far inside the 65,536-epoch wrap.
+
+Every timed-out entry is counted once, with one in ``GCNT_TIMEOUTS`` and ``IRQ_TIMEOUT`` set, by
+whichever of these comes first in the packet order:
+
+* its invalidate clears it, or
+* a learning write (a packet, a decompression IR included) or a control insert is placed in its
+  location while it is still valid.
+
+An invalidate that then finds the entry replaced is not counted. A location whose entry an
+invalidate has already cleared is simply free, and a write into it counts nothing. Both are events of
+the pipeline at the decision (S19) of the invalidate or the write, and two in one cycle count two.
 
 Requests that meet
 ------------------
@@ -1648,8 +1658,14 @@ state and the key table are those of sequential processing in that order.
    * - A timeout and a packet of that context
      - Decided by the sweep as the packet's S19 cycle sees it (`Timeouts and the sweep`_). If the
        entry's last visit in that view timed it out, the packet misses and learns a new context,
-       starting with an IR, and the pending invalidate has no effect. Otherwise the packet hits, its
-       touch moves the expiry, and the coming visit finds the touch and does nothing.
+       starting with an IR. The timeout is counted by that learn if it takes the entry's location,
+       and the pending invalidate then has no effect. Otherwise the invalidate clears the entry and
+       counts it. If the entry has not timed out in that view, the packet hits, its touch moves the
+       expiry, and the coming visit finds the touch and does nothing.
+   * - A timed-out entry taken over by a learning write or a control insert, and its invalidate
+     - The timeout is counted once, by whichever is older. An invalidate behind the write finds the
+       entry replaced and has no effect. A write behind the invalidate finds the location free and
+       counts nothing.
    * - A decompression IR and compressed packets of the same CID behind it
      - Every younger packet, on either port and from the next cycle on, sees the IR's new key word
        and state.
@@ -1661,7 +1677,8 @@ state and the key table are those of sequential processing in that order.
      - The readout returns the key word and state as left by every packet admitted before it and by
        none admitted after.
    * - Two control operations
-     - One at a time. A second command while ``CTX_STATUS.busy`` is set gets SLVERR.
+     - One at a time. A second command while ``CTX_STATUS.busy`` is set gets SLVERR, and busy stays
+       set until an insert or delete has been decided or a readout's data are back.
    * - A counter clear and a counter event together
      - Nothing is lost. The event is counted after the clear.
    * - An interrupt clear and a new event of that bit together
@@ -1764,6 +1781,11 @@ Register map
      - RO
      - 0
      - Bit 0 busy, bit 1 done, bit 2 error.
+   * - 0x020C
+     - ``CTX_RESULT``
+     - RO
+     - 0
+     - Outcome of the last insert or delete, below.
    * - 0x0240 + 4 x w
      - ``CTX_KEY``
      - RW
@@ -1846,7 +1868,7 @@ writes while ``STATUS.shadow_locked`` is set.
      - Set when
    * - 0
      - ``timeout``
-     - A timeout invalidate executes.
+     - A timed-out entry is counted in ``GCNT_TIMEOUTS``.
    * - 1
      - ``crc_fail``
      - A packet is dropped with ``REASON_DROP_CRC``.
@@ -1895,8 +1917,30 @@ Software writes ``CTX_KEY`` (insert and delete) or ``CTX_ID`` (readout) and then
 to ``CTX_CMD``. ``CTX_STATUS.busy`` is set until the operation has finished, and writes to
 ``CTX_CMD``, ``CTX_ID`` and ``CTX_KEY`` get SLVERR meanwhile. An operation waits for the post-reset
 clear, then for a maintenance slot, and rides the pipeline through the same stages as a packet.
-Finishing sets ``CTX_STATUS.done`` (cleared by the next command), raises ``IRQ_CTX_DONE`` and counts
-one in ``GCNT_CTX_OPS``.
+Finishing clears busy, sets ``CTX_STATUS.done`` (cleared by the next command), raises
+``IRQ_CTX_DONE`` and counts one in ``GCNT_CTX_OPS``, all at the end of one cycle.
+
+An insert or delete finishes at its lookup decision. One decided in its S19 cycle ``e`` (an enabled
+cycle) finishes at the end of cycle ``e + 1``, the usual event timing, and ``CTX_RESULT`` is loaded
+then. A readout finishes at the end of the cycle in which its data are back. ``CTX_RESULT`` is
+cleared when a command starts, so a readout leaves it zero.
+
+.. list-table:: ``CTX_RESULT``
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 0
+     - ``placed``
+     - An insert wrote its key, or a delete cleared an entry.
+   * - 1
+     - ``present``
+     - The key was live: an insert rewrote it in place, or a delete found it.
+   * - 30:16
+     - ``ctx_id``
+     - The context ID written or cleared (`Context ID`_), zero when nothing was.
 
 .. list-table::
    :header-rows: 1
@@ -1908,13 +1952,12 @@ one in ``GCNT_CTX_OPS``.
      - Places the key from ``CTX_KEY`` as learning would. Where the key is present that entry is
        rewritten in place, otherwise the key goes to the first free location of its buckets, then
        to the stash. The state word is written as all zeros (the none state) and the expiry as for a
-       touch. With no free location nothing is written and ``IRQ_NO_ROOM`` is raised. The insert
-       finishes when a maintenance slot takes it, and every packet admitted after it sees the
-       entry.
+       touch. With no free location nothing is written, ``placed`` and ``present`` stay clear and
+       ``IRQ_NO_ROOM`` is raised. Every packet admitted after the insert sees the entry.
    * - Delete (2)
      - Clears the live entry whose key matches ``CTX_KEY``, if any. An entry that has already timed
-       out counts as not found and is left to the sweep. It finishes when a maintenance slot takes
-       it, and every packet admitted after it finds the entry free.
+       out counts as not found and is left to the sweep. Every packet admitted after the delete
+       finds the entry free.
    * - Readout (3)
      - Copies the key word at ``CTX_ID`` into ``CTX_KEY`` and its state into ``CTX_STATE``, as of
        its position in the packet order. It finishes when the data are back. A context ID with a
@@ -2235,7 +2278,7 @@ All counters are 32 bits and wrap.
      - Counts
    * - 0
      - ``GCNT_TIMEOUTS``
-     - Timeout invalidates executed.
+     - Timeouts: entries cleared by a timeout invalidate or taken over after timing out.
    * - 1
      - ``GCNT_CTX_OPS``
      - Context operations finished.

@@ -49,9 +49,11 @@ module pmap_ctrl
     input  logic                                                        ingress_ctrl_admit_port,
     input  count_event_t                                                realigner_ctrl_event_s48,
     input  logic                                                        timebase_ctrl_timeout_valid,
+    input  logic                                                        lookup_ctrl_takeover_valid,
     input  logic                                                        lookup_ctrl_learn_valid,
     input  logic                                                        lookup_ctrl_learn_port,
     input  logic                                                        lookup_ctrl_no_room_valid,
+    input  maint_result_t                                               lookup_ctrl_maint_result,
     input  epoch_t                                                      timebase_epoch,
     input  logic           [        LOCATION_W-1:0]                     timebase_sweep_ptr
 );
@@ -90,6 +92,9 @@ module pmap_ctrl
   logic                                 ctx_done_q;
   logic                                 ctx_error_q;
   ctx_id_t                              ctx_id_q;
+  logic                                 ctx_placed_q;
+  logic                                 ctx_present_q;
+  ctx_id_t                              ctx_result_id_q;
   ctx_key_words_t                       ctx_key_q;
   ctx_state_words_t                     ctx_state_words_q;
 
@@ -112,7 +117,7 @@ module pmap_ctrl
   logic                                 bank_copy;
   logic                                 read_bank;
   logic                                 commit_done;
-  logic                                 ctx_issue_done;
+  logic                                 ctx_decide_done;
   logic                                 ctx_readout_done;
   logic                                 ctx_done;
   logic             [     IRQ_BITS-1:0] counters_core_irq_set;
@@ -337,11 +342,10 @@ module pmap_ctrl
       .ctrl_crc_regs          (ctrl_crc_regs)
   );
 
-  // context operations
-  assign ctx_issue_done = (ctx_state_q == CTX_ISSUE) && ingress_ctrl_maint_ready &&
-      (ctx_op_q != CTX_OP_READOUT);
+  // context operations, an insert or delete finishes one cycle after its lookup decision
+  assign ctx_decide_done = (ctx_state_q == CTX_DECIDE) && lookup_ctrl_maint_result.valid;
   assign ctx_readout_done = (ctx_state_q == CTX_READOUT) && ctx_ctrl_readout_valid;
-  assign ctx_done = ctx_issue_done || ctx_readout_done;
+  assign ctx_done = ctx_decide_done || ctx_readout_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -360,11 +364,16 @@ module pmap_ctrl
         end
         CTX_ISSUE: begin
           if (ingress_ctrl_maint_ready) begin
-            ctx_state_q <= ctx_issue_done ? CTX_IDLE : CTX_READOUT;
+            ctx_state_q <= (ctx_op_q == CTX_OP_READOUT) ? CTX_READOUT : CTX_DECIDE;
           end
         end
         CTX_READOUT: begin
           if (ctx_ctrl_readout_valid) begin
+            ctx_state_q <= CTX_IDLE;
+          end
+        end
+        CTX_DECIDE: begin
+          if (lookup_ctrl_maint_result.valid) begin
             ctx_state_q <= CTX_IDLE;
           end
         end
@@ -388,6 +397,19 @@ module pmap_ctrl
     end else if (ctx_request || ctx_done) begin
       ctx_done_q  <= ctx_done;
       ctx_error_q <= ctx_readout_done && ctx_ctrl_readout_error;
+    end
+  end
+
+  // a readout leaves the result cleared
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_placed_q    <= 1'b0;
+      ctx_present_q   <= 1'b0;
+      ctx_result_id_q <= '0;
+    end else if (ctx_request || ctx_decide_done) begin
+      ctx_placed_q    <= ctx_decide_done && lookup_ctrl_maint_result.placed;
+      ctx_present_q   <= ctx_decide_done && lookup_ctrl_maint_result.present;
+      ctx_result_id_q <= ctx_decide_done ? lookup_ctrl_maint_result.ctx_id : '0;
     end
   end
 
@@ -444,6 +466,7 @@ module pmap_ctrl
       .ingress_ctrl_admit_port    (ingress_ctrl_admit_port),
       .realigner_ctrl_event_s48   (realigner_ctrl_event_s48),
       .timebase_ctrl_timeout_valid(timebase_ctrl_timeout_valid),
+      .lookup_ctrl_takeover_valid (lookup_ctrl_takeover_valid),
       .lookup_ctrl_learn_valid    (lookup_ctrl_learn_valid),
       .lookup_ctrl_learn_port     (lookup_ctrl_learn_port),
       .lookup_ctrl_no_room_valid  (lookup_ctrl_no_room_valid),
@@ -515,6 +538,11 @@ module pmap_ctrl
         rd_local[CTX_STATUS_BUSY_BIT]  = ctx_busy;
         rd_local[CTX_STATUS_DONE_BIT]  = ctx_done_q;
         rd_local[CTX_STATUS_ERROR_BIT] = ctx_error_q;
+      end
+      GROUP_CTX_RESULT: begin
+        rd_local[CTX_RESULT_PLACED_BIT] = ctx_placed_q;
+        rd_local[CTX_RESULT_PRESENT_BIT] = ctx_present_q;
+        rd_local[CTX_RESULT_ID_LSB+:CTX_ID_W] = ctx_result_id_q;
       end
       GROUP_CTX_KEY: rd_local = ctx_key_q[rd_decode.index[CTX_KEY_INDEX_W-1:0]];
       GROUP_CTX_STATE: rd_local = ctx_state_words_q[rd_decode.index[CTX_STATE_INDEX_W-1:0]];

@@ -31,6 +31,8 @@ module pmap_ctrl_checker
     input logic                           ctrl_ingress_maint_valid,
     input maint_t                         ctrl_ingress_maint,
     input logic                           ingress_ctrl_maint_ready,
+    input logic                           maint_result_valid,
+    input logic                           ctx_decide_wait,
     input logic                           event_valid,
     input logic                           event_drop,
     input mode_e                          event_mode,
@@ -191,6 +193,10 @@ module pmap_ctrl_checker
       (ctrl_ingress_maint.op == MAINT_INSERT) || (ctrl_ingress_maint.op == MAINT_DELETE) ||
       (ctrl_ingress_maint.op == MAINT_READOUT));
 
+  // a decision returns only for the insert or delete that waits for it
+  a_result_awaited :
+  assert property (maint_result_valid |-> ctx_decide_wait);
+
   // commit ordering
   a_start_once :
   assert property (ctrl_crc_generate_start |=> !ctrl_crc_generate_start);
@@ -266,6 +272,8 @@ bind pmap_ctrl pmap_ctrl_checker u_pmap_ctrl_checker (
     .ctrl_ingress_maint_valid(ctrl_ingress_maint_valid),
     .ctrl_ingress_maint      (ctrl_ingress_maint),
     .ingress_ctrl_maint_ready(ingress_ctrl_maint_ready),
+    .maint_result_valid      (lookup_ctrl_maint_result.valid),
+    .ctx_decide_wait         (ctx_state_q == CTX_DECIDE),
     .event_valid             (realigner_ctrl_event_s48.valid),
     .event_drop              (realigner_ctrl_event_s48.drop),
     .event_mode              (realigner_ctrl_event_s48.mode),

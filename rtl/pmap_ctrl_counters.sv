@@ -9,6 +9,7 @@ module pmap_ctrl_counters
     input  logic                               ingress_ctrl_admit_port,
     input  count_event_t                       realigner_ctrl_event_s48,
     input  logic                               timebase_ctrl_timeout_valid,
+    input  logic                               lookup_ctrl_takeover_valid,
     input  logic                               lookup_ctrl_learn_valid,
     input  logic                               lookup_ctrl_learn_port,
     input  logic                               lookup_ctrl_no_room_valid,
@@ -27,10 +28,12 @@ module pmap_ctrl_counters
   logic [PORTS-1:0][PORT_COUNTERS-1:0] port_event;
   logic [GLOBAL_COUNTERS-1:0] global_event;
   logic [IRQ_BITS-1:0] irq_event;
+  logic [1:0] timeout_events;
 
   logic [PORTS-1:0][PORT_COUNTERS-1:0] port_inc_q;
   logic [GLOBAL_COUNTERS-1:0] global_inc_q;
   logic [IRQ_BITS-1:0] irq_set_q;
+  logic [1:0] timeout_events_q;
 
   logic [PORTS-1:0][PORT_COUNTERS-1:0][COUNTER_W-1:0] port_count_q;
   logic [GLOBAL_COUNTERS-1:0][COUNTER_W-1:0] global_count_q;
@@ -40,6 +43,7 @@ module pmap_ctrl_counters
   logic [PORTS-1:0][PORT_COUNTERS-1:0] port_count_en;
   logic [GLOBAL_COUNTERS-1:0] global_count_en;
   logic [GLOBAL_COUNTERS-1:0] global_inc;
+  logic [GLOBAL_COUNTERS-1:0][1:0] global_step;
 
   count_event_t packet_event;
   logic packet_valid;
@@ -51,6 +55,10 @@ module pmap_ctrl_counters
   assign packet_valid = pipe_en && packet_event.valid;
   assign packet_left = packet_valid && !packet_event.drop;
   assign packet_dropped = packet_valid && packet_event.drop;
+
+  // an invalidate and a takeover of another entry in one cycle count two
+  assign timeout_events = 2'(pipe_en && timebase_ctrl_timeout_valid) +
+      2'(pipe_en && lookup_ctrl_takeover_valid);
 
   always_comb begin
     port_event = '0;
@@ -103,10 +111,10 @@ module pmap_ctrl_counters
     port_event[packet_event.port][CNT_LENGTH_MISMATCH] = pipe_en && packet_event.length_mismatch;
 
     port_event[lookup_ctrl_learn_port][CNT_LEARN] = pipe_en && lookup_ctrl_learn_valid;
-    global_event[GCNT_TIMEOUTS] = pipe_en && timebase_ctrl_timeout_valid;
+    global_event[GCNT_TIMEOUTS] = timeout_events != '0;
 
     // sticky interrupt sources
-    irq_event[IRQ_TIMEOUT_BIT] = pipe_en && timebase_ctrl_timeout_valid;
+    irq_event[IRQ_TIMEOUT_BIT] = timeout_events != '0;
     irq_event[IRQ_CRC_FAIL_BIT] = packet_dropped && (packet_event.reason == REASON_DROP_CRC);
     irq_event[IRQ_DROP_BIT] = packet_dropped;
     irq_event[IRQ_NO_ROOM_BIT] = pipe_en && lookup_ctrl_no_room_valid;
@@ -116,13 +124,15 @@ module pmap_ctrl_counters
   // event register, one cycle ahead of the adders
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_inc_q   <= '0;
-      global_inc_q <= '0;
-      irq_set_q    <= '0;
+      port_inc_q       <= '0;
+      global_inc_q     <= '0;
+      irq_set_q        <= '0;
+      timeout_events_q <= '0;
     end else begin
-      port_inc_q   <= port_event;
-      global_inc_q <= global_event;
-      irq_set_q    <= irq_event;
+      port_inc_q       <= port_event;
+      global_inc_q     <= global_event;
+      irq_set_q        <= irq_event;
+      timeout_events_q <= timeout_events;
     end
   end
 
@@ -146,6 +156,10 @@ module pmap_ctrl_counters
     global_inc = global_inc_q;
     global_inc[GCNT_CTX_OPS] = core_counters_ctx_done;
     global_inc[GCNT_COMMITS] = core_counters_commit_done;
+    for (int index = 0; index < int'(GLOBAL_COUNTERS); index++) begin
+      global_step[index] = {1'b0, global_inc[index]};
+    end
+    global_step[GCNT_TIMEOUTS] = timeout_events_q;
   end
 
   // counters with enumerated events only
@@ -184,7 +198,7 @@ module pmap_ctrl_counters
       for (int index = 0; index < int'(GLOBAL_COUNTERS); index++) begin
         if (global_count_en[index]) begin
           global_count_q[index] <= (global_clear[index] ? '0 : global_count_q[index])
-              + COUNTER_W'(global_inc[index]);
+              + COUNTER_W'(global_step[index]);
         end
       end
     end

@@ -30,7 +30,8 @@ package pmap_ctrl_pkg;
     GROUP_PARSER         = 5'd19,
     GROUP_CLASS          = 5'd20,
     GROUP_PROFILE        = 5'd21,
-    GROUP_FORMAT         = 5'd22
+    GROUP_FORMAT         = 5'd22,
+    GROUP_CTX_RESULT     = 5'd23
   } reg_group_e;
 
   typedef struct packed {
@@ -62,13 +63,17 @@ package pmap_ctrl_pkg;
     CTX_IDLE      = 3'd0,
     CTX_WAIT_INIT = 3'd1,
     CTX_ISSUE     = 3'd2,
-    CTX_READOUT   = 3'd3
+    CTX_READOUT   = 3'd3,
+    CTX_DECIDE    = 3'd4
   } ctx_state_e;
 
   localparam int unsigned COMMIT_START_BIT = 0;
   localparam int unsigned CTX_STATUS_BUSY_BIT = 0;
   localparam int unsigned CTX_STATUS_DONE_BIT = 1;
   localparam int unsigned CTX_STATUS_ERROR_BIT = 2;
+  localparam int unsigned CTX_RESULT_PLACED_BIT = 0;
+  localparam int unsigned CTX_RESULT_PRESENT_BIT = 1;
+  localparam int unsigned CTX_RESULT_ID_LSB = 16;
   localparam int unsigned CTX_CMD_OP_W = 2;
   localparam logic [CTX_CMD_OP_W-1:0] CTX_OP_INSERT = 2'd1;
   localparam logic [CTX_CMD_OP_W-1:0] CTX_OP_DELETE = 2'd2;
@@ -129,6 +134,7 @@ package pmap_ctrl_pkg;
       REG_CTX_CMD:    decode.group = GROUP_CTX_CMD;
       REG_CTX_ID:     decode.group = GROUP_CTX_ID;
       REG_CTX_STATUS: decode.group = GROUP_CTX_STATUS;
+      REG_CTX_RESULT: decode.group = GROUP_CTX_RESULT;
       default:        decode.group = GROUP_NONE;
     endcase
 

@@ -37,7 +37,9 @@ module pmap_lookup
     output logic                                                 lookup_ctrl_learn_valid,
     output logic                                                 lookup_ctrl_learn_port,
     output logic                                                 lookup_ctrl_no_room_valid,
-    output logic                                                 lookup_ctrl_timeout_valid
+    output logic                                                 lookup_ctrl_timeout_valid,
+    output logic                                                 lookup_ctrl_takeover_valid,
+    output maint_result_t                                        lookup_ctrl_maint_result
 );
 
   localparam int unsigned NEWEST = 0;
@@ -220,6 +222,7 @@ module pmap_lookup
   logic                            decide_first_agrees_s19;
   logic                            decide_ahead_timed_out_s19;
   lookup_event_t                   decide_event_s19;
+  maint_result_t                   decide_maint_result_s19;
 
   pmap_lookup_decide u_decide (
       .timebase_epoch              (timebase_epoch),
@@ -249,7 +252,8 @@ module pmap_lookup
       .decide_result_s19           (lookup_ctx_result_s19),
       .decide_ctrl_s19             (lookup_ctx_ctrl_s19),
       .decide_write_s19            (decide_write_s19),
-      .decide_event_s19            (decide_event_s19)
+      .decide_event_s19            (decide_event_s19),
+      .decide_maint_result_s19     (decide_maint_result_s19)
   );
 
   // counter events one stage after the decision
@@ -267,6 +271,33 @@ module pmap_lookup
   assign lookup_ctrl_learn_port = event_s20.port;
   assign lookup_ctrl_no_room_valid = event_s20.no_room;
   assign lookup_ctrl_timeout_valid = event_s20.timeout;
+  assign lookup_ctrl_takeover_valid = event_s20.takeover;
+
+  // The result valid is a one-cycle pulse after an enabled decision cycle, so a
+  // stall after the decision does not delay the finish of the operation.
+  maint_result_t maint_result_s20;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_result_s20.valid <= 1'b0;
+    end else begin
+      maint_result_s20.valid <= pipe_en && decide_maint_result_s19.valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_result_s20.placed  <= 1'b0;
+      maint_result_s20.present <= 1'b0;
+      maint_result_s20.ctx_id  <= '0;
+    end else if (pipe_en) begin
+      maint_result_s20.placed  <= decide_maint_result_s19.placed;
+      maint_result_s20.present <= decide_maint_result_s19.present;
+      maint_result_s20.ctx_id  <= decide_maint_result_s19.ctx_id;
+    end
+  end
+
+  assign lookup_ctrl_maint_result = maint_result_s20;
 
   // sweep visits and invalidates
   pmap_lookup_sweep u_sweep (

@@ -29,7 +29,8 @@ module pmap_lookup_decide
     output lookup_result_t                      decide_result_s19,
     output pkt_ctrl_t                           decide_ctrl_s19,
     output lookup_write_t                       decide_write_s19,
-    output lookup_event_t                       decide_event_s19
+    output lookup_event_t                       decide_event_s19,
+    output maint_result_t                       decide_maint_result_s19
 );
 
   localparam int unsigned STASH_FLAG_BIT = CTX_ID_W - 1;
@@ -480,6 +481,18 @@ module pmap_lookup_decide
     endcase
   end
 
+  // outcome of a control insert or delete
+  always_comb begin
+    decide_maint_result_s19 = '0;
+    decide_maint_result_s19.valid = (item.op == OP_INSERT) || (item.op == OP_DELETE);
+    decide_maint_result_s19.present = decide_maint_result_s19.valid && hit;
+    decide_maint_result_s19.placed  = decide_maint_result_s19.valid &&
+        ((action == ACTION_OWN) || (action == ACTION_CLEAR));
+    if (decide_maint_result_s19.placed) begin
+      decide_maint_result_s19.ctx_id = action_ctx_id;
+    end
+  end
+
   // packet control
   logic packet;
 
@@ -501,12 +514,18 @@ module pmap_lookup_decide
     end
   end
 
+  // a learning write over a valid entry takes over one that timed out
+  logic free_held;
+
+  assign free_held = free_way ? way_valid[free_way_index] : stash_valid[free_stash_index];
+
   // counter events
   always_comb begin
-    decide_event_s19.learn   = packet && learned;
-    decide_event_s19.port    = item.port;
-    decide_event_s19.no_room = no_room;
-    decide_event_s19.timeout = timeout_cleared;
+    decide_event_s19.learn    = packet && learned;
+    decide_event_s19.port     = item.port;
+    decide_event_s19.no_room  = no_room;
+    decide_event_s19.timeout  = timeout_cleared;
+    decide_event_s19.takeover = learned && free_held;
   end
 
 endmodule

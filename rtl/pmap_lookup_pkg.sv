@@ -154,6 +154,7 @@ package pmap_lookup_pkg;
     logic port;
     logic no_room;
     logic timeout;
+    logic takeover;
   } lookup_event_t;
 
   // result handed to the context engine at S19

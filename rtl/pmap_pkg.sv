@@ -344,6 +344,14 @@ package pmap_pkg;
     logic [CTX_KEY_WORDS*32-1:0] key;
   } maint_t;
 
+  // outcome of a control insert or delete, one cycle after its lookup decision
+  typedef struct packed {
+    logic    valid;
+    logic    placed;
+    logic    present;
+    ctx_id_t ctx_id;
+  } maint_result_t;
+
   // per-packet control, travels beside the header through every stage
   typedef struct packed {
     logic            valid;
@@ -425,6 +433,7 @@ package pmap_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_CTX_CMD = 16'h0200;
   localparam logic [AXIL_ADDR_W-1:0] REG_CTX_ID = 16'h0204;
   localparam logic [AXIL_ADDR_W-1:0] REG_CTX_STATUS = 16'h0208;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CTX_RESULT = 16'h020C;
   localparam logic [AXIL_ADDR_W-1:0] REG_CTX_KEY_BASE = 16'h0240;
   localparam logic [AXIL_ADDR_W-1:0] REG_CTX_STATE_BASE = 16'h0280;
   localparam logic [AXIL_ADDR_W-1:0] REG_PORT_COUNTER_BASE = 16'h0400;

@@ -173,6 +173,8 @@ module pmap_top
   maint_t lookup_ctx_maint_s19;
   lookup_result_t lookup_ctx_result_s19;
   logic lookup_ctrl_timeout_valid;
+  logic lookup_ctrl_takeover_valid;
+  maint_result_t lookup_ctrl_maint_result;
 
   // compressor preparation
   logic compress_lookup_fit_s15;
@@ -325,9 +327,11 @@ module pmap_top
       .ingress_ctrl_admit_port    (ingress_ctrl_admit_port),
       .realigner_ctrl_event_s48   (realigner_ctrl_event_s48),
       .timebase_ctrl_timeout_valid(lookup_ctrl_timeout_valid),
+      .lookup_ctrl_takeover_valid (lookup_ctrl_takeover_valid),
       .lookup_ctrl_learn_valid    (lookup_ctrl_learn_valid),
       .lookup_ctrl_learn_port     (lookup_ctrl_learn_port),
       .lookup_ctrl_no_room_valid  (lookup_ctrl_no_room_valid),
+      .lookup_ctrl_maint_result   (lookup_ctrl_maint_result),
       .timebase_epoch             (timebase_epoch),
       .timebase_sweep_ptr         (timebase_sweep_ptr)
   );
@@ -505,7 +509,9 @@ module pmap_top
       .lookup_ctrl_learn_valid         (lookup_ctrl_learn_valid),
       .lookup_ctrl_learn_port          (lookup_ctrl_learn_port),
       .lookup_ctrl_no_room_valid       (lookup_ctrl_no_room_valid),
-      .lookup_ctrl_timeout_valid       (lookup_ctrl_timeout_valid)
+      .lookup_ctrl_timeout_valid       (lookup_ctrl_timeout_valid),
+      .lookup_ctrl_takeover_valid      (lookup_ctrl_takeover_valid),
+      .lookup_ctrl_maint_result        (lookup_ctrl_maint_result)
   );
 
   // stateful context engine, S20 to S28

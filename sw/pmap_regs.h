@@ -59,6 +59,7 @@
 #define PMAP_REG_CTX_CMD 0x0200u
 #define PMAP_REG_CTX_ID 0x0204u
 #define PMAP_REG_CTX_STATUS 0x0208u
+#define PMAP_REG_CTX_RESULT 0x020Cu
 #define PMAP_REG_CTX_KEY_BASE 0x0240u
 #define PMAP_REG_CTX_STATE_BASE 0x0280u
 #define PMAP_CTX_KEY_WORDS 16u
@@ -76,6 +77,11 @@
 #define PMAP_CTX_STATUS_BUSY (1u << 0)
 #define PMAP_CTX_STATUS_DONE (1u << 1)
 #define PMAP_CTX_STATUS_ERROR (1u << 2)
+
+#define PMAP_CTX_RESULT_PLACED (1u << 0)
+#define PMAP_CTX_RESULT_PRESENT (1u << 1)
+#define PMAP_CTX_RESULT_ID_SHIFT 16u
+#define PMAP_CTX_RESULT_ID_MASK 0x7FFF0000u
 
 /* counters, 32-bit and wrapping, cleared by any write */
 #define PMAP_REG_PORT_COUNTER_BASE 0x0400u

@@ -21,6 +21,7 @@ module pmap_ctrl_tb;
     AREA_CTX_CMD,
     AREA_CTX_ID,
     AREA_CTX_STATUS,
+    AREA_CTX_RESULT,
     AREA_CTX_KEY,
     AREA_CTX_STATE,
     AREA_PORT_COUNTER,
@@ -49,7 +50,8 @@ module pmap_ctrl_tb;
   typedef enum int {
     CTX_IDLE,
     CTX_ISSUE,
-    CTX_READOUT
+    CTX_READOUT,
+    CTX_DECIDE
   } ctx_phase_e;
 
   typedef enum int {
@@ -115,9 +117,11 @@ module pmap_ctrl_tb;
   logic ingress_ctrl_admit_port;
   count_event_t realigner_ctrl_event_s48;
   logic timebase_ctrl_timeout_valid;
+  logic lookup_ctrl_takeover_valid;
   logic lookup_ctrl_learn_valid;
   logic lookup_ctrl_learn_port;
   logic lookup_ctrl_no_room_valid;
+  maint_result_t lookup_ctrl_maint_result;
   epoch_t timebase_epoch;
   logic [LOCATION_W-1:0] timebase_sweep_ptr;
 
@@ -166,9 +170,11 @@ module pmap_ctrl_tb;
       .ingress_ctrl_admit_port    (ingress_ctrl_admit_port),
       .realigner_ctrl_event_s48   (realigner_ctrl_event_s48),
       .timebase_ctrl_timeout_valid(timebase_ctrl_timeout_valid),
+      .lookup_ctrl_takeover_valid (lookup_ctrl_takeover_valid),
       .lookup_ctrl_learn_valid    (lookup_ctrl_learn_valid),
       .lookup_ctrl_learn_port     (lookup_ctrl_learn_port),
       .lookup_ctrl_no_room_valid  (lookup_ctrl_no_room_valid),
+      .lookup_ctrl_maint_result   (lookup_ctrl_maint_result),
       .timebase_epoch             (timebase_epoch),
       .timebase_sweep_ptr         (timebase_sweep_ptr)
   );
@@ -195,8 +201,9 @@ module pmap_ctrl_tb;
     input ctx_ctrl_readout_valid, ctx_ctrl_readout_key, ctx_ctrl_readout_state;
     input ctx_ctrl_readout_error;
     input ingress_ctrl_admit_valid, ingress_ctrl_admit_port, realigner_ctrl_event_s48;
-    input timebase_ctrl_timeout_valid, lookup_ctrl_learn_valid, lookup_ctrl_learn_port;
-    input lookup_ctrl_no_room_valid, timebase_epoch, timebase_sweep_ptr;
+    input timebase_ctrl_timeout_valid, lookup_ctrl_takeover_valid;
+    input lookup_ctrl_learn_valid, lookup_ctrl_learn_port;
+    input lookup_ctrl_no_room_valid, lookup_ctrl_maint_result, timebase_epoch, timebase_sweep_ptr;
   endclocking
   /* verilator lint_on UNDRIVEN */
 
@@ -234,6 +241,13 @@ module pmap_ctrl_tb;
   int unsigned cover_reset_in_traffic;
   int unsigned cover_irq_high;
   int unsigned cover_write_after_unlock;
+  int unsigned cover_result_placed;
+  int unsigned cover_result_empty;
+  int unsigned cover_result_read;
+  int unsigned cover_refused_deciding;
+  int unsigned cover_two_timeouts;
+  int unsigned cover_decide_stall;
+  int unsigned cover_reset_deciding;
 
   function automatic void fail(input string message);
     errors++;
@@ -262,6 +276,7 @@ module pmap_ctrl_tb;
     if (address == REG_CTX_CMD) place.kind = AREA_CTX_CMD;
     if (address == REG_CTX_ID) place.kind = AREA_CTX_ID;
     if (address == REG_CTX_STATUS) place.kind = AREA_CTX_STATUS;
+    if (address == REG_CTX_RESULT) place.kind = AREA_CTX_RESULT;
     offset = int'(address) - int'(REG_CTX_KEY_BASE);
     if (address >= REG_CTX_KEY_BASE && offset < CTX_KEY_WORDS * 4) begin
       place.kind = AREA_CTX_KEY;
@@ -407,6 +422,9 @@ module pmap_ctrl_tb;
   logic [1:0] model_ctx_op;
   logic model_ctx_done;
   logic model_ctx_error;
+  logic model_ctx_placed;
+  logic model_ctx_present;
+  logic [CTX_ID_W-1:0] model_ctx_result_id;
   logic [CTX_ID_W-1:0] model_ctx_id;
   logic [CTX_KEY_WORDS-1:0][31:0] model_ctx_key;
   logic [CTX_STATE_WORDS-1:0][31:0] model_ctx_state;
@@ -416,13 +434,14 @@ module pmap_ctrl_tb;
   bit past_bready;
   bit past_locked;
   bit past_ctx_busy;
+  bit past_deciding;
   bit past_init_done;
   logic [IRQ_BITS-1:0] past_irq_status;
   bit pending_port_inc[PORTS][PORT_COUNTERS];
-  bit pending_global_inc[GLOBAL_COUNTERS];
+  int unsigned pending_global_inc[GLOBAL_COUNTERS];
   logic [IRQ_BITS-1:0] pending_irq_set;
   bit last_port_inc[PORTS][PORT_COUNTERS];
-  bit last_global_inc[GLOBAL_COUNTERS];
+  int unsigned last_global_inc[GLOBAL_COUNTERS];
   logic [IRQ_BITS-1:0] last_irq_set;
   bit read_issued;
   logic [AXIL_ADDR_W-1:0] read_issued_address;
@@ -488,6 +507,9 @@ module pmap_ctrl_tb;
     model_ctx_op = '0;
     model_ctx_done = 1'b0;
     model_ctx_error = 1'b0;
+    model_ctx_placed = 1'b0;
+    model_ctx_present = 1'b0;
+    model_ctx_result_id = '0;
     model_ctx_id = '0;
     model_ctx_key = '0;
     model_ctx_state = '0;
@@ -495,12 +517,13 @@ module pmap_ctrl_tb;
     past_bready = 1'b0;
     past_locked = 1'b0;
     past_ctx_busy = 1'b0;
+    past_deciding = 1'b0;
     past_init_done = 1'b0;
     past_irq_status = '0;
     foreach (pending_port_inc[port, index]) pending_port_inc[port][index] = 1'b0;
-    foreach (pending_global_inc[index]) pending_global_inc[index] = 1'b0;
+    foreach (pending_global_inc[index]) pending_global_inc[index] = 0;
     foreach (last_port_inc[port, index]) last_port_inc[port][index] = 1'b0;
-    foreach (last_global_inc[index]) last_global_inc[index] = 1'b0;
+    foreach (last_global_inc[index]) last_global_inc[index] = 0;
     pending_irq_set = '0;
     last_irq_set = '0;
     read_issued = 1'b0;
@@ -538,6 +561,10 @@ module pmap_ctrl_tb;
       AREA_CTX_ID: expect_read.data = 32'(model_ctx_id);
       AREA_CTX_STATUS:
       expect_read.data = {29'd0, model_ctx_error, model_ctx_done, model_ctx != CTX_IDLE};
+      AREA_CTX_RESULT: begin
+        expect_read.data = {1'b0, model_ctx_result_id, 14'd0, model_ctx_present, model_ctx_placed};
+        cover_result_read += model_ctx_placed;
+      end
       AREA_CTX_KEY: expect_read.data = model_ctx_key[place.word];
       AREA_CTX_STATE: expect_read.data = model_ctx_state[place.word];
       AREA_PORT_COUNTER: expect_read.data = model_port_count[place.entry][place.word];
@@ -581,6 +608,7 @@ module pmap_ctrl_tb;
       AREA_CTX_CMD: begin
         if (past_ctx_busy) begin
           cover_ctx_refused++;
+          if (past_deciding) cover_refused_deciding++;
           return RESP_SLVERR;
         end
         if (write.strobe[0] && write.data[1:0] != 2'd0) begin
@@ -588,6 +616,9 @@ module pmap_ctrl_tb;
           model_ctx_op = write.data[1:0];
           model_ctx_done = 1'b0;
           model_ctx_error = 1'b0;
+          model_ctx_placed = 1'b0;
+          model_ctx_present = 1'b0;
+          model_ctx_result_id = '0;
         end
       end
       AREA_CTX_ID: begin
@@ -612,8 +643,8 @@ module pmap_ctrl_tb;
       end
       AREA_GLOBAL_COUNTER: begin
         if (write.strobe != '0) begin
-          if (last_global_inc[place.word]) cover_clear_meets_event++;
-          model_global_count[place.word] = 32'(last_global_inc[place.word]);
+          if (last_global_inc[place.word] != 0) cover_clear_meets_event++;
+          model_global_count[place.word] = last_global_inc[place.word];
         end
       end
       AREA_CRC, AREA_CARRIER, AREA_PARSER, AREA_CLASS, AREA_PROFILE, AREA_FORMAT: begin
@@ -718,20 +749,24 @@ module pmap_ctrl_tb;
       default: ;
     endcase
 
-    // context operation
+    // context operation, an insert or delete waits for its decision
     ctx_done = 1'b0;
     if (model_ctx == CTX_ISSUE && mon.ctrl_ingress_maint_valid && mon.ingress_ctrl_maint_ready)
     begin
-      if (model_ctx_op == 2'd3) begin
-        model_ctx = CTX_READOUT;
-      end else begin
-        model_ctx = CTX_IDLE;
-        model_ctx_done = 1'b1;
-        model_ctx_error = 1'b0;
-        ctx_done = 1'b1;
-        if (model_ctx_op == 2'd1) cover_ctx_insert++;
-        else cover_ctx_delete++;
-      end
+      model_ctx = (model_ctx_op == 2'd3) ? CTX_READOUT : CTX_DECIDE;
+    end else if (model_ctx == CTX_DECIDE && mon.lookup_ctrl_maint_result.valid) begin
+      model_ctx = CTX_IDLE;
+      model_ctx_done = 1'b1;
+      model_ctx_error = 1'b0;
+      model_ctx_placed = mon.lookup_ctrl_maint_result.placed;
+      model_ctx_present = mon.lookup_ctrl_maint_result.present;
+      model_ctx_result_id = mon.lookup_ctrl_maint_result.ctx_id;
+      ctx_done = 1'b1;
+      if (model_ctx_op == 2'd1) cover_ctx_insert++;
+      else cover_ctx_delete++;
+      if (model_ctx_placed) cover_result_placed++;
+      else cover_result_empty++;
+      if (!mon.pipe_en) cover_decide_stall++;
     end else if (model_ctx == CTX_READOUT && mon.ctx_ctrl_readout_valid) begin
       model_ctx = CTX_IDLE;
       model_ctx_done = 1'b1;
@@ -752,10 +787,10 @@ module pmap_ctrl_tb;
       if (pending_port_inc[port][index]) model_port_count[port][index]++;
     end
     foreach (last_global_inc[index]) last_global_inc[index] = pending_global_inc[index];
-    last_global_inc[GCNT_CTX_OPS] = ctx_done;
-    last_global_inc[GCNT_COMMITS] = commit_done;
+    last_global_inc[GCNT_CTX_OPS] = 32'(ctx_done);
+    last_global_inc[GCNT_COMMITS] = 32'(commit_done);
     foreach (last_global_inc[index]) begin
-      if (last_global_inc[index]) model_global_count[index]++;
+      model_global_count[index] += last_global_inc[index];
     end
     last_irq_set = pending_irq_set;
     last_irq_set[IRQ_COMMIT_DONE_BIT] = commit_done;
@@ -764,7 +799,7 @@ module pmap_ctrl_tb;
 
     // this cycle's events
     foreach (pending_port_inc[port, index]) pending_port_inc[port][index] = 1'b0;
-    foreach (pending_global_inc[index]) pending_global_inc[index] = 1'b0;
+    foreach (pending_global_inc[index]) pending_global_inc[index] = 0;
     pending_irq_set = '0;
     if (mon.pipe_en) begin
       packet = mon.realigner_ctrl_event_s48;
@@ -820,10 +855,16 @@ module pmap_ctrl_tb;
         pending_port_inc[mon.lookup_ctrl_learn_port][CNT_LEARN] = 1'b1;
       end
       if (mon.lookup_ctrl_no_room_valid) pending_irq_set[IRQ_NO_ROOM_BIT] = 1'b1;
+      // a cleared entry and a takeover count one each
       if (mon.timebase_ctrl_timeout_valid) begin
-        pending_global_inc[GCNT_TIMEOUTS] = 1'b1;
-        pending_irq_set[IRQ_TIMEOUT_BIT]  = 1'b1;
+        pending_global_inc[GCNT_TIMEOUTS]++;
+        pending_irq_set[IRQ_TIMEOUT_BIT] = 1'b1;
       end
+      if (mon.lookup_ctrl_takeover_valid) begin
+        pending_global_inc[GCNT_TIMEOUTS]++;
+        pending_irq_set[IRQ_TIMEOUT_BIT] = 1'b1;
+      end
+      if (pending_global_inc[GCNT_TIMEOUTS] == 2) cover_two_timeouts++;
     end
   endfunction
 
@@ -912,6 +953,7 @@ module pmap_ctrl_tb;
         past_bready = mon.s_axil_bready;
         past_locked = model_commit != COMMIT_IDLE;
         past_ctx_busy = model_ctx != CTX_IDLE;
+        past_deciding = model_ctx == CTX_DECIDE;
         past_init_done = mon.init_done;
         past_irq_status = model_irq_status;
 
@@ -1021,6 +1063,7 @@ module pmap_ctrl_tb;
   int unsigned maint_ready_percent = 50;
   int readout_countdown = -1;
   int unsigned readout_hold;
+  int decide_countdown = -1;
 
   function automatic count_event_t random_event();
     count_event_t packet;
@@ -1054,6 +1097,7 @@ module pmap_ctrl_tb;
         ingress_ctrl_admit_valid = 1'b0;
         realigner_ctrl_event_s48 = '0;
         timebase_ctrl_timeout_valid = 1'b0;
+        lookup_ctrl_takeover_valid = 1'b0;
         lookup_ctrl_learn_valid = 1'b0;
         lookup_ctrl_no_room_valid = 1'b0;
       end else if (admit_every_cycle) begin
@@ -1061,13 +1105,15 @@ module pmap_ctrl_tb;
         ingress_ctrl_admit_port = 1'b0;
         realigner_ctrl_event_s48 = '0;
         timebase_ctrl_timeout_valid = 1'b1;
+        lookup_ctrl_takeover_valid = 1'($urandom);
         lookup_ctrl_learn_valid = 1'b0;
         lookup_ctrl_no_room_valid = 1'b0;
       end else if (pipe_en || !hold_in_stall) begin
         ingress_ctrl_admit_valid = $urandom_range(0, 99) < event_percent;
         ingress_ctrl_admit_port = 1'($urandom);
         realigner_ctrl_event_s48 = random_event();
-        timebase_ctrl_timeout_valid = $urandom_range(0, 19) == 0;
+        timebase_ctrl_timeout_valid = $urandom_range(0, 9) == 0;
+        lookup_ctrl_takeover_valid = $urandom_range(0, 9) == 0;
         lookup_ctrl_learn_valid = $urandom_range(0, 4) == 0;
         lookup_ctrl_learn_port = 1'($urandom);
         lookup_ctrl_no_room_valid = $urandom_range(0, 19) == 0;
@@ -1115,10 +1161,30 @@ module pmap_ctrl_tb;
         readout_hold = $urandom_range(0, 2);
       end
       if (readout_countdown >= 0) readout_countdown--;
+
+      // decision of an insert or delete, a one-cycle pulse
+      lookup_ctrl_maint_result.valid = 1'b0;
+      if (decide_countdown == 0) begin
+        lookup_ctrl_maint_result.valid = 1'b1;
+        lookup_ctrl_maint_result.placed = 1'($urandom);
+        lookup_ctrl_maint_result.present = lookup_ctrl_maint_result.placed && 1'($urandom);
+        lookup_ctrl_maint_result.ctx_id =
+            lookup_ctrl_maint_result.placed ? ctx_id_t'($urandom) : '0;
+      end else if ($urandom_range(0, 1) != 0) begin
+        lookup_ctrl_maint_result.placed = 1'($urandom);
+        lookup_ctrl_maint_result.present = 1'($urandom);
+        lookup_ctrl_maint_result.ctx_id = ctx_id_t'($urandom);
+      end
+      if (decide_countdown >= 0) decide_countdown--;
+
       ingress_ctrl_maint_ready = $urandom_range(0, 99) < maint_ready_percent;
       if (ctrl_ingress_maint_valid && ingress_ctrl_maint_ready &&
         ctrl_ingress_maint.op == MAINT_READOUT) begin
         readout_countdown = $urandom_range(1, 20);
+      end
+      if (ctrl_ingress_maint_valid && ingress_ctrl_maint_ready &&
+        ctrl_ingress_maint.op != MAINT_READOUT) begin
+        decide_countdown = $urandom_range(1, 30);
       end
     end
 
@@ -1148,6 +1214,8 @@ module pmap_ctrl_tb;
     idle_master();
     readout_countdown = -1;
     ctx_ctrl_readout_valid = 1'b0;
+    decide_countdown = -1;
+    lookup_ctrl_maint_result.valid = 1'b0;
     repeat (cycles) @(negedge clk);
     scratch = $urandom;
     rst_n = 1'b1;
@@ -1456,9 +1524,40 @@ module pmap_ctrl_tb;
       end while (status[0]);
       if (status[1] !== 1'b1 || status[31:3] !== '0) fail("context status after completion");
       if (status[2]) cover_error_seen++;
+      read_word(REG_CTX_RESULT, unused_data);
       for (int word = 0; word < CTX_STATE_WORDS; word++) begin
         read_word(REG_CTX_STATE_BASE + 16'(4 * word), unused_data);
       end
+    end
+    maint_ready_percent = 50;
+  endtask
+
+  // a reset between the slot and the decision leaves nothing behind, and the next command runs
+  task automatic reset_while_deciding();
+    logic [31:0] status;
+    int unsigned guard;
+    init_done = 1'b1;
+    maint_ready_percent = 100;
+    for (int attempt = 0; attempt < 8 && cover_reset_deciding < 3; attempt++) begin
+      write_word(REG_CTX_KEY_BASE + 16'(4 * $urandom_range(0, CTX_KEY_WORDS - 1)), $urandom);
+      write_word(REG_CTX_CMD, 32'($urandom_range(1, 2)));
+      guard = 0;
+      while (model_ctx != CTX_DECIDE && model_ctx != CTX_IDLE && guard < 100) begin
+        @(negedge clk);
+        guard++;
+      end
+      if (model_ctx == CTX_DECIDE) begin
+        cover_reset_deciding++;
+        reset_and_first_access($urandom_range(1, 3));
+        read_word(REG_CTX_STATUS, unused_data);
+        read_word(REG_CTX_RESULT, unused_data);
+      end
+      write_word(REG_CTX_CMD, 32'($urandom_range(1, 2)));
+      do begin
+        read_word(REG_CTX_STATUS, status);
+      end while (status[0]);
+      if (status !== 32'h2) fail("insert or delete status after completion");
+      read_word(REG_CTX_RESULT, unused_data);
     end
     maint_ready_percent = 50;
   endtask
@@ -1537,14 +1636,17 @@ module pmap_ctrl_tb;
     ingress_ctrl_admit_port = 1'b0;
     realigner_ctrl_event_s48 = '0;
     timebase_ctrl_timeout_valid = 1'b0;
+    lookup_ctrl_takeover_valid = 1'b0;
     lookup_ctrl_learn_valid = 1'b0;
     lookup_ctrl_learn_port = 1'b0;
     lookup_ctrl_no_room_valid = 1'b0;
+    lookup_ctrl_maint_result = '0;
     idle_master();
 
     reset_and_first_access(4);
     sweep_map();
     context_sequence();
+    reset_while_deciding();
     counter_meeting();
     counter_wrap();
 
@@ -1604,7 +1706,9 @@ module pmap_ctrl_tb;
         cover_readout == 0 || cover_readout_error == 0 || cover_error_seen == 0 || cover_ctx_init_wait == 0 ||
         cover_clear_meets_event == 0 || cover_w1c_meets_set == 0 || cover_partial_strobe == 0 ||
         cover_first_cycle < 2 || cover_reset_in_traffic == 0 || cover_irq_high == 0 ||
-        cover_write_after_unlock == 0) begin
+        cover_write_after_unlock == 0 || cover_result_placed == 0 || cover_result_empty == 0 ||
+        cover_result_read == 0 || cover_refused_deciding == 0 || cover_two_timeouts == 0 ||
+        cover_decide_stall == 0 || cover_reset_deciding == 0) begin
       fail("a required case was not reached");
     end
     $display("coverage: reads %0d writes %0d unmapped %0d misaligned %0d locked %0d", cover_reads,
@@ -1619,6 +1723,10 @@ module pmap_ctrl_tb;
              cover_partial_strobe);
     $display("coverage: first cycle %0d reset in traffic %0d irq high %0d write after unlock %0d",
              cover_first_cycle, cover_reset_in_traffic, cover_irq_high, cover_write_after_unlock);
+    $display("coverage: result placed %0d empty %0d read %0d refused deciding %0d",
+             cover_result_placed, cover_result_empty, cover_result_read, cover_refused_deciding);
+    $display("coverage: two timeouts %0d decision in a stall %0d reset deciding %0d",
+             cover_two_timeouts, cover_decide_stall, cover_reset_deciding);
     if (errors == 0) begin
       $display("PASS pmap_ctrl seed %0d cycles %0d checks %0d", seed, cycle, checks);
     end else begin

@@ -129,6 +129,8 @@ package pmap_lookup_bench_pkg;
     logic                  learn_port;
     logic                  no_room_valid;
     logic                  timeout_valid;
+    logic                  takeover_valid;
+    maint_result_t         maint_result;
     logic                  invalidate_valid;
     maint_t                invalidate;
     logic                  invalidate_ready;
@@ -606,6 +608,14 @@ package pmap_lookup_bench_pkg;
       end else if (choice < 90) begin
         key = chance(80) ? control_key(index) : key_t'(random128());
         planned.push_back(maint_slot(chance(50) ? MAINT_DELETE : MAINT_INSERT, key, 0));
+      end else if (choice < 91) begin
+        // a quiet flow's entry has often timed out, so the insert takes it over
+        index = 1 + below(flows.size() - 1);
+        if (!flow_active[index]) begin
+          planned.push_back(maint_slot(MAINT_INSERT, control_key(index), 0));
+        end else begin
+          planned.push_back(empty_slot());
+        end
       end else if (choice < 94) begin
         planned.push_back(maint_slot(MAINT_READOUT, '0, random_ctx_id()));
       end else begin
@@ -720,6 +730,12 @@ package pmap_lookup_bench_pkg;
     int unsigned count_readout_error;
     int unsigned count_timeout;
     int unsigned count_invalidate_missed;
+    int unsigned count_takeover;
+    int unsigned count_insert_takeover;
+    int unsigned count_learn_after_invalidate;
+    int unsigned count_insert_present;
+    int unsigned count_result_empty;
+    int unsigned count_result_in_stall;
     int unsigned count_stash_invalidate;
     int unsigned count_drop_length;
     int unsigned count_drop_no_ctx;
@@ -885,6 +901,12 @@ package pmap_lookup_bench_pkg;
       count_stash_learn += outcome.learned && (outcome.write_location >= STASH_BASE);
       count_stash_reused += outcome.learned && outcome.reused_location &&
           (outcome.write_location >= STASH_BASE);
+      count_takeover += outcome.takeover_event;
+      count_insert_takeover += outcome.takeover_event && (slot.request.op == REF_INSERT);
+      count_learn_after_invalidate += outcome.learned && outcome.after_invalidate;
+      count_insert_present += outcome.present && (slot.request.op == REF_INSERT);
+      count_result_empty += !outcome.placed &&
+          ((slot.request.op == REF_INSERT) || (slot.request.op == REF_DELETE));
       count_ahead += outcome.ahead_location;
       count_delete += (slot.request.op == REF_DELETE) && outcome.hit;
       count_insert += (slot.request.op == REF_INSERT) && outcome.write;
@@ -990,21 +1012,52 @@ package pmap_lookup_bench_pkg;
       bit learn;
       bit no_room;
       bit timeout;
-      learn   = previous_valid && previous_outcome.learn_event;
-      no_room = previous_valid && previous_outcome.no_room_event;
-      timeout = previous_valid && previous_outcome.timeout_event;
+      bit takeover;
+      learn    = previous_valid && previous_outcome.learn_event;
+      no_room  = previous_valid && previous_outcome.no_room_event;
+      timeout  = previous_valid && previous_outcome.timeout_event;
+      takeover = previous_valid && previous_outcome.takeover_event;
       if ((sample.learn_valid != learn) || (learn && (sample.learn_port != previous_port)) ||
-          (sample.no_room_valid != no_room) || (sample.timeout_valid != timeout)) begin
+          (sample.no_room_valid != no_room) || (sample.timeout_valid != timeout) ||
+          (sample.takeover_valid != takeover)) begin
         report_error($sformatf(
-                     "events learn %0d no_room %0d timeout %0d, expected %0d %0d %0d",
+                     "events learn %0d no_room %0d timeout %0d takeover %0d, expected %0d %0d %0d %0d",
                      sample.learn_valid,
                      sample.no_room_valid,
                      sample.timeout_valid,
+                     sample.takeover_valid,
                      learn,
                      no_room,
-                     timeout
+                     timeout,
+                     takeover
                      ));
       end
+    endfunction
+
+    // outcome of a control insert or delete, in the cycle after its decision whatever the enable
+    bit           result_due;
+    ref_outcome_t result_expected;
+
+    function void check_maint_result();
+      maint_result_t seen;
+      seen = sample.maint_result;
+      if (seen.valid != result_due) begin
+        report_error($sformatf("control result valid %0d, expected %0d", seen.valid, result_due));
+      end else if (result_due && ((seen.placed != result_expected.placed) ||
+                                  (seen.present != result_expected.present) ||
+                                  (32'(seen.ctx_id) != result_expected.result_ctx_id))) begin
+        report_error($sformatf(
+                     "control result placed %0d present %0d ctx %h, expected %0d %0d %h",
+                     seen.placed,
+                     seen.present,
+                     seen.ctx_id,
+                     result_expected.placed,
+                     result_expected.present,
+                     result_expected.result_ctx_id
+                     ));
+      end
+      count_result_in_stall += result_due && !sample.pipe_en;
+      result_due = 1'b0;
     endfunction
 
     function void check_invalidate();
@@ -1167,6 +1220,7 @@ package pmap_lookup_bench_pkg;
         model.reset();
         planned.delete();
         previous_valid = 1'b0;
+        result_due = 1'b0;
         pending = '{default: 0};
         table_visit = '{default: '{default: 0}};
         stash_visit = '{default: '{default: 0}};
@@ -1176,6 +1230,7 @@ package pmap_lookup_bench_pkg;
         next_invalidate_turn = 1'b0;
       end else begin
         was_in_reset = 1'b0;
+        check_maint_result();
         if (sample.pipe_en) begin
           enabled_count++;
           check_passed_on();
@@ -1183,6 +1238,10 @@ package pmap_lookup_bench_pkg;
           check_events();
           if (sample.init_done) begin
             check_decision(stage[S19], 32'(sample.pointer), 32'(sample.epoch));
+            if ((stage[S19].request.op == REF_INSERT) || (stage[S19].request.op == REF_DELETE)) begin
+              result_due = 1'b1;
+              result_expected = previous_outcome;
+            end
             if ((32'(sample.pointer) != enabled_after_init % TABLE_LOCATIONS) ||
                 (32'(sample.epoch) != (enabled_after_init / TABLE_LOCATIONS) % 65_536)) begin
               report_error("sweep does not follow the enabled cycles");
@@ -1250,6 +1309,12 @@ package pmap_lookup_bench_pkg;
       if (count_insert_no_room == 0) missing = {missing, " insert_no_room"};
       if (count_stale == 0) missing = {missing, " timed_out"};
       if (count_reused == 0) missing = {missing, " reused_location"};
+      if (count_takeover == 0) missing = {missing, " takeover"};
+      if (count_insert_takeover == 0) missing = {missing, " insert_takeover"};
+      if (count_learn_after_invalidate == 0) missing = {missing, " learn_after_invalidate"};
+      if (count_insert_present == 0) missing = {missing, " insert_present"};
+      if (count_result_empty == 0) missing = {missing, " result_empty"};
+      if (count_result_in_stall == 0) missing = {missing, " result_in_stall"};
       if (count_stash_learn == 0) missing = {missing, " stash_learn"};
       if (count_stash_reused == 0) missing = {missing, " stash_relearn"};
       if (count_ahead == 0) missing = {missing, " forwarded_write"};
@@ -1290,6 +1355,10 @@ package pmap_lookup_bench_pkg;
                count_invalidate_missed, count_drop_length, count_drop_no_ctx, count_drop_crc);
         $write(" ir_rewrites=%0d bypass=%0d adjacent_control=%0d", count_ir_rewrite, count_bypass,
                count_adjacent_control);
+        $write(" takeovers=%0d insert_takeovers=%0d learn_after_invalidate=%0d", count_takeover,
+               count_insert_takeover, count_learn_after_invalidate);
+        $write(" insert_present=%0d result_empty=%0d result_in_stall=%0d", count_insert_present,
+               count_result_empty, count_result_in_stall);
         $display(" race=%0d race_timed_out=%0d race_hit=%0d resets=%0d epoch_wraps=%0d",
                  race_total, race_timed_out, race_hit, count_resets, epoch_wraps);
       end else begin

@@ -257,8 +257,13 @@ package pmap_lookup_ref_pkg;
     bit          learn_event;
     bit          no_room_event;
     bit          timeout_event;
+    bit          takeover_event;
     bit          reused_location;
+    bit          after_invalidate;
     bit          ahead_location;
+    bit          placed;
+    bit          present;
+    int unsigned result_ctx_id;
   } ref_outcome_t;
 
   function automatic ref_request_t empty_request();
@@ -300,8 +305,13 @@ package pmap_lookup_ref_pkg;
     outcome.learn_event     = 1'b0;
     outcome.no_room_event   = 1'b0;
     outcome.timeout_event   = 1'b0;
+    outcome.takeover_event  = 1'b0;
     outcome.reused_location = 1'b0;
+    outcome.after_invalidate = 1'b0;
     outcome.ahead_location  = 1'b0;
+    outcome.placed          = 1'b0;
+    outcome.present         = 1'b0;
+    outcome.result_ctx_id   = 0;
     return outcome;
   endfunction
 
@@ -309,6 +319,8 @@ package pmap_lookup_ref_pkg;
   /* verilator lint_off DECLFILENAME */
   class lookup_model;
     key_t        entries[int unsigned];
+    // locations whose last write was a timeout invalidate
+    bit          cleared_by_timeout[int unsigned];
     profile_t    profiles              [2][PROFILES];
     int unsigned last_write_location;
     bit          last_write_valid;
@@ -319,6 +331,7 @@ package pmap_lookup_ref_pkg;
 
     function void reset();
       entries.delete();
+      cleared_by_timeout.delete();
       last_write_valid = 1'b0;
     endfunction
 
@@ -403,7 +416,7 @@ package pmap_lookup_ref_pkg;
           end else if (free_location != NO_LOCATION) begin
             outcome.learned = 1'b1;
             outcome.learn_event = 1'b1;
-            outcome.reused_location = key_valid(entry(free_location));
+            take_over(outcome, free_location);
             write_entry(outcome, free_location, request.key, touch_expiry(
                         free_location, pointer, epoch, own_profile.timeout));
           end else begin
@@ -441,11 +454,16 @@ package pmap_lookup_ref_pkg;
           if (outcome.hit) begin
             write_entry(outcome, hit_location, request.key, touch_expiry(
                         hit_location, pointer, epoch, timeout));
+            outcome.placed = 1'b1;
+            outcome.present = 1'b1;
+            outcome.result_ctx_id = ctx_id_of(hit_location);
           end else if (free_location != NO_LOCATION) begin
             outcome.learned = 1'b1;
-            outcome.reused_location = key_valid(entry(free_location));
+            take_over(outcome, free_location);
             write_entry(outcome, free_location, request.key, touch_expiry(
                         free_location, pointer, epoch, timeout));
+            outcome.placed = 1'b1;
+            outcome.result_ctx_id = ctx_id_of(free_location);
           end else begin
             outcome.no_room = 1'b1;
             outcome.no_room_event = 1'b1;
@@ -455,6 +473,9 @@ package pmap_lookup_ref_pkg;
           if (outcome.hit) begin
             outcome.ctx_id = ctx_id_of(hit_location);
             clear_entry(outcome, hit_location);
+            outcome.placed = 1'b1;
+            outcome.present = 1'b1;
+            outcome.result_ctx_id = ctx_id_of(hit_location);
           end
         end
         REF_READOUT: begin
@@ -473,6 +494,7 @@ package pmap_lookup_ref_pkg;
             outcome.hit = 1'b1;
             outcome.timeout_event = 1'b1;
             clear_entry(outcome, target);
+            cleared_by_timeout[target] = 1'b1;
           end
         end
         default: begin
@@ -497,6 +519,14 @@ package pmap_lookup_ref_pkg;
       return entry_index;
     endfunction
 
+    // A learning write over a valid entry counts the timeout of that entry, which has timed
+    // out, or the location would not be free. One already cleared by its invalidate counts nothing.
+    function void take_over(ref ref_outcome_t outcome, input int unsigned location);
+      outcome.reused_location = key_valid(entry(location));
+      outcome.takeover_event = outcome.reused_location;
+      outcome.after_invalidate = cleared_by_timeout.exists(location);
+    endfunction
+
     function void write_entry(ref ref_outcome_t outcome, input int unsigned location,
                               input key_t key, input int unsigned expiry);
       key_t word;
@@ -504,6 +534,7 @@ package pmap_lookup_ref_pkg;
       set_field(word, 0, 0, 16, 128'(expiry));
       set_field(word, 0, 31, 1, 128'(1));
       entries[location] = word;
+      cleared_by_timeout.delete(location);
       outcome.write = 1'b1;
       outcome.write_location = location;
       outcome.write_word = word;
@@ -514,6 +545,7 @@ package pmap_lookup_ref_pkg;
 
     function void clear_entry(ref ref_outcome_t outcome, input int unsigned location);
       entries[location] = '0;
+      cleared_by_timeout.delete(location);
       outcome.write = 1'b1;
       outcome.write_location = location;
       outcome.write_word = '0;

@@ -53,6 +53,8 @@ module pmap_lookup_tb;
   logic                                                 lookup_ctrl_learn_port;
   logic                                                 lookup_ctrl_no_room_valid;
   logic                                                 lookup_ctrl_timeout_valid;
+  logic                                                 lookup_ctrl_takeover_valid;
+  maint_result_t                                        lookup_ctrl_maint_result;
 
   pmap_lookup u_dut (
       .clk                             (clk),
@@ -90,7 +92,9 @@ module pmap_lookup_tb;
       .lookup_ctrl_learn_valid         (lookup_ctrl_learn_valid),
       .lookup_ctrl_learn_port          (lookup_ctrl_learn_port),
       .lookup_ctrl_no_room_valid       (lookup_ctrl_no_room_valid),
-      .lookup_ctrl_timeout_valid       (lookup_ctrl_timeout_valid)
+      .lookup_ctrl_timeout_valid       (lookup_ctrl_timeout_valid),
+      .lookup_ctrl_takeover_valid      (lookup_ctrl_takeover_valid),
+      .lookup_ctrl_maint_result        (lookup_ctrl_maint_result)
   );
 
   pmap_timebase u_timebase (
@@ -148,6 +152,8 @@ module pmap_lookup_tb;
     observed.learn_port       = lookup_ctrl_learn_port;
     observed.no_room_valid    = lookup_ctrl_no_room_valid;
     observed.timeout_valid    = lookup_ctrl_timeout_valid;
+    observed.takeover_valid   = lookup_ctrl_takeover_valid;
+    observed.maint_result     = lookup_ctrl_maint_result;
     observed.invalidate_valid = lookup_timebase_invalidate_valid;
     observed.invalidate       = lookup_timebase_invalidate;
     observed.invalidate_ready = timebase_lookup_invalidate_ready;

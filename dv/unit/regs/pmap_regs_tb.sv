@@ -164,6 +164,7 @@ module pmap_regs_tb;
     expect_value("PMAP_REG_CTX_CMD", longint'(REG_CTX_CMD));
     expect_value("PMAP_REG_CTX_ID", longint'(REG_CTX_ID));
     expect_value("PMAP_REG_CTX_STATUS", longint'(REG_CTX_STATUS));
+    expect_value("PMAP_REG_CTX_RESULT", longint'(REG_CTX_RESULT));
     expect_value("PMAP_REG_CTX_KEY_BASE", longint'(REG_CTX_KEY_BASE));
     expect_value("PMAP_REG_CTX_STATE_BASE", longint'(REG_CTX_STATE_BASE));
     expect_value("PMAP_CTX_KEY_WORDS", longint'(CTX_KEY_WORDS));
@@ -178,6 +179,10 @@ module pmap_regs_tb;
     expect_value("PMAP_CTX_STATUS_BUSY", longint'(1) << CTX_STATUS_BUSY_BIT);
     expect_value("PMAP_CTX_STATUS_DONE", longint'(1) << CTX_STATUS_DONE_BIT);
     expect_value("PMAP_CTX_STATUS_ERROR", longint'(1) << CTX_STATUS_ERROR_BIT);
+    expect_value("PMAP_CTX_RESULT_PLACED", longint'(1) << CTX_RESULT_PLACED_BIT);
+    expect_value("PMAP_CTX_RESULT_PRESENT", longint'(1) << CTX_RESULT_PRESENT_BIT);
+    expect_value("PMAP_CTX_RESULT_ID_SHIFT", longint'(CTX_RESULT_ID_LSB));
+    expect_value("PMAP_CTX_RESULT_ID_MASK", ((longint'(1) << CTX_ID_W) - 1) << CTX_RESULT_ID_LSB);
 
     // counters
     expect_value("PMAP_REG_PORT_COUNTER_BASE", longint'(REG_PORT_COUNTER_BASE));
