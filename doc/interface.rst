@@ -1620,7 +1620,8 @@ whichever of these comes first in the packet order:
 
 An invalidate that then finds the entry replaced is not counted. A location whose entry an
 invalidate has already cleared is simply free, and a write into it counts nothing. Both are events of
-the pipeline at the decision (S19) of the invalidate or the write, and two in one cycle count two.
+the pipeline in the first enabled cycle after the decision (S19) of the invalidate or the write, as
+are ``CNT_LEARN`` and ``IRQ_NO_ROOM``, and two in one cycle count two.
 
 Requests that meet
 ------------------
