@@ -13,11 +13,15 @@ and fails on a cycle watchdog.
 
 The model holds the key table and the context state. It predicts timeouts only after a test has
 placed the sweep pointer with one read each of ``EPOCH`` and ``SWEEP`` (``calibrate_sweep``), and
-until then no entry times out. The timeout count is left unchecked where a timing-out visit lies
-within 128 enabled cycles of the event that reveals it, because its invalidate waits for a
-maintenance slot. A context operation written through ``CTX_CMD`` runs in the model where the
-next packet at S0 shows a skipped tag, or when the test has read ``CTX_STATUS.done``
-(``wait_context_operation``) with no packet behind it.
+until then no entry times out. In the model every timeout is counted once, at its timing-out visit,
+whether the sweep's invalidate or a learning write later clears the entry. The timeout count and
+``IRQ_STATUS`` are left unchecked until the sweep has moved 128 positions past the latest
+timing-out visit, because the invalidate waits for a maintenance slot. A context operation written
+through ``CTX_CMD`` runs in the model where the next packet at S0 shows a skipped tag, or when the
+test has read ``CTX_STATUS.done`` (``wait_context_operation``) with no packet behind it.
+``CTX_RESULT``, the key and state words and the response to a further command write are predicted
+only after ``CTX_STATUS.done`` has been read, because an insert or delete finishes at its S19 cycle
+and a readout later still.
 
 Built tests
 -----------
@@ -68,8 +72,8 @@ Built tests
    * - ``top_ctx_no_room``
      - One key's four bucket locations and all 32 stash entries are filled in the full build, then
        the key passes with ``REASON_PASS_NO_ROOM``, counted in ``CNT_PASS_NO_ROOM`` with its
-       interrupt. The expected context of every learning packet comes from the hash written with
-       ``zlib.crc32``.
+       interrupt. The expected context of every learning packet comes from the four way hashes
+       computed in Python.
    * - ``top_ctx_refresh_count``
      - With ``N`` of 7 and a loss window of 2, packet ``j`` after learning is an IR exactly when
        ``j`` is a multiple of 7 or below 2, read from the egress packet type.
@@ -101,14 +105,18 @@ Built tests
        counter of its reason by one. A held-back packet of the context that failed its CRC is then
        rebuilt byte for byte, and every pass and drop counter of port 1 equals the count sent.
    * - ``test-model``
-     - The transaction model alone. Every example CRC setting gives its check value and the hash
-       CRC equals zlib's ``crc32`` on strings from Python. RTP, UDP and IP-only flows built with
-       scapy are compressed and then decompressed by the model, with loss bursts shorter than the
-       loss window, and every delivered header is rebuilt byte for byte. A loss of exactly
-       ``2^k_sn`` packets is repaired on the wraparound candidate, a context times out one epoch
-       after its last touch, and insert, delete and readout act as specified. An unknown CID, an
-       unused packet type, a plain IP packet, CRC failures up to the failure limit and an IR past
-       the reservation each take their specified outcome.
+     - The transaction model alone. Every example CRC setting gives its check value. The hash of
+       every way equals a table-driven CRC-32 of its polynomial computed in Python on byte
+       strings and on key words with the valid bit and expiry set, and way 0 also equals zlib's
+       ``crc32``. RTP, UDP and IP-only flows built with scapy are compressed and then
+       decompressed by the model, with loss bursts shorter than the loss window, and every
+       delivered header is rebuilt byte for byte. A loss of exactly ``2^k_sn`` packets is
+       repaired on the wraparound candidate. A context times out one epoch after its last touch
+       and is counted once, also after it is learned again and swept for three more passes.
+       Insert, delete and readout act as specified, with their ``CTX_RESULT`` for a new key, a
+       present key, no room, and a present and an absent delete. An unknown CID, an unused packet
+       type, a plain IP packet, CRC failures up to the failure limit and an IR past the reservation
+       each take their specified outcome.
    * - ``test-ingress``, ``test-egress``, ``test-timebase``, ``test-parser``, ``test-classifier``,
        ``test-deparser``, ``test-realigner``, ``test-ctrl``, ``test-regs``, ``test-crc``,
        ``test-lookup``, ``test-decompress``, ``test-decompress_image``, ``test-compress``,
@@ -153,15 +161,15 @@ These cases are stated as stimulus and expected outcome and are not built yet.
    * - ``top_length_formats``
      - Compress then decompress at every size across the three-beat boundary up to 1,518 bytes,
        with ingress gaps: lengths and checksums equal the originals.
-   * - ``top_full_bucket``
-     - An insertion while the stash is full in the same cycle as a control-plane delete, in both
-       slot orders.
    * - ``top_timeout_race``, ``top_timeout_bounds``, ``top_two_timeouts``, ``top_stash_timeout``,
        ``top_epoch_wrap``
      - A timeout in the same cycle a packet of that context arrives, with a second packet 1, 2 and
        3 cycles behind; every timeout between T and T + 1 sweeps after the last touch; two profiles
        with different timeouts in one bucket; stash entries timing out and learned again; a run past
        one epoch wrap in the proof build with each timeout counted once.
+   * - ``top_full_bucket``
+     - An insertion while the stash is full in the same cycle as a control-plane delete, in both
+       slot orders.
    * - ``top_crc_commit``
      - A polynomial and initial-value commit under traffic with the far end switching at the same
        packet: no false pass or fail on either side of the boundary.

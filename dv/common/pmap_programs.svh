@@ -389,7 +389,7 @@ typedef struct {
   logic [3:0]  failure_limit;
   logic [15:0] refresh_packets;
   logic [15:0] refresh_time;
-  logic [14:0] timeout;
+  logic [22:0] timeout;
   logic [15:0] stride;
   logic [7:0]  max_header;
   logic [15:0] max_packet;
@@ -422,7 +422,6 @@ function automatic pmap_pkg::profile_raw_t pmap_profile_word(input pmap_profile_
   raw[19:16]   = profile.failure_limit;
   raw[47:32]   = profile.refresh_packets;
   raw[63:48]   = profile.refresh_time;
-  raw[78:64]   = profile.timeout;
   raw[95:80]   = profile.stride;
   raw[103:96]  = profile.max_header;
   raw[127:112] = profile.max_packet;
@@ -431,6 +430,7 @@ function automatic pmap_pkg::profile_raw_t pmap_profile_word(input pmap_profile_
   raw[159:144] = profile.format_mask;
   raw[164:160] = profile.min_sn_width;
   raw[172:168] = profile.min_ts_width;
+  raw[214:192] = profile.timeout;
   return raw;
 endfunction
 

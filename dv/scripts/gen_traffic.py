@@ -12,7 +12,6 @@ import os
 import random
 import struct
 import sys
-import zlib
 
 from scapy.layers.inet import IP, TCP, UDP, ICMP, IPOption_NOP, IPOption_Router_Alert
 from scapy.layers.inet import IPOption_RR, IPOption_Timestamp
@@ -20,6 +19,8 @@ from scapy.layers.inet6 import IPv6, IPv6ExtHdrHopByHop, ICMPv6EchoRequest
 from scapy.layers.l2 import GRE
 from scapy.layers.rtp import RTP
 from scapy.packet import Raw
+
+from way_hash_vectors import way_hash
 
 COMMAND = "python3 dv/scripts/gen_traffic.py"
 
@@ -708,7 +709,7 @@ def key_image(flow, profile):
 
 def buckets(flow, profile):
     image = key_image(flow, profile)
-    return [zlib.crc32(bytes([way]) + image) % BUCKETS for way in range(WAYS)]
+    return [way_hash(way, image) % BUCKETS for way in range(WAYS)]
 
 
 class KeyTable:

@@ -31,12 +31,13 @@ package pmap_model_context_pkg;
 
     // the sweep as a packet at its lookup sees it; without it no entry ever times out
     bit          timeouts_modelled;
-    bit   [15:0] sweep_epoch;
+    epoch_count_t sweep_epoch;
     int unsigned sweep_pointer;
 
     // entries with the valid bit set, and whether the timeout count is exact
     bit          valid_entry[int];
     bit          timeouts_uncertain;
+    longint      timeouts_settled_at;
 
     // context operation registers and the operation waiting for its maintenance slot
     logic        [31:0] operation_key  [CTX_KEY_WORDS];
@@ -44,6 +45,10 @@ package pmap_model_context_pkg;
     logic        [31:0] operation_id;
     int                 operation_pending;
     bit                 readout_done;
+
+    // an operation run here but not yet seen done at the port, and CTX_RESULT
+    bit                 operation_in_flight;
+    logic        [31:0] operation_result;
 
     // writes of a trial prediction, undone afterwards
     bit          trial;
@@ -66,6 +71,8 @@ package pmap_model_context_pkg;
       operation_id = '0;
       operation_pending = 0;
       readout_done = 1'b0;
+      operation_in_flight = 1'b0;
+      operation_result = '0;
       sweep_epoch = '0;
       sweep_pointer = 0;
     endfunction
@@ -77,6 +84,7 @@ package pmap_model_context_pkg;
       journal.delete();
       timeouts_modelled = 1'b0;
       timeouts_uncertain = 1'b0;
+      timeouts_settled_at = 0;
     endfunction
 
     // table access
@@ -143,22 +151,23 @@ package pmap_model_context_pkg;
     endfunction
 
     function bit timed_out(int index);
-      bit [15:0] visit;
-      bit [15:0] expiry;
+      epoch_count_t visit;
+      epoch_count_t expiry;
       if (!timeouts_modelled) return 1'b0;
-      expiry = key_table[index][KEY_EXPIRY+:16];
-      visit = sweep_position(index) < int'(sweep_pointer) ? sweep_epoch : 16'(sweep_epoch - 1);
-      return 16'(visit - expiry) < 16'h8000;
+      expiry = key_table[index][KEY_EXPIRY+:EPOCH_BITS];
+      visit = sweep_position(index) < int'(sweep_pointer) ? sweep_epoch :
+          sweep_epoch - epoch_count_t'(1);
+      return epoch_count_t'(visit - expiry) < epoch_count_t'(1 << (EPOCH_BITS - 1));
     endfunction
 
     // The sweep view in sweep positions since epoch 0, pointer 0. Every entry whose timing-out
     // visit lies in the past is invalidated and counted. An invalidate waits for a maintenance
-    // slot, so where the visit is recent the count is left open rather than guessed.
+    // slot, so until the sweep is a margin past the visit the count is left open.
     localparam longint INVALIDATE_MARGIN = 128;
 
     function void sweep_to(longint position);
       int expired[$];
-      sweep_epoch = 16'(position / longint'(TABLE_LOCATIONS));
+      sweep_epoch = epoch_count_t'(position / longint'(TABLE_LOCATIONS));
       sweep_pointer = int'(position % longint'(TABLE_LOCATIONS));
       timeouts_modelled = 1'b1;
       if (trial) return;
@@ -167,20 +176,22 @@ package pmap_model_context_pkg;
         key_word_t cleared;
         longint visit_epoch;
         longint visit;
-        bit [15:0] last_visit;
+        epoch_count_t last_visit;
         last_visit = sweep_position(expired[i]) < int'(sweep_pointer) ? sweep_epoch :
-            16'(sweep_epoch - 1);
+            sweep_epoch - epoch_count_t'(1);
         visit_epoch = position / longint'(TABLE_LOCATIONS) -
             (sweep_position(expired[i]) < int'(sweep_pointer) ? 0 : 1) -
-            longint'(16'(last_visit - key_table[expired[i]][KEY_EXPIRY+:16]));
+            longint'(epoch_count_t'(last_visit - key_table[expired[i]][KEY_EXPIRY+:EPOCH_BITS]));
         visit = visit_epoch * longint'(TABLE_LOCATIONS) + longint'(sweep_position(expired[i]));
-        if (position - visit < INVALIDATE_MARGIN) timeouts_uncertain = 1'b1;
+        if (visit + INVALIDATE_MARGIN > timeouts_settled_at)
+          timeouts_settled_at = visit + INVALIDATE_MARGIN;
         cleared = key_table[expired[i]];
         cleared[KEY_VALID] = 1'b0;
         write_key(expired[i], cleared);
         global_counter[GCNT_TIMEOUTS]++;
         irq_status[IRQ_TIMEOUT_BIT] = 1'b1;
       end
+      timeouts_uncertain = position < timeouts_settled_at;
     endfunction
 
     function reg_expect_t read_register(logic [AXIL_ADDR_W-1:0] address);
@@ -193,13 +204,17 @@ package pmap_model_context_pkg;
       if (address == REG_CTX_ID) begin
         result.known = 1'b1;
         result.data  = operation_id;
+      end else if (address == CTX_RESULT_ADDRESS) begin
+        result.known = operation_pending == 0 && !operation_in_flight;
+        result.data  = operation_result;
       end else if (offset >= 0 && offset < 4 * int'(CTX_KEY_WORDS) && offset % 4 == 0) begin
-        result.known = operation_pending == 0 && (offset != 0 || timeouts_modelled);
+        result.known = operation_pending == 0 && !operation_in_flight &&
+            (offset / 4 != KEY_EXPIRY / 32 || timeouts_modelled);
         result.data  = operation_key[offset/4];
       end
       offset = int'(address) - int'(REG_CTX_STATE_BASE);
       if (offset >= 0 && offset < 4 * int'(CTX_STATE_WORDS) && offset % 4 == 0) begin
-        result.known = operation_pending == 0 && readout_done;
+        result.known = operation_pending == 0 && !operation_in_flight && readout_done;
         result.data  = operation_state[offset/4];
       end
       if (timeouts_uncertain &&
@@ -242,32 +257,46 @@ package pmap_model_context_pkg;
     function void touch(int index, int timeout);
       key_word_t key;
       key = key_table[index];
-      key[KEY_EXPIRY+:16] = 16'(sweep_epoch + 16'(timeout) +
-                                16'(sweep_position(index) < int'(sweep_pointer)));
+      key[KEY_EXPIRY+:EPOCH_BITS] = epoch_count_t'(sweep_epoch + epoch_count_t'(timeout) +
+          epoch_count_t'(sweep_position(index) < int'(sweep_pointer)));
       write_key(index, key);
     endfunction
 
     function void place_key(int index, key_word_t key);
       key[KEY_VALID] = 1'b1;
-      key[KEY_EXPIRY+:16] = key_table[index][KEY_EXPIRY+:16];
+      key[KEY_EXPIRY+:EPOCH_BITS] = key_table[index][KEY_EXPIRY+:EPOCH_BITS];
       write_key(index, key);
     endfunction
 
     // control operations, called in their order among the packets
 
+    // CTX_RESULT: placed, present and the context ID written or cleared
+    static function logic [31:0] result_word(bit placed, bit present, int index);
+      logic [31:0] word;
+      word = '0;
+      word[0] = placed;
+      word[1] = present;
+      if (placed) word[30:16] = context_id(index);
+      return word;
+    endfunction
+
     function bit control_insert(key_word_t key, int bank);
       int location[WAYS];
       int index;
+      bit present;
       key[KEY_VALID] = 1'b0;
-      key[KEY_EXPIRY+:16] = '0;
+      key[KEY_EXPIRY+:EPOCH_BITS] = '0;
       locations_of(key, location);
       index = lookup(key, location);
+      present = index >= 0;
       if (index < 0) index = free_location(location);
       finish_operation();
       if (index < 0) begin
         irq_status[IRQ_NO_ROOM_BIT] = 1'b1;
+        operation_result = '0;
         return 1'b0;
       end
+      operation_result = result_word(1'b1, present, index);
       place_key(index, key);
       touch(index, profile_of(bank, int'(key[KEY_PROFILE+:3])).timeout);
       write_state(index, '0);
@@ -281,7 +310,11 @@ package pmap_model_context_pkg;
       locations_of(key, location);
       index = lookup(key, location);
       finish_operation();
-      if (index < 0) return 1'b0;
+      if (index < 0) begin
+        operation_result = '0;
+        return 1'b0;
+      end
+      operation_result = result_word(1'b1, 1'b1, index);
       cleared = key_table[index];
       cleared[KEY_VALID] = 1'b0;
       write_key(index, cleared);
@@ -323,8 +356,15 @@ package pmap_model_context_pkg;
         result.resp = RESP_SLVERR;
         return result;
       end
+      if (operation_in_flight) begin
+        result.known = 1'b0;
+        return result;
+      end
       if (address == REG_CTX_CMD) begin
-        if (strobe[0] && data[1:0] != 2'd0) operation_pending = int'(data[1:0]);
+        if (strobe[0] && data[1:0] != 2'd0) begin
+          operation_pending = int'(data[1:0]);
+          operation_result = '0;
+        end
       end else if (address == REG_CTX_ID) begin
         operation_id = merge(operation_id, data, enable) & 32'h0000_7FFF;
       end else begin
@@ -348,15 +388,41 @@ package pmap_model_context_pkg;
             for (int w = 0; w < int'(CTX_STATE_WORDS); w++) operation_state[w] = state[32*w+:32];
           end
           readout_done = 1'b1;
+          operation_result = '0;
         end
         default: ;
       endcase
       operation_pending = 0;
+      operation_in_flight = 1'b1;
+    endfunction
+
+    // the testbench has read CTX_STATUS.done after the operation ran here
+    function void operation_seen_done();
+      if (operation_pending == 0) operation_in_flight = 1'b0;
     endfunction
 
     function void finish_operation();
       global_counter[GCNT_CTX_OPS]++;
       irq_status[IRQ_CTX_DONE_BIT] = 1'b1;
+    endfunction
+
+    // the compression key a frame looks up under a bank, false where it looks up none
+    function bit key_of_frame(pmap_frame frame, int bank, output key_word_t key);
+      pmap_expect outcome;
+      profile_t profile;
+      fields_t f;
+      carrier_entry_t carrier;
+      key = '0;
+      outcome = new(frame, bank);
+      carrier = tables.carrier_entry(bank, frame.carrier);
+      parse(outcome, carrier.parse_start);
+      classify(outcome, carrier);
+      if (outcome.drop || outcome.meta.mode != MODE_COMPRESS) return 1'b0;
+      profile = profile_of(bank, int'(outcome.profile));
+      f = packet_fields(outcome, profile.kind, profile.ipv6, profile.stride);
+      key = key_of(f, MODE_COMPRESS, int'(outcome.profile), int'(frame.carrier), '0);
+      key &= match_mask(key);
+      return 1'b1;
     endfunction
 
     // outcome helpers

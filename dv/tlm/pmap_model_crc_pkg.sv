@@ -63,6 +63,20 @@ package pmap_model_crc_pkg;
     return ~value;
   endfunction
 
+  // reflected CRC-32 of a polynomial in normal form, initial value and final XOR all ones
+  function automatic logic [31:0] reflected_crc32(logic [31:0] polynomial,
+                                                  byte unsigned message[$]);
+    logic [31:0] reversed;
+    logic [31:0] value;
+    for (int b = 0; b < 32; b++) reversed[b] = polynomial[31-b];
+    value = 32'hFFFF_FFFF;
+    foreach (message[i]) begin
+      value ^= 32'(message[i]);
+      for (int b = 0; b < 8; b++) value = value[0] ? (value >> 1) ^ reversed : value >> 1;
+    end
+    return ~value;
+  endfunction
+
   function automatic void check_string(ref byte unsigned message[$]);
     string text;
     text = "123456789";

@@ -29,8 +29,24 @@ package pmap_model_fields_pkg;
   typedef logic [CTX_KEY_WORDS*32-1:0] key_word_t;
   typedef logic [CTX_STATE_WORDS*32-1:0] state_word_t;
 
+  // epoch and expiry width of the build
+`ifdef PMAP_PROOF
+  localparam int EPOCH_BITS = 8;
+`else
+  localparam int EPOCH_BITS = 24;
+`endif
+  typedef bit [EPOCH_BITS-1:0] epoch_count_t;
+
+  // hash polynomial of each way, normal form
+  localparam logic [31:0] WAY_POLYNOMIAL[4] = '{
+      32'h04C1_1DB7,
+      32'h1EDC_6F41,
+      32'h741B_8CD7,
+      32'h8141_41AB
+  };
+
   // key word bit positions
-  localparam int KEY_EXPIRY = 0;
+  localparam int KEY_EXPIRY = 13 * 32;
   localparam int KEY_PROFILE = 16;
   localparam int KEY_MODE = 19;
   localparam int KEY_KIND = 21;
@@ -164,7 +180,7 @@ package pmap_model_fields_pkg;
     profile.failure_limit = int'(word[0][19:16]);
     profile.refresh_packets = int'(word[1][15:0]);
     profile.refresh_time = int'(word[1][31:16]);
-    profile.timeout = int'(word[2][14:0]);
+    profile.timeout = int'(word[6][22:0]);
     profile.stride = word[2][31:16];
     profile.max_header = int'(word[3][7:0]);
     profile.max_packet = int'(word[3][31:16]);
@@ -437,15 +453,21 @@ package pmap_model_fields_pkg;
     return mask;
   endfunction
 
-  function automatic int unsigned bucket_of(key_word_t key, int way);
-    byte unsigned message[$];
+  function automatic void hash_image(key_word_t key, ref byte unsigned message[$]);
     key_word_t image;
-    logic [31:0] hash;
     image = key & match_mask(key);
-    message.push_back(8'(way));
+    message.delete();
     for (int w = 0; w < HASH_IMAGE_WORDS; w++) push_long(message, image[32*w+:32]);
-    hash = zlib_crc32(message);
-    return int'(hash) & int'(BUCKETS - 1);
+  endfunction
+
+  function automatic logic [31:0] way_hash(key_word_t key, int way);
+    byte unsigned message[$];
+    hash_image(key, message);
+    return reflected_crc32(WAY_POLYNOMIAL[way], message);
+  endfunction
+
+  function automatic int unsigned bucket_of(key_word_t key, int way);
+    return int'(way_hash(key, way)) & int'(BUCKETS - 1);
   endfunction
 
   function automatic fields_t fields_from_key(key_word_t key);

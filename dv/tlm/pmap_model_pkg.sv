@@ -18,6 +18,7 @@ package pmap_model_pkg;
   localparam logic [31:0] CLASS_RESULT_HELD = 32'h0000_003F;
   localparam logic [31:0] CRC_CONTROL_HELD = 32'h0000_0003;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [AXIL_ADDR_W-1:0] CTX_RESULT_ADDRESS = 16'h020C;
 
   // one ingress frame and what the testbench saw of it
   class pmap_frame;
@@ -310,7 +311,7 @@ package pmap_model_pkg;
       REG_IRQ_ENABLE: place.area = AREA_IRQ_ENABLE;
       REG_EPOCH: place.area = AREA_EPOCH;
       REG_SWEEP: place.area = AREA_SWEEP;
-      REG_CTX_CMD, REG_CTX_ID, REG_CTX_STATUS: place.area = AREA_CTX;
+      REG_CTX_CMD, REG_CTX_ID, REG_CTX_STATUS, CTX_RESULT_ADDRESS: place.area = AREA_CTX;
       default: ;
     endcase
     if (place.area != AREA_NONE) return place;
@@ -428,7 +429,8 @@ package pmap_model_pkg;
         tables.crc[shadow][place.index][place.word] =
             merge(tables.crc[shadow][place.index][place.word], data, enable) &
             (place.word == CRC_REG_WORDS - 1 ? CRC_CONTROL_HELD : '1);
-        // commit and context commands are sequenced by the testbench
+        // the commit and context commands themselves are sequenced by the testbench
+        AREA_COMMIT, AREA_CTX: ;
         default: result.known = 1'b0;
       endcase
       return result;

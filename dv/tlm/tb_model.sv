@@ -131,10 +131,11 @@ module tb_model;
     foreach (word[w]) word[w] = '0;
     word[0] = 32'(kind) | (32'(ipv6) << 2) | (32'(loss_window) << 8) | (32'(3) << 16);
     word[1] = 32'(refresh_packets) | (32'(refresh_time) << 16);
-    word[2] = 32'(100) | (32'(stride) << 16);
+    word[2] = 32'(stride) << 16;
     word[3] = 32'(120) | (32'(1500) << 16);
     word[4] = 32'h10 | (32'(format_mask) << 16);
     word[5] = 32'(min_sn_width) | (32'(4) << 8);
+    word[6] = 32'(100);
     for (int w = 0; w < int'(PROFILE_WORDS); w++)
       void'(model.write_register(REG_PROFILE_BASE + AXIL_ADDR_W'(index * PROFILE_STRIDE + 4 * w),
                                  word[w]));
@@ -365,11 +366,11 @@ module tb_model;
     longint visit;
     int position;
     int index;
-    logic [15:0] expiry;
+    epoch_count_t expiry;
 
     model = new();
     program_tables();
-    void'(model.write_register(REG_PROFILE_BASE + AXIL_ADDR_W'(3 * PROFILE_STRIDE + 8), 32'h1));
+    void'(model.write_register(REG_PROFILE_BASE + AXIL_ADDR_W'(3 * PROFILE_STRIDE + 24), 32'h1));
     model.commit_request();
     model.commit_flip();
     model.commit_done();
@@ -387,9 +388,10 @@ module tb_model;
     check(!outcome.meta.ctx_id[CTX_ID_W-1], "the first context went to the stash");
     index = int'(outcome.meta.ctx_id);
     position = index;
-    expiry = 16'(5 + 1 + (position < 100 ? 1 : 0));
+    expiry = epoch_count_t'(5 + 1 + (position < 100 ? 1 : 0));
     check(model.control_readout(outcome.meta.ctx_id, key, state), "readout refused");
-    check(key[KEY_VALID] && key[KEY_EXPIRY+:16] == expiry && key[KEY_MODE+:2] == MODE_COMPRESS &&
+    check(key[KEY_VALID] && key[KEY_EXPIRY+:EPOCH_BITS] == expiry && key[31:24] == 8'h80 &&
+          key[15:0] == 16'h0 && key[KEY_MODE+:2] == MODE_COMPRESS &&
           key[KEY_CARRIER+:8] == 8'(CARRIER_COMPRESS) && state[1:0] == 2'(CONTEXT_NONE),
           $sformatf("readout key word %h state %h, expected expiry %0d", key[63:0], state[31:0],
                     expiry));
@@ -411,13 +413,25 @@ module tb_model;
           $sformatf("packet after the timing-out visit: %s, timeouts %0d", outcome.describe(),
                     model.global_counter[GCNT_TIMEOUTS]));
 
+    // the relearned entry is counted once, however many passes follow
+    model.sweep_to(visit + 3 * longint'(TABLE_LOCATIONS));
+    check(model.global_counter[GCNT_TIMEOUTS] == 1,
+          $sformatf("%0d timeouts after the relearned entry's passes, expected one",
+                    model.global_counter[GCNT_TIMEOUTS]));
+
     // a delete frees the entry, an insert leaves it in the none state with the master SN at zero
     check(model.control_readout(outcome.meta.ctx_id, key, state), "readout refused");
     check(model.control_delete(key), "delete found no entry");
+    check(model.operation_result == {1'b0, outcome.meta.ctx_id, 14'h0, 2'b11},
+          $sformatf("CTX_RESULT %08h after deleting a live key", model.operation_result));
+    check(!model.control_delete(key) && model.operation_result == '0,
+          $sformatf("CTX_RESULT %08h after deleting an absent key", model.operation_result));
     outcome = model.predict(flow[4], model.bank_active);
     check(outcome.learned, "packet after a delete did not learn");
     void'(model.control_readout(outcome.meta.ctx_id, key, state));
     check(model.control_insert(key, model.bank_active), "insert found no room");
+    check(model.operation_result == {1'b0, outcome.meta.ctx_id, 14'h0, 2'b11},
+          $sformatf("CTX_RESULT %08h after inserting a present key", model.operation_result));
     void'(model.predict(flow[5], model.bank_active));
     outcome = model.predict(flow[6], model.bank_active);
     check(!outcome.learned && outcome.data[2][7:6] == 2'(PACKET_IR) &&
@@ -432,6 +446,11 @@ module tb_model;
     check(model.write_register(REG_CTX_CMD, 32'd3).resp == RESP_SLVERR,
           "a second context command was accepted while one waits");
     model.run_pending_operation();
+    check(!model.read_register(CTX_RESULT_ADDRESS).known,
+          "CTX_RESULT predicted before the readout was seen done");
+    model.operation_seen_done();
+    check(model.read_register(CTX_RESULT_ADDRESS).known &&
+          model.read_register(CTX_RESULT_ADDRESS).data == '0, "CTX_RESULT after a readout");
     check(model.control_readout(outcome.meta.ctx_id, key, state), "readout refused");
     for (int w = 1; w < int'(CTX_KEY_WORDS); w++)
       check(model.read_register(REG_CTX_KEY_BASE + AXIL_ADDR_W'(4 * w)).known &&
@@ -439,6 +458,99 @@ module tb_model;
             $sformatf("CTX_KEY word %0d after a readout", w));
     check(model.read_register(REG_CTX_STATE_BASE).data == state[31:0],
           "CTX_STATE word 0 after a readout");
+    no_room_insert(key);
+  endfunction
+
+  // with the key's four locations and the whole stash live, an insert places nothing
+  localparam int SOURCE_LOW = KEY_SRC_ADDR + 96;
+
+  function automatic void no_room_insert(key_word_t key);
+    int location[WAYS];
+    key_word_t target;
+    key_word_t filler;
+    key_word_t found;
+    state_word_t state;
+    bit room;
+    int tries;
+    target = key;
+    target[SOURCE_LOW+:32] = ~key[SOURCE_LOW+:32];
+    filler = key;
+    filler[KEY_VALID] = 1'b1;
+    filler[KEY_EXPIRY+:EPOCH_BITS] = model.sweep_epoch + 100;
+    model.locations_of(target, location);
+    foreach (location[w]) model.write_key(location[w], filler);
+    for (int s = 0; s < int'(STASH_DEPTH); s++) model.write_key(int'(TABLE_LOCATIONS) + s, filler);
+    model.irq_status = '0;
+    check(!model.control_insert(target, model.bank_active) && model.operation_result == '0 &&
+          model.irq_status[IRQ_NO_ROOM_BIT], $sformatf(
+          "insert with no room: CTX_RESULT %08h, IRQ_STATUS %02h", model.operation_result,
+          model.irq_status));
+
+    // a new key with a free location among its own
+    tries = 0;
+    do begin
+      target[SOURCE_LOW+:32] = target[SOURCE_LOW+:32] + 1;
+      model.locations_of(target, location);
+      room = 1'b0;
+      foreach (location[w]) if (!model.live(location[w])) room = 1'b1;
+      tries++;
+    end while (!room && tries < 100);
+    void'(model.control_insert(target, model.bank_active));
+    check(model.operation_result[1:0] == 2'b01 && model.operation_result[15:2] == '0,
+          $sformatf("insert of a new key: CTX_RESULT %08h", model.operation_result));
+    check(model.control_readout(ctx_id_t'(model.operation_result[30:16]), found, state) &&
+          found[SOURCE_LOW+:32] == target[SOURCE_LOW+:32] && found[KEY_VALID] && state == '0,
+          "the new key is not where CTX_RESULT says");
+  endfunction
+
+  // every way's hash against the independent vectors, and buckets of key words
+  function automatic void check_way_hash();
+    int descriptor;
+    string line;
+    string kind;
+    int images;
+    int keys;
+    descriptor = $fopen({case_folder, "/model_way_hash.txt"}, "r");
+    check(descriptor != 0, "cannot read model_way_hash.txt");
+    if (descriptor == 0) return;
+    images = 0;
+    keys = 0;
+    while ($fgets(line, descriptor) != 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      void'($sscanf(line, "%s", kind));
+      if (kind == "image") begin
+        byte unsigned message[$];
+        int way;
+        int unsigned expected;
+        string hex;
+        void'($sscanf(line, "%s %d %h %s", kind, way, expected, hex));
+        for (int i = 0; i + 1 < hex.len(); i += 2)
+          message.push_back(8'(hex_digit(hex[i]) * 16 + hex_digit(hex[i+1])));
+        check(reflected_crc32(WAY_POLYNOMIAL[way], message) == expected,
+              $sformatf("way %0d hash of %s is %08h, expected %08h", way, hex,
+                        reflected_crc32(WAY_POLYNOMIAL[way], message), expected));
+        if (way == 0) check(zlib_crc32(message) == expected, "way 0 differs from zlib crc32");
+        images++;
+      end else if (kind == "key") begin
+        key_word_t key;
+        int unsigned word[20];
+        void'($sscanf(line, "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+                      kind, word[0], word[1], word[2], word[3], word[4], word[5], word[6],
+                      word[7], word[8], word[9], word[10], word[11], word[12], word[13],
+                      word[14], word[15], word[16], word[17], word[18], word[19]));
+        for (int w = 0; w < int'(CTX_KEY_WORDS); w++) key[32*w+:32] = word[w];
+        for (int w = 0; w < int'(WAYS); w++)
+          check(way_hash(key, w) == word[16+w] &&
+                bucket_of(key, w) == (word[16+w] & (BUCKETS - 1)),
+                $sformatf("way %0d hash of key %0d is %08h, expected %08h", w, keys,
+                          way_hash(key, w), word[16+w]));
+        keys++;
+      end
+    end
+    $fclose(descriptor);
+    $display("INFO way hashes: %0d images and %0d key words checked", images, keys);
+    check(images >= 20 && keys >= 8, $sformatf("model_way_hash.txt held %0d images and %0d keys",
+                                               images, keys));
   endfunction
 
   function automatic pmap_frame carry(byte unsigned data[], string name, int index);
@@ -560,6 +672,7 @@ module tb_model;
     model = new();
     program_tables();
     check_crc();
+    check_way_hash();
     round_trip(LOSS_PERIODIC, 4, 1);
     round_trip(LOSS_BURSTS, 16, 2);
     round_trip(LOSS_WRAP, 4, 3);

@@ -81,7 +81,7 @@
     pmap_profile_t profile;
     profile = '{default: '0};
     profile.kind = PMAP_KIND_UDP_RTP;
-    profile.timeout = 15'(CONTEXT_TIMEOUT);
+    profile.timeout = 23'(CONTEXT_TIMEOUT);
     profile.stride = 16'(VOICE_STRIDE);
     profile.max_header = 8'd64;
     profile.max_packet = 16'd1600;

@@ -56,6 +56,7 @@
   bit          commit_new_seen;
   longint      commit_write_cycle;
   longint      irq_rise_cycle;
+  longint      irq_fall_cycle;
   bit          irq_previous;
 
   // control port master
@@ -84,6 +85,7 @@
   logic [31:0]   axil_result_data;
   longint        axil_result_cycle;
   longint        axil_accept_cycle;
+  longint        axil_execute_enabled;
   longint        axil_sample_enabled;
   longint        axil_started;
 
@@ -546,7 +548,8 @@
 
   // long runs log every egress_every-th frame for the header check
   function automatic void write_egress(pmap_flight flight);
-    if (egress_file == 0) return;
+    // frames built by a test have no case file to check them against
+    if (egress_file == 0 || flight.frame.case_index < 0) return;
     egress_considered++;
     if (egress_every > 1 && (egress_considered - 1) % egress_every != 0) return;
     $fwrite(egress_file, "%s %0d %0d %08h %0d ", flight.frame.case_name, flight.frame.case_index,
@@ -608,6 +611,7 @@
         end
         if (axil_address_done && axil_data_done) begin
           axil_accept_cycle = cycle;
+          axil_execute_enabled = enabled_cycle;
           if (axil_current.address == REG_COMMIT && axil_current.data[0] &&
               axil_current.strobe[0] && !model.shadow_locked) begin
             commit_window = 1'b1;
@@ -702,6 +706,7 @@
       observe_release();
       for (int p = 0; p < PORTS; p++) observe_egress(p);
       if (irq && !irq_previous) irq_rise_cycle = enabled_cycle;
+      if (!irq && irq_previous) irq_fall_cycle = enabled_cycle;
       irq_previous = irq;
       if (probe_pipe_en) enabled_cycle++;
 
@@ -738,8 +743,9 @@
     logic [31:0] unused;
     want = model.write_register(address, data, strobe);
     axil_access(1'b1, address, data, strobe, resp, unused);
-    check(resp == want.resp, $sformatf("write %04h = %08h strobe %h answered %02b, expected %02b",
-                                       address, data, strobe, resp, want.resp));
+    if (want.known)
+      check(resp == want.resp, $sformatf("write %04h = %08h strobe %h answered %02b, expected %02b",
+                                         address, data, strobe, resp, want.resp));
   endtask
 
   task automatic axil_write_expect(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
@@ -787,7 +793,7 @@
 
     // a wrap between the two reads moved the epoch on
     if (longint'(pointer) < axil_sample_enabled - epoch_cycle) epoch = epoch + 1;
-    sweep_base = longint'(epoch[EPOCH_W-1:0]) * longint'(TABLE_LOCATIONS) + longint'(pointer);
+    sweep_base = longint'(epoch[pmap_model_fields_pkg::EPOCH_BITS-1:0]) * longint'(TABLE_LOCATIONS) + longint'(pointer);
     sweep_base_cycle = axil_sample_enabled;
 
     axil_read(REG_SWEEP, pointer);
@@ -797,7 +803,7 @@
                     expected % longint'(TABLE_LOCATIONS)));
     axil_read(REG_EPOCH, epoch);
     expected = sweep_at(axil_sample_enabled);
-    check(epoch[EPOCH_W-1:0] == EPOCH_W'(expected / longint'(TABLE_LOCATIONS)),
+    check(epoch == 32'(pmap_model_fields_pkg::epoch_count_t'(expected / longint'(TABLE_LOCATIONS))),
           $sformatf("EPOCH read %0d, expected %0d from the earlier reads", epoch,
                     expected / longint'(TABLE_LOCATIONS)));
     sweep_known = 1'b1;
@@ -817,4 +823,5 @@
       end
     end while (!status[CTX_STATUS_DONE_BIT] && !finished);
     if (model.operation_pending != 0) model.run_pending_operation();
+    model.operation_seen_done();
   endtask
