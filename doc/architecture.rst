@@ -64,8 +64,9 @@ Units
 
 Shared code is ``pmap_pkg`` (widths, enums, packed structs, register map, build configurations),
 ``pmap_top``, the RAM wrapper ``pmap_ram_1r1w``, the reset synchronizer ``pmap_reset_sync`` and the
-TCAM modules ``pmap_tcam_match`` and ``pmap_tcam_pick`` shared by the parser and the classifier. Every
-assertion lives in a ``pmap_<unit>_checker`` module bound to its unit.
+TCAM modules ``pmap_tcam_match`` and ``pmap_tcam_pick`` shared by the parser and the classifier.
+``pmap_format_pkg`` holds the format entry decode and the static part of the CRC image, which the
+compressor, the decompressor and the context engine share. Every assertion lives in a ``pmap_<unit>_checker`` module bound to its unit.
 
 Stage map
 ---------

@@ -1,5 +1,6 @@
 module pmap_compress_fit
   import pmap_pkg::*;
+  import pmap_format_pkg::*;
   import pmap_compress_pkg::*;
 (
     input  logic                             clk,
@@ -52,8 +53,8 @@ module pmap_compress_fit
       /* verilator lint_off UNUSEDSIGNAL */
       comp_profile_t fields;
       /* verilator lint_on UNUSEDSIGNAL */
-      comp_format_t  ir_entry;
-      comp_format_t  ir_dyn_entry;
+      format_entry_t ir_entry;
+      format_entry_t ir_dyn_entry;
       logic          valid;
 
       assign fields = profile_fields(ctrl_profile_table[bank][profile]);
@@ -61,9 +62,9 @@ module pmap_compress_fit
       assign ir_dyn_entry = format_fields(ctrl_format_table[bank][fields.ir_dyn_format]);
       assign valid = (fields.kind != COMP_KIND_INVALID) && (fields.loss_window != '0) &&
           full_header_entry(
-          ir_entry, COMP_TYPE_IR
+          ir_entry, FORMAT_IR
       ) && full_header_entry(
-          ir_dyn_entry, COMP_TYPE_IR_DYN
+          ir_dyn_entry, FORMAT_IR_DYN
       );
 
       always_ff @(posedge clk or negedge rst_n) begin

@@ -1,6 +1,7 @@
 module pmap_compress_pack
   import pmap_pkg::*;
   import pmap_crc_pkg::*;
+  import pmap_format_pkg::*;
   import pmap_compress_pkg::*;
 (
     input  logic                                clk,
@@ -44,7 +45,7 @@ module pmap_compress_pack
   } slot_t;
 
   // the longest image is IPv6 UDP-RTP with the timestamp and the length
-  if (image_static_length(COMP_KIND_RTP, 1'b1) + TAIL_BYTES > CRC_IMAGE_BYTES) begin : g_image_fits
+  if (image_static_length(1'b1, 1'b1, 1'b1) + TAIL_BYTES > CRC_IMAGE_BYTES) begin : g_image_fits
     $fatal(1, "pmap_compress_pack: CRC image longer than the lane");
   end
 
@@ -54,7 +55,7 @@ module pmap_compress_pack
   // the loop's state is for the checker, the interval offsets are the loop's
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_comp_result_t       result;
-  comp_format_t           entry;
+  format_entry_t          entry;
   /* verilator lint_on UNUSEDSIGNAL */
   comp_side_t             side;
   logic                   packet;
@@ -132,6 +133,8 @@ module pmap_compress_pack
     endcase
 
     static_fields = '0;
+    static_fields.kind = side.prep.kind;
+    static_fields.ipv6 = side.prep.ipv6;
     static_fields.protocol = phv.ip.protocol;
     static_fields.src_addr = phv.ip.src_addr;
     static_fields.dst_addr = phv.ip.dst_addr;
@@ -146,35 +149,29 @@ module pmap_compress_pack
     case (side.prep.kind)
       COMP_KIND_IP: begin
         if (side.prep.ipv6) begin
-          image = image_static(COMP_KIND_IP, 1'b1, static_fields) |
-              (image_bytes_t'(tail) << (8 * image_static_length(COMP_KIND_IP, 1'b1)));
-          image_length = 7'(image_static_length(COMP_KIND_IP, 1'b1));
+          image = image_join(1'b0, 1'b0, 1'b1, static_fields, image_bytes_t'(tail));
+          image_length = 7'(image_static_length(1'b0, 1'b0, 1'b1));
         end else begin
-          image = image_static(COMP_KIND_IP, 1'b0, static_fields) |
-              (image_bytes_t'(tail) << (8 * image_static_length(COMP_KIND_IP, 1'b0)));
-          image_length = 7'(image_static_length(COMP_KIND_IP, 1'b0));
+          image = image_join(1'b0, 1'b0, 1'b0, static_fields, image_bytes_t'(tail));
+          image_length = 7'(image_static_length(1'b0, 1'b0, 1'b0));
         end
       end
       COMP_KIND_UDP: begin
         if (side.prep.ipv6) begin
-          image = image_static(COMP_KIND_UDP, 1'b1, static_fields) |
-              (image_bytes_t'(tail) << (8 * image_static_length(COMP_KIND_UDP, 1'b1)));
-          image_length = 7'(image_static_length(COMP_KIND_UDP, 1'b1));
+          image = image_join(1'b1, 1'b0, 1'b1, static_fields, image_bytes_t'(tail));
+          image_length = 7'(image_static_length(1'b1, 1'b0, 1'b1));
         end else begin
-          image = image_static(COMP_KIND_UDP, 1'b0, static_fields) |
-              (image_bytes_t'(tail) << (8 * image_static_length(COMP_KIND_UDP, 1'b0)));
-          image_length = 7'(image_static_length(COMP_KIND_UDP, 1'b0));
+          image = image_join(1'b1, 1'b0, 1'b0, static_fields, image_bytes_t'(tail));
+          image_length = 7'(image_static_length(1'b1, 1'b0, 1'b0));
         end
       end
       COMP_KIND_RTP, COMP_KIND_INVALID: begin
         if (side.prep.ipv6) begin
-          image = image_static(COMP_KIND_RTP, 1'b1, static_fields) |
-              (image_bytes_t'(tail) << (8 * image_static_length(COMP_KIND_RTP, 1'b1)));
-          image_length = 7'(image_static_length(COMP_KIND_RTP, 1'b1));
+          image = image_join(1'b1, 1'b1, 1'b1, static_fields, image_bytes_t'(tail));
+          image_length = 7'(image_static_length(1'b1, 1'b1, 1'b1));
         end else begin
-          image = image_static(COMP_KIND_RTP, 1'b0, static_fields) |
-              (image_bytes_t'(tail) << (8 * image_static_length(COMP_KIND_RTP, 1'b0)));
-          image_length = 7'(image_static_length(COMP_KIND_RTP, 1'b0));
+          image = image_join(1'b1, 1'b1, 1'b0, static_fields, image_bytes_t'(tail));
+          image_length = 7'(image_static_length(1'b1, 1'b1, 1'b0));
         end
       end
       default: begin

@@ -1,6 +1,7 @@
 module pmap_compress_pack_checker
   import pmap_pkg::*;
   import pmap_crc_pkg::*;
+  import pmap_format_pkg::*;
   import pmap_compress_pkg::*;
 (
     input logic                                clk,

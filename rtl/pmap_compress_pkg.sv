@@ -1,6 +1,7 @@
 package pmap_compress_pkg;
   import pmap_pkg::*;
   import pmap_crc_pkg::*;
+  import pmap_format_pkg::*;
 
   // field widths
   localparam int unsigned SN_W = 16;
@@ -11,9 +12,6 @@ package pmap_compress_pkg;
   localparam int unsigned RECIPROCAL_W = 32;
   localparam int unsigned DIVIDE_STEPS = RECIPROCAL_W + 1;
   localparam int unsigned DIVIDE_STEP_W = $clog2(DIVIDE_STEPS + 1);
-  localparam int unsigned K_SN_W = 5;
-  localparam int unsigned K_TS_W = 6;
-  localparam int unsigned OFFSET_P_W = 8;
   localparam int unsigned MIN_WIDTH_W = 5;
   localparam int unsigned LOSS_WINDOW_W = 5;
   localparam int unsigned K_SN_MAX = 16;
@@ -110,19 +108,6 @@ package pmap_compress_pkg;
     logic [MIN_WIDTH_W-1:0]   min_ts;
   } comp_profile_t;
 
-  // format entry, words 0 and 1
-  typedef struct packed {
-    comp_type_e            packet_type;
-    crc_select_e           crc_select;
-    logic                  carries_length;
-    logic                  carries_marker;
-    logic                  carries_ip_id;
-    logic [K_SN_W-1:0]     k_sn;
-    logic [K_TS_W-1:0]     k_ts;
-    logic [OFFSET_P_W-1:0] p_sn;
-    logic [OFFSET_P_W-1:0] p_ts;
-  } comp_format_t;
-
   // reciprocal of stride': unit when stride' is one, else floor(2^32 / stride')
   typedef struct packed {
     logic                    unit;
@@ -207,19 +192,6 @@ package pmap_compress_pkg;
     return raw[2*32+16+:STRIDE_W];
   endfunction
 
-  function automatic comp_format_t format_fields(input format_raw_t raw);
-    comp_format_t entry;
-    entry.packet_type    = comp_type_e'(raw[1:0]);
-    entry.crc_select     = crc_select_e'(raw[3:2]);
-    entry.carries_length = raw[4];
-    entry.carries_marker = raw[5];
-    entry.carries_ip_id  = raw[6];
-    entry.k_sn           = raw[12:8];
-    entry.k_ts           = raw[21:16];
-    entry.p_sn           = raw[32+:OFFSET_P_W];
-    entry.p_ts           = raw[40+:OFFSET_P_W];
-    return entry;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [5:0] crc_bits(input crc_select_e select);
@@ -236,13 +208,14 @@ package pmap_compress_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
 
   // an IR or IR-DYN entry of a valid profile
-  function automatic logic full_header_entry(input comp_format_t entry, input comp_type_e expected);
+  function automatic logic full_header_entry(input format_entry_t entry,
+                                             input format_type_e expected);
     return (entry.packet_type == expected) &&
         ((entry.crc_select == CRC_SELECT_8) || (entry.crc_select == CRC_SELECT_32));
   endfunction
 
-  function automatic logic compressed_entry(input comp_format_t entry);
-    return (entry.packet_type == COMP_TYPE_COMPRESSED) && (entry.k_sn != '0) &&
+  function automatic logic compressed_entry(input format_entry_t entry);
+    return (entry.packet_type == FORMAT_COMPRESSED) && (entry.k_sn != '0) &&
         (entry.k_sn <= K_SN_W'(K_SN_MAX)) &&
         ((entry.k_ts <= K_TS_W'(K_TS_MAX_PART)) || (entry.k_ts == K_TS_W'(K_TS_WHOLE)));
   endfunction
@@ -283,22 +256,9 @@ package pmap_compress_pkg;
   localparam int unsigned DYNAMIC_TAIL_BYTES = 10;
   localparam int unsigned TAIL_BYTES = SEQUENCE_BYTES + TS_FIELD_BYTES + LENGTH_FIELD_BYTES +
       CHECKSUM_FIELD_BYTES + DYNAMIC_TAIL_BYTES;
-  typedef logic [CRC_IMAGE_BYTES-1:0][7:0] image_bytes_t;
   typedef logic [TAIL_BYTES-1:0][7:0] tail_bytes_t;
   typedef logic [HEADER_BITS-1:0] header_bits_t;
   typedef logic [FIELD_BITS-1:0] field_bits_t;
-
-  // the fields of one packet's image that sit at places fixed by kind and version
-  typedef struct packed {
-    logic [7:0]   protocol;
-    logic [127:0] src_addr;
-    logic [127:0] dst_addr;
-    logic [19:0]  flow_label;
-    logic [15:0]  src_port;
-    logic [15:0]  dst_port;
-    logic [31:0]  ssrc;
-    logic         marker;
-  } image_static_t;
 
   // sequence part, optional fields, checksum and dynamic tail
   typedef struct packed {
@@ -314,64 +274,6 @@ package pmap_compress_pkg;
     logic                 carries_ts;
     logic                 carries_length;
   } image_tail_t;
-
-  function automatic int unsigned image_static_length(input comp_kind_e kind, input logic ipv6);
-    int unsigned length;
-    length = ipv6 ? 2 + 32 + 3 : 2 + 8;
-    if ((kind == COMP_KIND_UDP) || (kind == COMP_KIND_RTP)) begin
-      length += 4;
-    end
-    if (kind == COMP_KIND_RTP) begin
-      length += 5;
-    end
-    return length;
-  endfunction
-
-  // Called with constant kind and version, so every byte lands at a fixed place.
-  function automatic image_bytes_t image_static(input comp_kind_e kind, input logic ipv6,
-                                                input image_static_t fields);
-    image_bytes_t image;
-    int unsigned  at;
-    logic         udp_kind;
-    logic         rtp;
-    image = '0;
-    udp_kind = (kind == COMP_KIND_UDP) || (kind == COMP_KIND_RTP);
-    rtp = kind == COMP_KIND_RTP;
-    image[0] = {kind, ipv6, 5'd0};
-    image[1] = fields.protocol;
-    at = 2;
-    if (ipv6) begin
-      for (int unsigned index = 0; index < 16; index++) begin
-        image[at+index]    = fields.src_addr[8*(15-index)+:8];
-        image[at+16+index] = fields.dst_addr[8*(15-index)+:8];
-      end
-      at += 32;
-      image[at]   = {4'd0, fields.flow_label[19:16]};
-      image[at+1] = fields.flow_label[15:8];
-      image[at+2] = fields.flow_label[7:0];
-      at += 3;
-    end else begin
-      for (int unsigned index = 0; index < 4; index++) begin
-        image[at+index]   = fields.src_addr[8*(3-index)+:8];
-        image[at+4+index] = fields.dst_addr[8*(3-index)+:8];
-      end
-      at += 8;
-    end
-    if (udp_kind) begin
-      image[at]   = fields.src_port[15:8];
-      image[at+1] = fields.src_port[7:0];
-      image[at+2] = fields.dst_port[15:8];
-      image[at+3] = fields.dst_port[7:0];
-      at += 4;
-    end
-    if (rtp) begin
-      for (int unsigned index = 0; index < 4; index++) begin
-        image[at+index] = fields.ssrc[8*(3-index)+:8];
-      end
-      image[at+4] = {7'd0, fields.marker};
-    end
-    return image;
-  endfunction
 
   // The caller zeroes the fields a kind does not have, and the checksum when it is absent.
   function automatic tail_bytes_t image_tail(input image_tail_t fields);

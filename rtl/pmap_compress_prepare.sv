@@ -1,6 +1,7 @@
 module pmap_compress_prepare
   import pmap_pkg::*;
   import pmap_crc_pkg::*;
+  import pmap_format_pkg::*;
   import pmap_compress_pkg::*;
 (
     input  logic                                 clk,
@@ -171,11 +172,11 @@ module pmap_compress_prepare
     marker_s16 = slot_s16.side.prep.marker;
 
     for (int unsigned index = 0; index < FORMATS; index++) begin
-      comp_format_t entry;
-      logic         carries_ts;
-      logic         valid;
-      logic         kind_good;
-      logic         width_good;
+      format_entry_t entry;
+      logic          carries_ts;
+      logic          valid;
+      logic          kind_good;
+      logic          width_good;
       entry = format_fields(format_row[index]);
       carries_ts = entry.k_ts != '0;
       valid = compressed_entry(entry) && slot_s16.format_mask[index];

@@ -1,6 +1,6 @@
 module pmap_ctx_engine_comp_prep
   import pmap_pkg::*;
-  import pmap_decompress_pkg::*;
+  import pmap_format_pkg::*;
   import pmap_ctx_pkg::*;
   import pmap_compress_pkg::ctx_comp_prep_t;
   import pmap_compress_pkg::COMP_KIND_RTP;
@@ -42,7 +42,7 @@ module pmap_ctx_engine_comp_prep
     for (int unsigned format = 0; format < FORMATS; format++) begin
       // only the widths and interval offsets of an entry are the loop's
       /* verilator lint_off UNUSEDSIGNAL */
-      decomp_format_t entry;
+      format_entry_t entry;
       /* verilator lint_on UNUSEDSIGNAL */
       entry = format_fields(ctrl_format_table[bank_s22][format]);
       sn_width_s22[format] = entry.k_sn;

@@ -1,6 +1,7 @@
 module pmap_decompress_image
   import pmap_pkg::*;
   import pmap_crc_pkg::*;
+  import pmap_format_pkg::*;
   import pmap_decompress_pkg::*;
 (
     input  logic                            clk,
@@ -38,7 +39,6 @@ module pmap_decompress_image
   localparam int unsigned FLAG_CHECKSUM_BIT = 1;
   localparam int unsigned FLAG_PADDING_BIT = 2;
 
-  typedef logic [CRC_IMAGE_BYTES-1:0][7:0] image_bytes_t;
   typedef logic [TRAILER_BYTES-1:0][7:0] trailer_bytes_t;
   typedef logic [CRC_LENGTH_W-1:0] image_length_t;
   typedef logic [TRAILER_LENGTH_W-1:0] trailer_length_t;
@@ -112,82 +112,42 @@ module pmap_decompress_image
     return trailer;
   endfunction
 
-  function automatic int unsigned static_length(input decomp_kind_e kind, input logic ipv6);
-    int unsigned length;
-    length = ipv6 ? 2 + 32 + 3 : 2 + 8;
-    if (udp_kind(kind)) begin
-      length += 4;
-    end
-    if (kind == KIND_RTP) begin
-      length += 5;
-    end
-    return length;
-  endfunction
-
-  // Called with constant kind and version, so every byte and the trailer land at fixed places.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic image_bytes_t layout(input decomp_kind_e kind, input logic ipv6,
-                                          input decomp_static_t fields, input logic marker,
-                                          input trailer_bytes_t trailer);
-    image_bytes_t image;
-    int unsigned  at;
-    image = '0;
-    image[1] = fields.protocol;
-    at = 2;
-    if (ipv6) begin
-      for (int unsigned index = 0; index < 16; index++) begin
-        image[at+index]    = fields.src_addr[8*(15-index)+:8];
-        image[at+16+index] = fields.dst_addr[8*(15-index)+:8];
-      end
-      at += 32;
-      image[at]   = {4'd0, fields.flow_label[19:16]};
-      image[at+1] = fields.flow_label[15:8];
-      image[at+2] = fields.flow_label[7:0];
-      at += 3;
-    end else begin
-      for (int unsigned index = 0; index < 4; index++) begin
-        image[at+index]   = fields.src_addr[8*(3-index)+:8];
-        image[at+4+index] = fields.dst_addr[8*(3-index)+:8];
-      end
-      at += 8;
-    end
-    if (udp_kind(kind)) begin
-      {image[at], image[at+1]}   = fields.src_port;
-      {image[at+2], image[at+3]} = fields.dst_port;
-      at += 4;
-    end
-    if (kind == KIND_RTP) begin
-      {image[at], image[at+1], image[at+2], image[at+3]} = fields.ssrc;
-      image[at+4] = {7'd0, marker};
-      at += 5;
-    end
-    return image | (image_bytes_t'(trailer) << (8 * at));
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // an invalid kind is laid out as IP-only and keeps its own kind byte
   function automatic image_bytes_t whole_image(input decomp_static_t fields, input logic marker,
                                                input trailer_bytes_t trailer);
-    image_bytes_t image;
+    image_static_t image_fields;
+    image_bytes_t  tail;
+    image_bytes_t  image;
+    image_fields            = '0;
+    image_fields.kind       = fields.kind;
+    image_fields.ipv6       = fields.ipv6;
+    image_fields.protocol   = fields.protocol;
+    image_fields.src_addr   = fields.src_addr;
+    image_fields.dst_addr   = fields.dst_addr;
+    image_fields.flow_label = fields.flow_label;
+    image_fields.src_port   = fields.src_port;
+    image_fields.dst_port   = fields.dst_port;
+    image_fields.ssrc       = fields.ssrc;
+    image_fields.marker     = marker;
+    tail                    = image_bytes_t'(trailer);
     if (fields.kind == KIND_RTP) begin
-      image = fields.ipv6 ? layout(KIND_RTP, 1'b1, fields, marker, trailer) :
-          layout(KIND_RTP, 1'b0, fields, marker, trailer);
+      image = fields.ipv6 ? image_join(1'b1, 1'b1, 1'b1, image_fields, tail) :
+          image_join(1'b1, 1'b1, 1'b0, image_fields, tail);
     end else if (fields.kind == KIND_UDP) begin
-      image = fields.ipv6 ? layout(KIND_UDP, 1'b1, fields, marker, trailer) :
-          layout(KIND_UDP, 1'b0, fields, marker, trailer);
+      image = fields.ipv6 ? image_join(1'b1, 1'b0, 1'b1, image_fields, tail) :
+          image_join(1'b1, 1'b0, 1'b0, image_fields, tail);
     end else begin
-      image = fields.ipv6 ? layout(KIND_IP, 1'b1, fields, marker, trailer) :
-          layout(KIND_IP, 1'b0, fields, marker, trailer);
+      image = fields.ipv6 ? image_join(1'b0, 1'b0, 1'b1, image_fields, tail) :
+          image_join(1'b0, 1'b0, 1'b0, image_fields, tail);
     end
-    image[0] = {fields.kind, fields.ipv6, 5'd0};
     return image;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic image_length_t whole_length(input decomp_static_t fields,
                                                  input trailer_length_t trailer_length);
-    return image_length_t'(static_length(fields.kind, fields.ipv6)) +
-        image_length_t'(trailer_length);
+    return image_length_t'(image_static_length(udp_kind(fields.kind), fields.kind == KIND_RTP,
+                                               fields.ipv6)) + image_length_t'(trailer_length);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -1,6 +1,7 @@
 package pmap_decompress_pkg;
 
   import pmap_pkg::*;
+  import pmap_format_pkg::*;
 
   // compressed header layout
   localparam int unsigned CID_W = 15;
@@ -55,9 +56,6 @@ package pmap_decompress_pkg;
   // field widths
   localparam int unsigned SN_W = 16;
   localparam int unsigned TS_W = 32;
-  localparam int unsigned K_SN_W = 5;
-  localparam int unsigned K_TS_W = 6;
-  localparam int unsigned OFFSET_P_W = 8;
   localparam int unsigned CRC_W = 32;
   localparam int unsigned K_SN_MAX = 16;
   localparam int unsigned K_TS_MAX_PART = 16;
@@ -102,19 +100,6 @@ package pmap_decompress_pkg;
   typedef logic [CID_W-1:0] cid_t;
   typedef logic [LSB_W-1:0] lsb_value_t;
   typedef logic [1:0] lsb_select_t;
-
-  // format entry, words 0 and 1
-  typedef struct packed {
-    decomp_type_e          packet_type;
-    decomp_crc_index_e     crc_index;
-    logic                  carries_length;
-    logic                  carries_marker;
-    logic                  carries_ip_id;
-    logic [K_SN_W-1:0]     k_sn;
-    logic [K_TS_W-1:0]     k_ts;
-    logic [OFFSET_P_W-1:0] p_sn;
-    logic [OFFSET_P_W-1:0] p_ts;
-  } decomp_format_t;
 
   // dynamic fields sent in IR and IR-DYN
   typedef struct packed {
@@ -241,23 +226,6 @@ package pmap_decompress_pkg;
     logic [SN_W-1:0] dts;
     logic [SN_W-1:0] did;
   } decomp_candidate_t;
-
-  // reserved and unused entry bits are not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic decomp_format_t format_fields(input format_raw_t raw);
-    decomp_format_t entry;
-    entry.packet_type    = decomp_type_e'(raw[1:0]);
-    entry.crc_index      = decomp_crc_index_e'(raw[3:2]);
-    entry.carries_length = raw[4];
-    entry.carries_marker = raw[5];
-    entry.carries_ip_id  = raw[6];
-    entry.k_sn           = raw[12:8];
-    entry.k_ts           = raw[21:16];
-    entry.p_sn           = raw[32+:OFFSET_P_W];
-    entry.p_ts           = raw[40+:OFFSET_P_W];
-    return entry;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [5:0] crc_bits(input decomp_crc_index_e index);
     case (index)

@@ -1,5 +1,7 @@
 module pmap_decompress_unpack
   import pmap_pkg::*;
+  import pmap_crc_pkg::*;
+  import pmap_format_pkg::*;
   import pmap_decompress_pkg::*;
 (
     input  logic                                                      clk,
@@ -53,7 +55,7 @@ module pmap_decompress_unpack
   typedef struct packed {
     frame_t                 frame;
     comp_bytes_t            bytes;
-    decomp_format_t         entry;
+    format_entry_t          entry;
     logic                   entry_good;
     logic [5:0]             crc_width;
     logic [FIELD_END_W-1:0] end_sn;
@@ -73,7 +75,7 @@ module pmap_decompress_unpack
   typedef struct packed {
     frame_t                   frame;
     comp_bytes_t              bytes;
-    decomp_format_t           entry;
+    format_entry_t            entry;
     logic                     entry_good;
     logic [SN_W-1:0]          field_sn;
     logic [TS_W-1:0]          field_ts;
@@ -157,7 +159,7 @@ module pmap_decompress_unpack
     // format entry of the packet's bank
     front_s12.entry = format_fields(
         ctrl_format_table[parser_class_ctrl_s12.bank][bytes_s12[TYPE_BYTE][FORMAT_W-1:0]]);
-    front_s12.crc_width = crc_bits(front_s12.entry.crc_index);
+    front_s12.crc_width = crc_bits(decomp_crc_index_e'(front_s12.entry.crc_select));
     case (type_s12)
       PACKET_COMPRESSED: begin
         front_s12.entry_good = (front_s12.entry.k_sn != '0) &&
@@ -166,8 +168,8 @@ module pmap_decompress_unpack
              (front_s12.entry.k_ts == K_TS_W'(K_TS_WHOLE)));
       end
       PACKET_IR_DYN, PACKET_IR: begin
-        front_s12.entry_good = (front_s12.entry.crc_index == CRC_INDEX_8) ||
-            (front_s12.entry.crc_index == CRC_INDEX_32);
+        front_s12.entry_good = (front_s12.entry.crc_select == CRC_SELECT_8) ||
+            (front_s12.entry.crc_select == CRC_SELECT_32);
       end
       PACKET_UNUSED: begin
         front_s12.entry_good = 1'b0;
@@ -176,7 +178,8 @@ module pmap_decompress_unpack
         front_s12.entry_good = 1'b0;
       end
     endcase
-    front_s12.entry_good = front_s12.entry_good && (front_s12.entry.packet_type == type_s12);
+    front_s12.entry_good = front_s12.entry_good &&
+        (front_s12.entry.packet_type == format_type_e'(type_s12));
 
     // bit field order SN, TS_scaled, IP ID, CRC; each end is its own sum, none waits on another
     id_bits_s12 = front_s12.entry.carries_ip_id ? FIELD_END_W'(IP_ID_BITS) : '0;
@@ -323,7 +326,7 @@ module pmap_decompress_unpack
     dyn_crc_at_s13 = COMP_LENGTH_W'(DYN_CHECKSUM_BYTE) +
         (front_s13.bytes[KIND_BYTE][DYN_CHECKSUM_FLAG_BIT] ?
          COMP_LENGTH_W'(CHECKSUM_FIELD_BYTES) : '0);
-    if (front_s13.entry.crc_index == CRC_INDEX_32) begin
+    if (front_s13.entry.crc_select == CRC_SELECT_32) begin
       middle_s13.dyn_length = dyn_crc_at_s13 + COMP_LENGTH_W'(CRC32_BYTES);
       middle_s13.dyn_crc = front_s13.bytes[KIND_BYTE][DYN_CHECKSUM_FLAG_BIT] ?
           get32(front_s13.bytes, DYN_CHECKSUM_BYTE + CHECKSUM_FIELD_BYTES) :
@@ -396,7 +399,7 @@ module pmap_decompress_unpack
     fields_s14.carrier         = middle_s14.frame.carrier;
     fields_s14.cid             = {bytes_s14[CID_HIGH_BYTE][CID_W-9:0], bytes_s14[CID_LOW_BYTE]};
     fields_s14.format          = bytes_s14[TYPE_BYTE][FORMAT_W-1:0];
-    fields_s14.crc_index       = middle_s14.entry.crc_index;
+    fields_s14.crc_index       = decomp_crc_index_e'(middle_s14.entry.crc_select);
     fields_s14.embedded_offset = middle_s14.frame.comp_offset + hdr_offset_t'(IR_PREFIX_BYTES);
 
     case (type_s14)
@@ -453,7 +456,7 @@ module pmap_decompress_unpack
         fields_s14.sn = get16(bytes_s14, IR_SN_BYTE);
         fields_s14.ts_scaled = get32(bytes_s14, IR_TS_BYTE);
         fields_s14.ip_id = middle_s14.embedded.ip_id;
-        fields_s14.crc = (middle_s14.entry.crc_index == CRC_INDEX_32) ?
+        fields_s14.crc = (middle_s14.entry.crc_select == CRC_SELECT_32) ?
             get32(bytes_s14, IR_CRC_BYTE) : CRC_W'(bytes_s14[IR_CRC_BYTE+3]);
         fields_s14.marker = middle_s14.embedded.marker;
         fields_s14.ip_length = middle_s14.embedded.ip_length;

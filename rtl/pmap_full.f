@@ -2,6 +2,7 @@ rtl/pmap_pkg.sv
 rtl/pmap_ctrl_pkg.sv
 rtl/pmap_realigner_pkg.sv
 rtl/pmap_crc_pkg.sv
+rtl/pmap_format_pkg.sv
 rtl/pmap_lookup_pkg.sv
 rtl/pmap_decompress_pkg.sv
 rtl/pmap_compress_pkg.sv

@@ -1,5 +1,6 @@
 rtl/pmap_pkg.sv
 rtl/pmap_crc_pkg.sv
+rtl/pmap_format_pkg.sv
 rtl/pmap_compress_pkg.sv
 rtl/pmap_pipe_delay.sv
 rtl/pmap_compress_reciprocal.sv

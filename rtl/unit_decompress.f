@@ -1,4 +1,6 @@
 rtl/pmap_pkg.sv
+rtl/pmap_crc_pkg.sv
+rtl/pmap_format_pkg.sv
 rtl/pmap_lookup_pkg.sv
 rtl/pmap_decompress_pkg.sv
 rtl/pmap_pipe_delay.sv

@@ -1,6 +1,7 @@
 module pmap_decompress_image_tb;
   import pmap_pkg::*;
   import pmap_crc_pkg::*;
+  import pmap_format_pkg::*;
   import pmap_decompress_pkg::*;
 
   localparam int PHASE_PACKETS = 12000;

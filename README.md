@@ -135,9 +135,10 @@ the units that have not changed since they were measured:
   pins of the sweep-copy macros through one unbuffered net and the pointer reads its own output. A
   copy of the pointer per way would cut the fan-out; no placed figure exists yet.
 - `make synth-unit UNIT=pmap_ingress` did not finish its timing report, so ingress has no unit figure.
-- The compressor, decompressor and context engine packages each decode the format table words
-  with their own copy of the same function, and the compressor's package and the decompressor's
-  image builder each lay out the static part of the CRC image with their own function.
+- The compressor and decompressor packages still define their own enums for the header kind, the
+  packet type and the CRC width index with the same codes, and each builds the sequence and dynamic
+  tail of the CRC image with its own function. The format entry decode and the static part of the
+  image are shared in `pmap_format_pkg`.
 - Frames of 65 and 66 bytes with a 64-byte growth allowance miss the bare byte rate of 100 Gb/s
   (188.0 and 188.7 Mpps against 192.3 and 189.4), the band the specification lists as a known
   limit. They meet the Ethernet packet rate. Throughput has been measured on pass-through traffic
