@@ -59,7 +59,7 @@ context path that is not yet written, so no row claims a check that does not run
      - Data corruption
      - No CRC value is stored. The static term is computed per packet with the constants of the
        packet's own bank.
-     - ``top_commit_inflight`` (bank per packet), planned: ``top_crc_commit``
+     - ``top_commit_inflight`` (bank per packet), ``top_crc_commit``
    * - 6
      - With strict alternation a 65-byte frame that may grow by 64 bytes reserves three beats and
        waits four cycles for its next slot, 143.8 Mpps against 147.1 Mpps needed. At the bare byte
@@ -94,7 +94,7 @@ context path that is not yet written, so no row claims a check that does not run
      - Only a frame that ends inside the header window may use a format without a length field.
      - ``top_passthrough_sizes``, ``top_window_gaps`` and ``test-realigner`` (sizes across the
        window, with gaps), ``top_ctx_loopback`` (voice frames longer than the window compressed and
-       rebuilt), planned: ``top_length_formats``
+       rebuilt), ``top_length_formats``
    * - 10
      - The sweep copy holds no profile, so neither the sweep nor a packet of another profile can
        apply
@@ -112,7 +112,7 @@ context path that is not yet written, so no row claims a check that does not run
      - Every compressed format's CRC image includes ``TS_scaled - SN`` and ``IP_ID - SN``, carried
        or
        not, and the compressor sends a changed offset for the whole loss window.
-     - planned: ``top_offset_change``
+     - ``top_offset_change``
    * - 12
      - The compressor picks the LSB width from the previous packet alone. After a loss burst the far
        end's reference is older, the value decodes outside its interval, and a CRC-3 passes one such
@@ -121,7 +121,8 @@ context path that is not yet written, so no row claims a check that does not run
      - Widths come from a conservative minimum and maximum over at least the loss window, kept as
        two
        alternating blocks of loss-window length in the context.
-     - ``top_ctx_loss_bursts`` (bursts of 1 to 15 packets, every following packet rebuilt)
+     - ``top_ctx_loss_bursts`` (bursts of 1 to 15 packets, every following packet rebuilt),
+       ``top_lsb_widths`` (every width chosen by the rule over loss windows of 1 and 3)
    * - 13
      - A short frame whose IP or UDP length does not match its frame (trailing bytes, or a truncated
        packet) is sent without a length field. The far end infers the lengths from the frame and

@@ -82,7 +82,9 @@ Built tests
        ``zlib.crc32``.
    * - ``top_ctx_refresh_count``
      - With ``N`` of 7 and a loss window of 2, packet ``j`` after learning is an IR exactly when
-       ``j`` is a multiple of 7 or below 2, read from the egress packet type.
+       ``j`` is a multiple of 7 or below 2, read from the egress packet type. The traffic of
+       ``top_ctx_kinds`` then runs with ``N`` of 12 in all six profiles, and every profile must
+       refresh on exactly the configured packet.
    * - ``top_ctx_loss_bursts``
      - Bursts of 1 to 15 frames are dropped per flow between the ports, and at least 99% of the
        following packets must be rebuilt, every miss printed.
@@ -126,6 +128,52 @@ Built tests
        compressed frames of a flow are dropped between the ports, and at least 99% of the later
        packets of each flow must be rebuilt. Every miss is printed with its flow, packet and
        reason.
+   * - ``top_profiles``
+     - The six profiles of ``top_ctx_kinds`` compress on both ports at once, and each port's
+       compressed frames are decompressed on the other port and rebuilt byte for byte, with random
+       backpressure, on two seeds. Flows that differ only in the IPv6 flow label must take
+       contexts of their own, and no IPv6 packet may carry an IP ID. IPv4 frames with options
+       pass with ``REASON_PASS_PROFILE`` and IPv6 frames whose next header is any of the eleven
+       extension headers pass with ``REASON_PASS_EXTENSION``, counted in ``CNT_PASS_EXTENSION``.
+   * - ``top_modes``
+     - Carriers whose default modes are compress, pass and decompress, with classifier entries
+       that send chosen flows (by destination port or direction) to the other modes, on both ports
+       at once. Every frame must take the mode and reason of its carrier and flow, compressed
+       frames are decompressed on the other port, and the pass carrier ignores the entries that
+       would compress or decompress its flows.
+   * - ``top_refresh_time``
+     - With a time interval ``T`` of three ticks of ``tod[31:16]``, the test moves the ``tod``
+       input between rounds (the ``tuser`` stamp stays random). A packet one tick before the
+       interval, late in its tick, is not refreshed and the first packet at or after it is, across
+       the wrap of ``tod[31:16]``.
+   * - ``top_lsb_widths``
+     - Two profiles with loss windows of 1 and 3 and different smallest widths share formats with
+       ``k_sn`` from 2 to 16 and ``k_ts`` of 4, 8, 16 and 32. Sequence jumps and silences make the
+       compressor choose every width its profile allows and none below its smallest. The packet
+       type and format of every packet are checked against an implementation of the width rule
+       in the traffic generator, and the loopback rebuilds every packet.
+   * - ``top_length_formats``
+     - Compress then decompress at every size from 150 to 260 bytes, sizes up to 1,518 bytes and
+       padded 64-byte frames, with ingress gaps and backpressure. A format without a length is
+       sent only for a frame that ends inside the header window with matching lengths, and the
+       rebuilt lengths and checksums are parsed back with scapy.
+   * - ``top_crc_widths``
+     - CRC-3, 7 and 8 registers other than the example settings are committed, and each profile's
+       compressed formats use one width (CRC-32 with the zlib setting). Every width is sent in
+       compressed formats and CRC-8 and CRC-32 in IR and IR-DYN. The header check recomputes every
+       compressed packet's CRC from scapy's parse of the original, with zlib for CRC-32.
+   * - ``top_crc_commit``
+     - New polynomials and initial values of all four widths are committed while one port
+       compresses. Each packet's bank follows from its bytes, every packet admitted before the
+       commit uses the old registers, and the header check verifies each packet's CRC with its
+       bank. The far end then decompresses the old-bank packets, commits the same registers
+       behind the last of them while they are in flight, and decompresses the rest. Every packet
+       must pass on the primary decode with no drop.
+   * - ``top_offset_change``
+     - The IP ID offset of one flow and the timestamp offset of another move, and the loss window
+       of packets carrying each change is lost. The following packets must fail their CRC rather
+       than leave with a wrong field, the context falls back after the failure limit of 2, and
+       every packet from the next refresh IR on is rebuilt.
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value and the hash
        CRC equals zlib's ``crc32`` on strings from Python. RTP, UDP and IP-only flows built with
@@ -172,13 +220,6 @@ These cases are stated as stimulus and expected outcome and are not built yet.
    * - ``top_decomp_back_to_back``
      - One context on back-to-back decompression cycles from both ports, the predecessor ending in
        each of its five outcomes.
-   * - ``top_offset_change``
-     - The packet that changes the timestamp or IP ID offset is lost; the next packet fails its
-       CRC instead of leaving with a wrong timestamp, and the compressor repeats the new offset for
-       the whole loss window.
-   * - ``top_length_formats``
-     - Compress then decompress at every size across the three-beat boundary up to 1,518 bytes,
-       with ingress gaps: lengths and checksums equal the originals.
    * - ``top_full_bucket``
      - An insertion while the stash is full in the same cycle as a control-plane delete, in both
        slot orders.
@@ -188,9 +229,6 @@ These cases are stated as stimulus and expected outcome and are not built yet.
        3 cycles behind; every timeout between T and T + 1 sweeps after the last touch; two profiles
        with different timeouts in one bucket; stash entries timing out and learned again; a run past
        one epoch wrap in the proof build with each timeout counted once.
-   * - ``top_crc_commit``
-     - A polynomial and initial-value commit under traffic with the far end switching at the same
-       packet: no false pass or fail on either side of the boundary.
    * - Proofs at four contexts
      - Forwarding equals a sequential model, no compression from the none state, and the LSB
        round trip inside the interval, each also bound as concurrent assertions.

@@ -10,6 +10,13 @@ A compressed frame is checked against its original from the compressed header la
 CRC image of the interface specification: common bytes, unchanged bytes behind the compressed
 region, every field an IR or IR-DYN carries, and the CRC of both from an implementation of its
 own (zlib.crc32 for the 32-bit setting).
+
+A test that programs CRC registers or formats of its own states them in comment lines, and each
+compressed packet is then checked against its own CRC as well:
+'# crc BANK WIDTH POLYNOMIAL INITIAL FINAL_XOR CONFIG' (hex words, CONFIG bit 0 reflect input and
+bit 1 reflect output), '# bank PORT BANK' for the bank of the frames of a port that follow,
+'# format INDEX TYPE CRC_BITS LENGTH MARKER IP_ID K_SN K_TS' (decimal) and '# require crc WIDTH...',
+which fails the run unless compressed packets of every width listed were checked.
 """
 
 import argparse
@@ -178,6 +185,52 @@ def crc_bits(data, width, poly, init, xor_out, reflect_in, reflect_out):
     return register ^ xor_out
 
 
+ZLIB_SETTING = (32, 0x04C11DB7, 0xFFFFFFFF, 0xFFFFFFFF, True, True)
+
+
+class Program:
+    """CRC registers per bank, the bank of each port and the format table, as the test states
+    them. A context's kind, timestamp stride and last sequence number are learned from its IR and
+    IR-DYN packets."""
+
+    def __init__(self):
+        self.banks = {}
+        self.port_bank = {}
+        self.formats = {}
+        self.required = set()
+        self.checked = {}
+        self.contexts = {}
+
+    def directive(self, words):
+        if words[0] == "crc":
+            bank, width = int(words[1]), int(words[2])
+            polynomial, initial, final_xor, config = (int(word, 16) for word in words[3:7])
+            mask = (1 << width) - 1
+            self.banks.setdefault(bank, {})[width] = (width, polynomial & mask, initial & mask,
+                                                      final_xor & mask, bool(config & 1),
+                                                      bool(config & 2))
+        elif words[0] == "bank":
+            self.port_bank[int(words[1])] = int(words[2])
+        elif words[0] == "format":
+            index, packet_type, crc_width, length, marker, ip_id, k_sn, k_ts = map(int, words[1:9])
+            self.formats[index] = dict(type=packet_type, crc=crc_width, length=length,
+                                       marker=marker, ip_id=ip_id, k_sn=k_sn, k_ts=k_ts)
+        elif words[0] == "require":
+            self.required |= {int(word) for word in words[2:]}
+
+    def format_crc(self, index):
+        entry = self.formats.get(index)
+        return entry["crc"] if entry else None
+
+    def crc(self, width, data, port):
+        setting = self.banks.get(self.port_bank.get(port, 0), {}).get(width)
+        if setting is None:
+            return crc(width, data)
+        if setting == ZLIB_SETTING:
+            return zlib.crc32(data)
+        return crc_bits(data, *setting)
+
+
 def crc(width, data):
     if width == 32:
         return zlib.crc32(data)
@@ -262,19 +315,65 @@ class Fields:
         return data
 
 
-def check_crc(label, sent, width_bytes, image, misses):
+def check_crc(label, sent, width_bytes, image, misses, program=None, port=0):
     """An IR or IR-DYN carries CRC-8 or CRC-32, as its format entry says."""
-    if width_bytes == 1:
-        expected = crc(8, image)
-        if sent != expected:
-            misses.append(f"{label} CRC-8 {sent:02x}, expected {expected:02x}")
-    else:
-        expected = crc(32, image)
-        if sent != expected:
-            misses.append(f"{label} CRC-32 {sent:08x}, expected {expected:08x}")
+    width = 8 if width_bytes == 1 else 32
+    expected = program.crc(width, image, port) if program else crc(width, image)
+    if sent != expected:
+        misses.append(f"{label} CRC-{width} {sent:0{width // 4}x}, expected {expected:0{width // 4}x}")
 
 
-def check_compressed(original, egress, meta, kinds, port):
+def bit_field(data, start, count):
+    value = 0
+    for position in range(start, start + count):
+        value = (value << 1) | ((data[position // 8] >> (7 - position % 8)) & 1)
+    return value
+
+
+def check_compressed_format(header, fields, context, entry, program, port, misses):
+    """A compressed packet against its format entry: the LSBs it carries and its CRC over the
+    image of the original. IP-only and UDP contexts take their sequence number from the packet
+    before them."""
+    k_sn, k_ts = entry["k_sn"], entry["k_ts"]
+    bits = k_sn + k_ts + 16 * entry["ip_id"] + entry["crc"]
+    length = 3 + (bits + 7) // 8 + 2 * entry["length"] + 2 * fields.checksum_present
+    if len(header) != length:
+        misses.append(f"compressed header of {len(header)} bytes, its format gives {length}")
+        return
+    if not fields.rtp():
+        fields.sn = (context.get("sn", 0) + 1) & 0xFFFF
+    stride = context.get("stride", 0)
+    scaled = fields.scaled(stride)[0] & 0xFFFFFFFF
+    at = 24
+    sent = bit_field(header, at, k_sn)
+    if sent != fields.sn & ((1 << k_sn) - 1):
+        misses.append(f"SN bits {sent:x}, expected the low {k_sn} of {fields.sn:04x}")
+    at += k_sn
+    if k_ts:
+        sent = bit_field(header, at, k_ts)
+        if sent != scaled & ((1 << k_ts) - 1):
+            misses.append(f"TS_scaled bits {sent:x}, expected the low {k_ts} of {scaled:08x}")
+        at += k_ts
+    if entry["ip_id"]:
+        sent = bit_field(header, at, 16)
+        if sent != fields.ip_id:
+            misses.append(f"IP ID {sent:04x}, expected {fields.ip_id:04x}")
+        at += 16
+    sent = bit_field(header, at, entry["crc"])
+    at = 3 + (bits + 7) // 8
+    if entry["length"]:
+        if struct.unpack("!H", header[at:at + 2])[0] != fields.ip_length:
+            misses.append(f"length field {header[at:at + 2].hex()}, expected {fields.ip_length:04x}")
+        at += 2
+    if fields.checksum_present and struct.unpack("!H", header[at:at + 2])[0] != fields.udp_checksum:
+        misses.append(f"UDP checksum {header[at:at + 2].hex()}, expected {fields.udp_checksum:04x}")
+    expected = program.crc(entry["crc"], fields.image(stride, k_ts > 0, entry["length"]), port)
+    if sent != expected:
+        misses.append(f"compressed CRC-{entry['crc']} {sent:x}, expected {expected:x}")
+    program.checked[entry["crc"]] = program.checked.get(entry["crc"], 0) + 1
+
+
+def check_compressed(original, egress, meta, kinds, port, program=None):
     """kinds holds the kind each context of a port last stated in an IR or IR-DYN, because a
     compressed packet does not carry it. UDP-RTP is assumed for a context not seen."""
     if len(egress) < 4 or not egress[0] & 0x80:
@@ -320,10 +419,12 @@ def check_compressed(original, egress, meta, kinds, port):
             misses.append(f"IR SN {sn} TS_scaled {scaled} at stride {stride}, expected "
                           f"{fields.sn} and {fields.scaled(stride)[0]}")
         image = fields.image(stride, True, True)
-        if header[12:15] == bytes(3):
-            check_crc("IR", header[15], 1, image, misses)
+        if program is not None:
+            program.contexts[(port, cid)] = dict(sn=fields.sn, stride=stride if fields.rtp() else 0)
+        if header[12:15] == bytes(3) and not (program and program.format_crc(egress[2] & 0x0F) == 32):
+            check_crc("IR", header[15], 1, image, misses, program, port)
         else:
-            check_crc("IR", struct.unpack("!I", header[12:16])[0], 4, image, misses)
+            check_crc("IR", struct.unpack("!I", header[12:16])[0], 4, image, misses, program, port)
     elif packet_type == PACKET_IR_DYN:
         flags = (fields.checksum_present << 4) | (fields.padding << 3) | (fields.df << 2)
         if header[3] != fields.kind_byte() | flags or marker != fields.marker:
@@ -341,16 +442,26 @@ def check_compressed(original, egress, meta, kinds, port):
             at += 2
         if header[4:at] != expected:
             misses.append(f"IR-DYN fields {header[4:at].hex()}, expected {expected.hex()}")
+        if program is not None:
+            program.contexts[(port, cid)] = dict(sn=fields.sn, stride=stride)
         if len(header) - at not in (1, 4):
             misses.append(f"IR-DYN of {len(header)} bytes leaves {len(header) - at} for its CRC")
         else:
             check_crc("IR-DYN", int.from_bytes(header[at:], "big"), len(header) - at,
-                      fields.image(stride, True, True), misses)
+                      fields.image(stride, True, True), misses, program, port)
     elif packet_type == PACKET_COMPRESSED:
         if len(header) > COMPRESSED_LONGEST:
             misses.append(f"compressed header of {len(header)} bytes")
         if fields.marker and not marker:
             misses.append("RTP marker set and not carried")
+        entry = program.formats.get(egress[2] & 0x0F) if program else None
+        if entry is not None:
+            context = program.contexts.get((port, cid))
+            if context is None:
+                misses.append(f"compressed packet of CID {cid} before any IR or IR-DYN of it")
+            else:
+                check_compressed_format(header, fields, context, entry, program, port, misses)
+                context["sn"] = fields.sn
     else:
         misses.append("packet type 3")
     return misses
@@ -369,6 +480,7 @@ def main():
 
     cache = {}
     kinds = {}
+    program = Program()
     stated = None
     checked = 0
     failures = 0
@@ -376,6 +488,9 @@ def main():
         for number, line in enumerate(source, 1):
             if line.startswith("# frames"):
                 stated = int(line.split()[2])
+                continue
+            if line.startswith("# ") and line.split()[1] in ("crc", "bank", "format", "require"):
+                program.directive(line.split()[1:])
                 continue
             if line.startswith("#") or not line.strip():
                 continue
@@ -401,7 +516,8 @@ def main():
                 if len(egress) != len(original):
                     misses.append(f"frame length expected {len(original)}, seen {len(egress)}")
             elif mode == MODE_COMPRESS:
-                misses += check_compressed(original, egress, meta & 0x7FFFFFFF, kinds, port)
+                misses += check_compressed(original, egress, meta & 0x7FFFFFFF, kinds, port,
+                                           program if program.formats or program.banks else None)
             else:
                 misses.append(f"mode {mode} is never sent")
             checked += 1
@@ -418,6 +534,13 @@ def main():
     if checked == 0:
         print(f"MISS {options.egress}: no frames to check")
         failures += 1
+    for width in sorted(program.required):
+        if not program.checked.get(width):
+            print(f"MISS {options.egress}: no compressed packet with CRC-{width} was checked")
+            failures += 1
+    if program.checked:
+        print("INFO check_headers compressed CRCs checked: " +
+              ", ".join(f"CRC-{width} {count}" for width, count in sorted(program.checked.items())))
     print(f"{'PASS' if failures == 0 else 'FAIL'} check_headers {options.egress}: {checked} frames, "
           f"{failures} with misses")
     return 1 if failures else 0

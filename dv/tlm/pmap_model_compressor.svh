@@ -215,6 +215,14 @@
         return;
       end
 
+      // IPv6 extension header, ahead of the profile fit
+      if (profile.ipv6 && outcome.phv.ip_valid && outcome.phv.ip.version6 &&
+          ipv6_extension_header(outcome.phv.ip.protocol)) begin
+        pass_with(outcome, REASON_PASS_EXTENSION);
+        outcome.note = "IPv6 extension header";
+        return;
+      end
+
       fit = profile_fit(outcome, profile.kind, profile.ipv6, why);
       if (fit == 2) begin
         not_predicted(outcome, why);

@@ -19,6 +19,14 @@ package pmap_model_pkg;
   localparam logic [31:0] CRC_CONTROL_HELD = 32'h0000_0003;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
+  // next header values that start an IPv6 extension header
+  function automatic bit ipv6_extension_header(logic [7:0] next_header);
+    case (next_header)
+      8'd0, 8'd43, 8'd44, 8'd50, 8'd51, 8'd60, 8'd135, 8'd139, 8'd140, 8'd253, 8'd254: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // one ingress frame and what the testbench saw of it
   class pmap_frame;
     int unsigned              port;
@@ -559,6 +567,7 @@ package pmap_model_pkg;
         REASON_PASS_GROWTH: port_counter[port][CNT_PASS_GROWTH]++;
         REASON_PASS_PROFILE: port_counter[port][CNT_PASS_PROFILE]++;
         REASON_PASS_CONFIG: port_counter[port][CNT_PASS_CONFIG]++;
+        REASON_PASS_EXTENSION: port_counter[port][CNT_PASS_EXTENSION]++;
         default: ;
       endcase
       if (outcome.meta.mode == MODE_DECOMPRESS)

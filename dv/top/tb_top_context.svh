@@ -270,13 +270,30 @@
     return packet;
   endfunction
 
-  // a delivered compressed frame goes on to the decompressing carrier on port 1
+  // Far ends by compressing carrier, as the carrier in bits 7:0 and the direction in bit 8. With
+  // none set every frame goes on to the decompressing carrier on port 1.
+  int           ctx_far_end[int];
+
+  function automatic bit ctx_feeds(ctx_packet packet);
+    if (ctx_far_end.size() == 0) return packet.frame.carrier != CARRIER_DECOMPRESS;
+    return packet.frame == packet.original && ctx_far_end.exists(int'(packet.frame.carrier));
+  endfunction
+
+  // a delivered compressed frame goes on to its far end, on the other port
   function automatic void ctx_feed(ctx_packet packet);
     pmap_frame frame;
     byte unsigned data[];
+    int port;
+    int far;
+    port = 1;
+    far = int'(CARRIER_DECOMPRESS) | 256;
+    if (ctx_far_end.size() != 0) begin
+      port = 1 - int'(packet.frame.port);
+      far = ctx_far_end[int'(packet.frame.carrier)];
+    end
     data = new[packet.out.size()];
     foreach (packet.out[i]) data[i] = packet.out[i];
-    frame = new(1, CARRIER_DECOMPRESS, 1'b1, 0, data, packet.original.case_name,
+    frame = new(port, far & 255, far[8], 0, data, packet.original.case_name,
                 packet.original.case_index);
     packet.peer = ctx_send(frame, packet.original);
     ctx_fed.push_back(packet);
@@ -320,7 +337,7 @@
     packet.meta.length_mismatch = egress_tuser[port].meta.length_mismatch;
     packet.delivered = 1'b1;
     if (ctx_mixed) mixed_delivered(packet);
-    else if (ctx_stream && packet.frame.carrier != CARRIER_DECOMPRESS) begin
+    else if (ctx_stream && ctx_feeds(packet)) begin
       if (ctx_withhold.exists(packet.index)) packet.withheld = 1'b1;
       else ctx_feed(packet);
     end
@@ -346,6 +363,7 @@
     ctx_order.delete();
     ctx_fed.delete();
     ctx_withhold.delete();
+    ctx_far_end.delete();
   endfunction
 
   // fields of an IPv4/UDP/RTP frame as sent
@@ -392,7 +410,7 @@
     foreach (ctx_order[i]) begin
       ctx_packet packet;
       packet = ctx_order[i];
-      if (packet.frame.carrier == CARRIER_DECOMPRESS || !packet.delivered) continue;
+      if (!ctx_feeds(packet) || !packet.delivered) continue;
       if (ctx_withhold.exists(packet.index)) packet.withheld = 1'b1;
       else ctx_feed(packet);
     end
@@ -710,6 +728,9 @@
 
     ctx_feed_in_order();
     void'(ctx_check_loopback());
+
+    // then every profile kind over both IP versions
+    refresh_count_kinds();
   endtask
 
   localparam int unsigned LOSS_BURST_MAX = 15;

@@ -22,6 +22,7 @@
   longint     cycle;
   longint     enabled_cycle;
   logic [TOD_W-1:0] tod_during;
+  longint     tod_shift;
   longint     watchdog_limit;
   bit         finished;
 
@@ -54,6 +55,9 @@
   int          frames_dropped[PORTS];
   bit          commit_window;
   bit          commit_new_seen;
+  bit          commit_crc_only;
+  int          settled_bank[int];
+  int          egress_bank_written[PORTS];
   longint      commit_write_cycle;
   longint      irq_rise_cycle;
   bit          irq_previous;
@@ -343,11 +347,13 @@
   // an outcome is settled once the release or the first beat tells the bank apart
   function automatic void settle(pmap_flight flight, pmap_expect outcome);
     flight.chosen = outcome;
+    settled_bank[flight.frame.serial] = outcome.bank;
     if (!outcome.supported)
       fail($sformatf("%s is a flow the model does not predict (%s)", flight.frame.name(),
                      outcome.unsupported_reason));
     model.count_release(outcome);
-    if (flight.ambiguous && outcome.bank != flight.old_bank &&
+    // a commit of CRC registers alone leaves the compressor's state update as it was
+    if (flight.ambiguous && outcome.bank != flight.old_bank && !commit_crc_only &&
         (outcome.state_written || flight.candidates[0].state_written))
       fail({flight.frame.name(), " used the new bank in a commit and wrote context state, ",
             "which the model applied from the old bank"});
@@ -376,11 +382,13 @@
     flight = egress_queue[port][0];
     meta = egress_tuser[port].meta;
 
+    // the first beat tells banks apart whose metadata agree, as CRC registers alone do
     if (flight.chosen == null) begin
       foreach (flight.candidates[i]) begin
         meta_t want;
         want = flight.candidates[i].meta;
-        if ({want[31:30], want[28:0]} == {meta[31:30], meta[28:0]}) begin
+        if ({want[31:30], want[28:0]} == {meta[31:30], meta[28:0]} &&
+            first_beat_matches(flight.candidates[i], port)) begin
           settle(flight, flight.candidates[i]);
           break;
         end
@@ -477,6 +485,12 @@
     end
   endtask
 
+  function automatic bit first_beat_matches(pmap_expect outcome, int port);
+    for (int b = 0; b < BEAT_BYTES && b < outcome.data.size(); b++)
+      if (!egress_tkeep[port][b] || egress_tdata[port][8*b+:8] != outcome.data[b]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // metadata fields that differ, as seen (expected)
   function automatic string meta_difference(meta_t want, meta_t seen);
     string text;
@@ -552,6 +566,11 @@
     if (flight.frame.case_index < 0) return;
     egress_considered++;
     if (egress_every > 1 && (egress_considered - 1) % egress_every != 0) return;
+    if (egress_bank_written[flight.frame.port] >= 0 && flight.chosen != null &&
+        flight.chosen.bank != egress_bank_written[flight.frame.port]) begin
+      egress_bank_written[flight.frame.port] = flight.chosen.bank;
+      $fwrite(egress_file, "# bank %0d %0d\n", flight.frame.port, flight.chosen.bank);
+    end
     $fwrite(egress_file, "%s %0d %0d %08h %0d ", flight.frame.case_name, flight.frame.case_index,
             flight.frame.port, flight.last_meta, flight.seen.size());
     foreach (flight.seen[i]) $fwrite(egress_file, "%02h", flight.seen[i]);

@@ -480,6 +480,9 @@
   `include "tb_top_decomp_errors.svh"
   `include "tb_top_throughput_modes.svh"
   `include "tb_top_mixed.svh"
+  `include "tb_top_profiles.svh"
+  `include "tb_top_crc.svh"
+  `include "tb_top_lengths.svh"
 
   // test selection
   initial begin : main
@@ -529,6 +532,9 @@
     irq_previous = 1'b0;
     irq_rise_cycle = -1;
     commit_write_cycle = -1;
+    commit_crc_only = 1'b0;
+    tod_shift = 0;
+    egress_bank_written = '{-1, -1};
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -567,7 +573,9 @@
       "top_lending_rate", "top_window_gaps", "top_commit_write_lock", "top_reset_each_port",
       "top_long_stall", "top_ctx_loopback", "top_ctx_both_ports", "top_ctx_sn_wrap",
       "top_ctx_no_room", "top_ctx_refresh_count", "top_ctx_loss_bursts", "top_ctx_repair_last",
-      "top_ctx_kinds", "top_ctx_decomp_errors", "top_mixed", "top_mixed_loss":
+      "top_ctx_kinds", "top_ctx_decomp_errors", "top_mixed", "top_mixed_loss",
+      "top_profiles", "top_modes", "top_refresh_time", "top_lsb_widths", "top_length_formats",
+      "top_crc_widths", "top_crc_commit", "top_offset_change":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -606,11 +614,19 @@
   `PMAP_TOP_TEST("top_ctx_decomp_errors", test_ctx_decomp_errors)
   `PMAP_TOP_TEST("top_mixed", test_mixed)
   `PMAP_TOP_TEST("top_mixed_loss", test_mixed_loss)
+  `PMAP_TOP_TEST("top_profiles", test_profiles)
+  `PMAP_TOP_TEST("top_modes", test_modes)
+  `PMAP_TOP_TEST("top_refresh_time", test_refresh_time)
+  `PMAP_TOP_TEST("top_lsb_widths", test_lsb_widths)
+  `PMAP_TOP_TEST("top_length_formats", test_length_formats)
+  `PMAP_TOP_TEST("top_crc_widths", test_crc_widths)
+  `PMAP_TOP_TEST("top_crc_commit", test_crc_commit)
+  `PMAP_TOP_TEST("top_offset_change", test_offset_change)
 
 `undef PMAP_TOP_TEST
 
-  // time of day runs on
-  assign tod = 64'h0123_4567_0000_0000 + 64'(cycle);
+  // time of day runs on, and a test may move it
+  assign tod = 64'h0123_4567_0000_0000 + 64'(cycle) + 64'(tod_shift);
 
   // parser programme: a strict IP and UDP walk from state 0, an IP walk with optional UDP from
   // state 5; RTP is recognised by its version bits behind UDP

@@ -43,7 +43,16 @@ TOP_TB_RUNS := \
   top_mixed:1 \
   top_mixed:2 \
   top_mixed_loss:1 \
-  top_mixed_loss:2
+  top_mixed_loss:2 \
+  top_profiles:1 \
+  top_profiles:2 \
+  top_modes:1 \
+  top_refresh_time:1 \
+  top_lsb_widths:1 \
+  top_length_formats:1 \
+  top_crc_widths:1 \
+  top_crc_commit:1 \
+  top_offset_change:1
 
 # the context tests take the table programmes of the unit tests
 TOP_TB_INCLUDES += dv/common/pmap_programs.svh
