@@ -124,8 +124,9 @@ Built tests
    * - ``top_mixed_loss``
      - The mix of ``top_mixed`` with every profile at a loss window of 16. Bursts of 1 to 15
        compressed frames of a flow are dropped between the ports, and at least 99% of the later
-       packets of each flow must be rebuilt. Every miss is printed with its flow, packet and
-       reason.
+       packets of each flow must be rebuilt, on three seeds. Every miss is printed with its flow,
+       packet and reason. With ``+loss_window=4`` the same bursts leave about 95% rebuilt and the
+       test fails, which shows that the check can fail.
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value and the hash
        CRC equals zlib's ``crc32`` on strings from Python. RTP, UDP and IP-only flows built with

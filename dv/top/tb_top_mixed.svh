@@ -26,17 +26,18 @@
     return kinds_format(index);
   endfunction
 
-  function automatic pmap_profile_t mixed_profile(int unsigned index, bit long_windows);
+  // a loss window of zero keeps each profile's own
+  function automatic pmap_profile_t mixed_profile(int unsigned index, int unsigned loss_window);
     pmap_profile_t profile;
     profile = kinds_profile(index);
     if (index == PROFILE_IP_ONLY_IPV6) profile.format_mask = format_mask('{FORMAT_MIXED_CRC32});
-    if (long_windows) profile.loss_window = 5'(MIXED_LOSS_WINDOW);
+    if (loss_window != 0) profile.loss_window = 5'(loss_window);
     return profile;
   endfunction
 
   // The kinds programme, then: plain IP on a compressed-header start state goes on to the strict
   // walk, and the catch-all is cleared so a class miss takes the carrier's own mode.
-  task automatic program_mixed(bit long_windows);
+  task automatic program_mixed(int unsigned loss_window);
     class_key_t key;
     class_key_t mask;
     program_context();
@@ -49,7 +50,7 @@
     foreach (KINDS_PROFILES[i])
       write_words(REG_PROFILE_BASE + AXIL_ADDR_W'(KINDS_PROFILES[i] * PROFILE_STRIDE),
                   PROFILE_WORDS,
-                  256'(pmap_profile_word(mixed_profile(KINDS_PROFILES[i], long_windows))));
+                  256'(pmap_profile_word(mixed_profile(KINDS_PROFILES[i], loss_window))));
 
     write_carrier(CARRIER_DECOMPRESS_DEFAULT,
                   carrier_word(1'b1, MODE_DECOMPRESS, PROFILE_VOICE, PARSE_START_COMP,
@@ -259,9 +260,9 @@
     foreach (tally[key]) $display("INFO mixed outcome %s: %0d", key, tally[key]);
   endfunction
 
-  task automatic mixed_start(bit long_windows, ref pmap_frame frames[$]);
+  task automatic mixed_start(int unsigned loss_window, ref pmap_frame frames[$]);
     load_case("mixed_modes", frames);
-    program_mixed(long_windows);
+    program_mixed(loss_window);
     ctx_clear();
     ctx_tracking = 1'b1;
     ctx_mixed = 1'b1;
@@ -271,7 +272,7 @@
   task automatic test_mixed();
     pmap_frame frames[$];
     ctx_packet packets[$];
-    mixed_start(1'b0, frames);
+    mixed_start(0, frames);
     ctx_queue(frames, packets);
     tx_enable = '{1'b1, 1'b1};
     drain(1000000);
@@ -296,7 +297,11 @@
     int lost;
     int total;
     int rebuilt;
-    mixed_start(1'b1, frames);
+    int unsigned window;
+
+    // a shorter window shows the rate the test would refuse
+    if (!$value$plusargs("loss_window=%d", window)) window = MIXED_LOSS_WINDOW;
+    mixed_start(window, frames);
     loss = new(longint'(seed) * 7919 + 29);
     bursts = 0;
     lost = 0;
@@ -360,8 +365,8 @@
                            peer.out.size(), packet.original.data.size(), peer.first_difference());
       $display("MISS flow %s packet %s: %s", mixed_flow(packet.original), packet.name(), reason);
     end
-    $display("INFO mixed loss: %0d bursts of 1 to %0d packets (%0d lost) over %0d flows, %0d of %0d following packets rebuilt (%0.2f%%)",
-             bursts, LOSS_BURST_MAX, lost, position.size(), rebuilt, total,
+    $display("INFO mixed loss: loss window %0d, %0d bursts of 1 to %0d packets (%0d lost) over %0d flows, %0d of %0d following packets rebuilt (%0.2f%%)",
+             window, bursts, LOSS_BURST_MAX, lost, position.size(), rebuilt, total,
              total == 0 ? 0.0 : 100.0 * real'(rebuilt) / real'(total));
     check(total > 0 && 100 * rebuilt >= 99 * total,
           $sformatf("%0d of %0d packets after a loss burst rebuilt, fewer than 99%%", rebuilt, total));

@@ -289,9 +289,30 @@
     int delay_max;
     bit decompress;
     string outcome;
+    int types[4];
+    longint bytes_in;
+    longint bytes_out;
     decompress = mode == "decompress";
     outcome = "compressed";
     if (decompress) outcome = "rebuilt";
+
+    // packet types on the compressed side, and bytes in and out
+    types = '{0, 0, 0, 0};
+    bytes_in = 0;
+    bytes_out = 0;
+    foreach (packets[i]) begin
+      pmap_frame frame;
+      frame = packets[i].frame;
+      if (decompress && frame.data.size() > 2 && frame.data[0][7]) types[frame.data[2][7:6]]++;
+      if (!decompress && packets[i].packet_type() >= 0) types[packets[i].packet_type()]++;
+      bytes_in += longint'(packets[i].frame.data.size());
+      bytes_out += longint'(packets[i].out.size());
+    end
+    check(types[PMAP_PACKET_IR] != 0 && types[PMAP_PACKET_COMPRESSED] != 0,
+          $sformatf("%s: %0d IR and %0d compressed packets, expected both", mode,
+                    types[PMAP_PACKET_IR], types[PMAP_PACKET_COMPRESSED]));
+    check(decompress ? bytes_out > bytes_in : bytes_out < bytes_in,
+          $sformatf("%s: %0d bytes in and %0d out", mode, bytes_in, bytes_out));
 
     // every frame compressed, or rebuilt to its original byte for byte
     misses = 0;
@@ -427,6 +448,9 @@
 
     $display("INFO throughput %s: %0d sizes from %0d to %0d bytes, both ports, %0d frames, %0d not %s",
              mode, points.size(), points[0].size, points[$].size, packets.size(), misses, outcome);
+    $display("INFO throughput %s: %0d IR, %0d IR-DYN and %0d compressed packets, %0d bytes in and %0d out",
+             mode, types[PMAP_PACKET_IR], types[PMAP_PACKET_IR_DYN],
+             types[PMAP_PACKET_COMPRESSED], bytes_in, bytes_out);
     $display("INFO throughput %s: lowest Ethernet ratio %.3f at %s; lowest bare ratio %.3f at %s",
              mode, worst_ethernet, worst_ethernet_at, worst_bare, worst_bare_at);
     if (decompress)

@@ -43,7 +43,8 @@ TOP_TB_RUNS := \
   top_mixed:1 \
   top_mixed:2 \
   top_mixed_loss:1 \
-  top_mixed_loss:2
+  top_mixed_loss:2 \
+  top_mixed_loss:3
 
 # the context tests take the table programmes of the unit tests
 TOP_TB_INCLUDES += dv/common/pmap_programs.svh
