@@ -123,8 +123,8 @@ Built tests
        two seeds.
    * - ``top_mixed_loss``
      - The mix of ``top_mixed`` with every profile at a loss window of 16. Bursts of 1 to 15
-       compressed frames of a flow are dropped between the ports, and at least 99% of the later
-       packets of each flow must be rebuilt, on three seeds. Every miss is printed with its flow,
+       compressed frames of a flow are dropped between the ports, and at least 99% of all packets
+       that follow a flow's first burst and are not dropped must be rebuilt, on three seeds. Every miss is printed with its flow,
        packet and reason. With ``+loss_window=4`` the same bursts leave about 95% rebuilt and the
        test fails, which shows that the check can fail.
    * - ``test-model``
