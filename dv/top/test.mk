@@ -44,6 +44,7 @@ TOP_TB_RUNS := \
   top_mixed:2 \
   top_mixed_loss:1 \
   top_mixed_loss:2 \
+  top_mixed_loss:3 \
   top_profiles:1 \
   top_profiles:2 \
   top_modes:1 \
