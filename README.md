@@ -149,10 +149,6 @@ the units that have not changed since they were measured:
   the way number and the key, so keys that collide in one way collide in all four. The key table
   therefore behaves as a 4-way set-associative table rather than one with four independent choices.
 - The longest timeout is 32,767 epochs (0.93 s in the full build), a limit of the 16-bit epoch.
-- Software cannot read back which context ID a control-plane insert was given.
-- A timed-out entry that a packet or insert takes over before the sweep's invalidate executes is
-  never counted in `GCNT_TIMEOUTS`, because the invalidate then finds the entry replaced. The Murphi
-  model counts it at the learning write; the specification and the lookup do not yet.
 - Whether a compressed header carries the UDP checksum is known only from the context, so the
   decompressor's maximum-length check, made before the context is read, can be off by those two
   bytes, and the header length is settled inside the update loop.
