@@ -23,8 +23,9 @@ context path that is not yet written, so no row claims a check that does not run
      - Data corruption
      - A packet that learned its entry starts from a fresh start state and ignores both the RAM word
        and the forwarding window.
-     - ``test-lookup`` and ``test-ctx_engine`` (learned packets into used IDs start afresh), planned:
-       ``top_learn_reuse``, planned: proof that nothing is compressed from the none state
+     - ``test-lookup`` and ``test-ctx_engine`` (learned packets into used IDs start afresh),
+       ``top_learn_reuse`` (a location freed by a delete), ``top_reset_ctx`` (every flow after a
+       reset), planned: proof that nothing is compressed from the none state
    * - 2
      - The far end reuses CID c for flow B, sends an IR and a compressed packet two cycles later.
        The
@@ -33,7 +34,7 @@ context path that is not yet written, so no row claims a check that does not run
      - Data corruption
      - Every decompression IR rewrites its key word as an insert, tracked in flight, and younger
        packets see the newest word. The IR's CRC is finished by S19.
-     - ``test-lookup`` (IR rewrites seen by younger packets), planned: ``top_cid_reuse``
+     - ``test-lookup`` (IR rewrites seen by younger packets), ``top_cid_reuse``
    * - 3
      - A timeout wrote nothing, so after 65,536 epochs (1.87 s) an idle entry looks freshly touched.
        A returning flow hits stale state, a key can match in two ways and the timeout is counted
@@ -79,7 +80,7 @@ context path that is not yet written, so no row claims a check that does not run
        at S25.
      - ``test-ctx_engine`` (each of the five predecessor outcomes, repairs on the last candidates
        followed at once by another packet), ``top_ctx_repair_last`` (a repair on the stride
-       correction with the next packet of the context right behind it), planned:
+       correction with the next packet of the context right behind it),
        ``top_decomp_back_to_back``, planned: forwarding proof. Timing of the loop in the README
    * - 8
      - The sweep covers 16,384 locations but there are 16,416 contexts, so stash entries never time

@@ -11,13 +11,19 @@ that simulation misses most easily are proved with SymbiYosys at small sizes and
 assertions in every simulation. Every test runs with the bound checkers, from random initial state,
 and fails on a cycle watchdog.
 
-The model holds the key table and the context state. It predicts timeouts only after a test has
-placed the sweep pointer with one read each of ``EPOCH`` and ``SWEEP`` (``calibrate_sweep``), and
-until then no entry times out. The timeout count is left unchecked where a timing-out visit lies
-within 128 enabled cycles of the event that reveals it, because its invalidate waits for a
-maintenance slot. A context operation written through ``CTX_CMD`` runs in the model where the
-next packet at S0 shows a skipped tag, or when the test has read ``CTX_STATUS.done``
-(``wait_context_operation``) with no packet behind it.
+The model holds the key table and the context state. The testbench places the sweep from the
+reset alone: the internal reset ends on the second edge after ``rst_n`` rises, the clear then takes
+``BUCKETS`` enabled cycles, and the pointer stands at position 0 of epoch 0 in the enabled cycle
+after that. Every packet's lookup sees the sweep as it stands at its S19 cycle, so the model
+predicts every timeout from reset, and every read of ``EPOCH`` and ``SWEEP`` is checked against
+the placement. The specification does not say how long a timing-out visit waits for the
+maintenance slot of its invalidate. A read of ``GCNT_TIMEOUTS`` or ``IRQ_STATUS`` within 64
+enabled cycles of the slot the model allows (one slot period, shared with control operations,
+queued behind earlier invalidates) plus 64 cycles of travel may therefore see any of the pending
+timeouts counted, and every older one must be. Outside that window the count is exact. A context
+operation written through ``CTX_CMD`` runs in the model where the next packet at S0 shows a
+skipped tag, or when the test has read ``CTX_STATUS.done`` (``wait_context_operation``) with no
+packet behind it.
 
 Built tests
 -----------
@@ -100,6 +106,33 @@ Built tests
        compressed packet of an unknown CID (``REASON_DROP_NO_CTX``). Each frame must raise the
        counter of its reason by one. A held-back packet of the context that failed its CRC is then
        rebuilt byte for byte, and every pass and drop counter of port 1 equals the count sent.
+   * - ``top_reset_ctx``
+     - Compression contexts are learned from both ports and by the far end, then reset asserts
+       with long compressed frames cut on port 0 and headers in flight. A read of ``EPOCH`` and a
+       frame on each port are presented at the release; the read is accepted on the third edge and
+       the frames wait for the clear and pass on the disabled carrier. During the clear a profile
+       is committed and a context insert issued, which stays busy until the clear ends and then
+       places the key. A compressed packet of a context from before the reset is dropped at the far
+       end, every flow's first packet after the reset is an IR, and only the inserted flow does not
+       learn.
+   * - ``top_learn_reuse``
+     - Flow A learns a location and is deleted by the key its readout returns. A restarted with new
+       sequence fields, and then a flow of another key in the same way 0 bucket, each learn the
+       location again and start with an IR although the state RAM holds the full state before
+       them. The far end rebuilds all three flows under the one CID.
+   * - ``top_cid_reuse``
+     - Two flows on the refreshing carrier alternate under one CID at the far end: each round
+       feeds one flow's refresh IR and its next four compressed packets on both ports, so every
+       IR replaces a live context whose static fields differ. Every packet behind the IR that no
+       later packet of the round overtook is rebuilt byte for byte, and packets 1, 2 and 3 cycles
+       behind the IR on the other port and 3 cycles behind on its own port are each seen for an
+       IR on either port.
+   * - ``top_decomp_back_to_back``
+     - One decompressor context takes pairs of packets in consecutive cycles from the two ports,
+       the first of each pair ending in a pass, a repair on each of the three candidates (a packet
+       overtaken by its successor, a loss of exactly ``2^k_sn``, and the IP ID offset returning in
+       lost packets, which only the last candidate repairs) or a CRC failure, with each port
+       first. The second packet of every pair passes on the primary decode and is rebuilt.
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value and the hash
        CRC equals zlib's ``crc32`` on strings from Python. RTP, UDP and IP-only flows built with
@@ -137,15 +170,6 @@ These cases are stated as stimulus and expected outcome and are not built yet.
 
    * - Test
      - Stimulus and expected outcome
-   * - ``top_learn_reuse``
-     - Learning into a location used by a timed-out flow, and into every location after reset with
-       random RAM contents: the first packet leaves as IR.
-   * - ``top_cid_reuse``
-     - A decompression IR reusing a live CID, then compressed packets 1, 2 and 3 cycles behind on
-       both ports: rebuilt headers equal the originals.
-   * - ``top_decomp_back_to_back``
-     - One context on back-to-back decompression cycles from both ports, the predecessor ending in
-       each of its five outcomes.
    * - ``top_offset_change``
      - The packet that changes the timestamp or IP ID offset is lost; the next packet fails its
        CRC instead of leaving with a wrong timestamp, and the compressor repeats the new offset for

@@ -34,9 +34,11 @@ package pmap_model_context_pkg;
     bit   [15:0] sweep_epoch;
     int unsigned sweep_pointer;
 
-    // entries with the valid bit set, and whether the timeout count is exact
+    // entries with the valid bit set, and the timeouts whose invalidate may still be on its way
     bit          valid_entry[int];
-    bit          timeouts_uncertain;
+    longint      sweep_now;
+    longint      invalidate_visit[$];
+    longint      invalidate_deadline[$];
 
     // context operation registers and the operation waiting for its maintenance slot
     logic        [31:0] operation_key  [CTX_KEY_WORDS];
@@ -76,7 +78,9 @@ package pmap_model_context_pkg;
       valid_entry.delete();
       journal.delete();
       timeouts_modelled = 1'b0;
-      timeouts_uncertain = 1'b0;
+      sweep_now = 0;
+      invalidate_visit.delete();
+      invalidate_deadline.delete();
     endfunction
 
     // table access
@@ -152,9 +156,12 @@ package pmap_model_context_pkg;
     endfunction
 
     // The sweep view in sweep positions since epoch 0, pointer 0. Every entry whose timing-out
-    // visit lies in the past is invalidated and counted. An invalidate waits for a maintenance
-    // slot, so where the visit is recent the count is left open rather than guessed.
-    localparam longint INVALIDATE_MARGIN = 128;
+    // visit lies in the past is invalidated and counted. The invalidate waits for a maintenance
+    // slot, every 32 cycles and shared with control operations, and then rides the pipeline to
+    // its lookup stage, so the count shows within a bounded time after the visit and reads in
+    // that time may see it or not.
+    localparam longint INVALIDATE_SLOT_WAIT = 64;
+    localparam longint INVALIDATE_TRAVEL = 64;
 
     function void sweep_to(longint position);
       int expired[$];
@@ -162,6 +169,11 @@ package pmap_model_context_pkg;
       sweep_pointer = int'(position % longint'(TABLE_LOCATIONS));
       timeouts_modelled = 1'b1;
       if (trial) return;
+      sweep_now = position;
+      while (invalidate_deadline.size() != 0 && invalidate_deadline[0] < position) begin
+        void'(invalidate_visit.pop_front());
+        void'(invalidate_deadline.pop_front());
+      end
       foreach (valid_entry[index]) if (timed_out(index)) expired.push_back(index);
       foreach (expired[i]) begin
         key_word_t cleared;
@@ -174,7 +186,17 @@ package pmap_model_context_pkg;
             (sweep_position(expired[i]) < int'(sweep_pointer) ? 0 : 1) -
             longint'(16'(last_visit - key_table[expired[i]][KEY_EXPIRY+:16]));
         visit = visit_epoch * longint'(TABLE_LOCATIONS) + longint'(sweep_position(expired[i]));
-        if (position - visit < INVALIDATE_MARGIN) timeouts_uncertain = 1'b1;
+        begin
+          longint deadline;
+          deadline = visit + INVALIDATE_SLOT_WAIT;
+          if (invalidate_deadline.size() != 0 &&
+              invalidate_deadline[$] - INVALIDATE_TRAVEL + INVALIDATE_SLOT_WAIT > deadline)
+            deadline = invalidate_deadline[$] - INVALIDATE_TRAVEL + INVALIDATE_SLOT_WAIT;
+          if (deadline + INVALIDATE_TRAVEL >= position) begin
+            invalidate_visit.push_back(visit);
+            invalidate_deadline.push_back(deadline + INVALIDATE_TRAVEL);
+          end
+        end
         cleared = key_table[expired[i]];
         cleared[KEY_VALID] = 1'b0;
         write_key(expired[i], cleared);
@@ -202,11 +224,40 @@ package pmap_model_context_pkg;
         result.known = operation_pending == 0 && readout_done;
         result.data  = operation_state[offset/4];
       end
-      if (timeouts_uncertain &&
+      if (invalidate_visit.size() != 0 &&
           (address == REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS) ||
            address == REG_IRQ_STATUS))
         result.known = 1'b0;
       return result;
+    endfunction
+
+    // A read of the timeout count or the interrupt status while invalidates may be on their way
+    // sees every older timeout and any number of the pending ones. Other reads the model does
+    // not know are not checked here.
+    function int timeouts_pending();
+      return invalidate_visit.size();
+    endfunction
+
+    function bit timeout_read_ok(logic [AXIL_ADDR_W-1:0] address, logic [31:0] data);
+      logic [31:0] count;
+      logic [31:0] status;
+      if (invalidate_visit.size() == 0) return 1'b1;
+      count = global_counter[GCNT_TIMEOUTS];
+      status = 32'(irq_status);
+      if (address == REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS))
+        return data <= count && count - data <= 32'(invalidate_visit.size());
+      if (address == REG_IRQ_STATUS) begin
+        status[IRQ_TIMEOUT_BIT] = data[IRQ_TIMEOUT_BIT];
+        return data == status;
+      end
+      return 1'b1;
+    endfunction
+
+    function string timeout_read_range(logic [AXIL_ADDR_W-1:0] address);
+      if (address == REG_IRQ_STATUS)
+        return $sformatf("%08h with the timeout bit either way", irq_status);
+      return $sformatf("%0d to %0d", global_counter[GCNT_TIMEOUTS] - invalidate_visit.size(),
+                       global_counter[GCNT_TIMEOUTS]);
     endfunction
 
     function bit live(int index);

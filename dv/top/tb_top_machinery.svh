@@ -97,6 +97,7 @@
   bit            sweep_known;
   longint        sweep_base;
   longint        sweep_base_cycle;
+  int            release_edges;
 
   // outcome each case file is built for, on the parsing carriers
   reason_e     case_reason[string];
@@ -688,6 +689,7 @@
       axil_rready <= 1'b0;
       irq_previous = 1'b0;
       sweep_known = 1'b0;
+      release_edges = 0;
       admit_tag_known = 1'b0;
     end else begin
       for (int p = 0; p < PORTS; p++)
@@ -704,6 +706,17 @@
       if (irq && !irq_previous) irq_rise_cycle = enabled_cycle;
       irq_previous = irq;
       if (probe_pipe_en) enabled_cycle++;
+
+      // The internal reset ends on the second edge after the release. The clear then takes
+      // BUCKETS enabled cycles, and the sweep pointer stands at position 0 in the cycle after.
+      if (release_edges < 2) begin
+        release_edges++;
+        if (release_edges == 2) begin
+          sweep_base = -longint'(CLEAR_CYCLES);
+          sweep_base_cycle = enabled_cycle;
+          sweep_known = 1'b1;
+        end
+      end
 
       for (int p = 0; p < PORTS; p++) begin
         drive_ingress(p, accepted[p]);
@@ -754,7 +767,7 @@
   task automatic axil_read(input logic [AXIL_ADDR_W-1:0] address, output logic [31:0] data);
     reg_expect_t want;
     logic [1:0] resp;
-    if (sweep_known) model.sweep_to(sweep_at(enabled_cycle));
+    if (sweep_known && sweep_at(enabled_cycle) >= 0) model.sweep_to(sweep_at(enabled_cycle));
     want = model.read_register(address);
     axil_access(1'b0, address, '0, 4'h0, resp, data);
     check(resp == want.resp, $sformatf("read %04h answered %02b, expected %02b", address, resp,
@@ -762,45 +775,38 @@
     if (want.known)
       check(data == want.data, $sformatf("read %04h returned %08h, expected %08h", address, data,
                                          want.data));
+    else if (!model.timeout_read_ok(address, data))
+      fail($sformatf("read %04h returned %08h, the model allows %s", address, data,
+                     model.timeout_read_range(address)));
+
+    // the sweep as placed from the reset, at the cycle the read sampled it
+    if (sweep_known && (address == REG_SWEEP || address == REG_EPOCH)) begin
+      longint position;
+      logic [31:0] expected;
+      position = sweep_at(axil_sample_enabled);
+      if (position < 0) position = 0;
+      expected = address == REG_SWEEP ? 32'(position % longint'(TABLE_LOCATIONS)) :
+          32'(EPOCH_W'(position / longint'(TABLE_LOCATIONS)));
+      check(data == expected, $sformatf("%s read %0d, expected %0d from the reset",
+                                        address == REG_SWEEP ? "SWEEP" : "EPOCH", data, expected));
+    end
   endtask
 
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
   endtask
 
-  // The sweep pointer moves one position per enabled cycle, so one read of EPOCH and one of
-  // SWEEP place it for every later cycle. Two more reads check the placement. A test calls this
-  // with no traffic and no reset to come before its packets if timeouts are to be predicted.
-
+  // The sweep pointer moves one position per enabled cycle from the end of the post-reset clear,
+  // so its position follows from the reset alone. Every read of EPOCH and SWEEP is checked
+  // against it.
   function automatic longint sweep_at(longint enabled);
     return sweep_base + (enabled - sweep_base_cycle);
   endfunction
 
-  task automatic calibrate_sweep();
-    logic [31:0] epoch;
-    logic [31:0] pointer;
-    longint epoch_cycle;
-    longint expected;
-    axil_read(REG_EPOCH, epoch);
-    epoch_cycle = axil_sample_enabled;
-    axil_read(REG_SWEEP, pointer);
-
-    // a wrap between the two reads moved the epoch on
-    if (longint'(pointer) < axil_sample_enabled - epoch_cycle) epoch = epoch + 1;
-    sweep_base = longint'(epoch[EPOCH_W-1:0]) * longint'(TABLE_LOCATIONS) + longint'(pointer);
-    sweep_base_cycle = axil_sample_enabled;
-
-    axil_read(REG_SWEEP, pointer);
-    expected = sweep_at(axil_sample_enabled);
-    check(longint'(pointer) == expected % longint'(TABLE_LOCATIONS),
-          $sformatf("SWEEP read %0d, expected %0d from the earlier reads", pointer,
-                    expected % longint'(TABLE_LOCATIONS)));
-    axil_read(REG_EPOCH, epoch);
-    expected = sweep_at(axil_sample_enabled);
-    check(epoch[EPOCH_W-1:0] == EPOCH_W'(expected / longint'(TABLE_LOCATIONS)),
-          $sformatf("EPOCH read %0d, expected %0d from the earlier reads", epoch,
-                    expected / longint'(TABLE_LOCATIONS)));
-    sweep_known = 1'b1;
+  task automatic check_sweep();
+    logic [31:0] value;
+    axil_read(REG_EPOCH, value);
+    axil_read(REG_SWEEP, value);
   endtask
 
   // A context operation written through CTX_CMD runs in the model when the next packet at S0

@@ -478,6 +478,9 @@
   `include "tb_top_context.svh"
   `include "tb_top_kinds.svh"
   `include "tb_top_decomp_errors.svh"
+  `include "tb_top_reuse.svh"
+  `include "tb_top_reset.svh"
+  `include "tb_top_back_to_back.svh"
 
   // test selection
   initial begin : main
@@ -567,6 +570,8 @@
       "top_ctx_no_room", "top_ctx_refresh_count", "top_ctx_loss_bursts", "top_ctx_repair_last",
       "top_ctx_kinds", "top_ctx_decomp_errors":
       return 1'b1;
+      "top_reset_ctx", "top_learn_reuse", "top_cid_reuse", "top_decomp_back_to_back":
+      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -602,6 +607,10 @@
   `PMAP_TOP_TEST("top_ctx_repair_last", test_ctx_repair_last)
   `PMAP_TOP_TEST("top_ctx_kinds", test_ctx_kinds)
   `PMAP_TOP_TEST("top_ctx_decomp_errors", test_ctx_decomp_errors)
+  `PMAP_TOP_TEST("top_reset_ctx", test_reset_ctx)
+  `PMAP_TOP_TEST("top_learn_reuse", test_learn_reuse)
+  `PMAP_TOP_TEST("top_cid_reuse", test_cid_reuse)
+  `PMAP_TOP_TEST("top_decomp_back_to_back", test_decomp_back_to_back)
 
 `undef PMAP_TOP_TEST
 

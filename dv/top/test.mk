@@ -57,6 +57,22 @@ test-top: $(TOP_TB_BINARY)
 	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) \
 	  $(TOP_TB_BUILD)
 
+# context reuse and reset, a target of its own so a known failure of one group leaves the others
+# in the pass decision
+TESTS += test-top-reuse
+
+TOP_REUSE_RUNS := \
+  top_reset_ctx:1 \
+  top_learn_reuse:1 \
+  top_cid_reuse:1 \
+  top_decomp_back_to_back:1
+
+.PHONY: test-top-reuse
+test-top-reuse: $(TOP_TB_BINARY)
+	@printf '%s\n' $(TOP_REUSE_RUNS) | tr ':' ' ' | \
+	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) \
+	  $(TOP_TB_BUILD)
+
 # the transaction model alone: CRC check values and a compress then decompress round trip
 TESTS += test-model
 
