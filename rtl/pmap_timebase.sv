@@ -52,20 +52,42 @@ module pmap_timebase
   end
 
   // clear pass, one bucket of every way per enabled cycle
+  // Every way's write port has its own copy of the clear state, so the clear
+  // select and address do not drive the write pins of all macros on one net.
   logic                init_done_q;
   logic [BUCKET_W-1:0] clear_bucket_q;
   logic                clear_write;
+  logic                clear_last;
+  logic                write_clear_done_q  [WAYS];
+  logic [BUCKET_W-1:0] write_clear_bucket_q[WAYS];
 
   assign clear_write = !init_done_q && pipe_en;
+  assign clear_last  = (clear_bucket_q == LAST_BUCKET);
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_done_q    <= 1'b0;
       clear_bucket_q <= '0;
     end else if (clear_write) begin
       clear_bucket_q <= clear_bucket_q + 1'b1;
-      if (clear_bucket_q == LAST_BUCKET) begin
+      if (clear_last) begin
         init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_clear_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_clear_done_q[way]   <= 1'b0;
+        write_clear_bucket_q[way] <= '0;
+      end else if (clear_write) begin
+        write_clear_bucket_q[way] <= clear_bucket_q + 1'b1;
+        if (clear_last) begin
+          write_clear_done_q[way] <= 1'b1;
+        end
       end
     end
   end
@@ -75,23 +97,56 @@ module pmap_timebase
   assign timebase_init_done = init_done_q;
 
   // sweep pointer and epoch
+  // The pointer is held in separate copies: one for the outputs, one that the
+  // increment reads and one per way for the sweep copy's read address, so no
+  // net drives the address pins of every macro. The keep attribute stops
+  // synthesis from merging the copies again.
   logic   [LOCATION_W-1:0] sweep_ptr_q;
+  logic   [LOCATION_W-1:0] sweep_count_q;
+  logic   [LOCATION_W-1:0] sweep_address_q[WAYS];
+  logic   [LOCATION_W-1:0] sweep_ptr_next;
+  logic                    sweep_wrap;
   epoch_t                  epoch_q;
   logic                    sweep_step;
 
   assign sweep_step = init_done_q && pipe_en;
+  assign sweep_wrap = (sweep_count_q == LAST_LOCATION);
+  assign sweep_ptr_next = sweep_wrap ? '0 : sweep_count_q + 1'b1;
 
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_count_q <= '0;
+    end else if (sweep_step) begin
+      sweep_count_q <= sweep_ptr_next;
+    end
+  end
+
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_ptr_q <= '0;
-      epoch_q     <= '0;
     end else if (sweep_step) begin
-      if (sweep_ptr_q == LAST_LOCATION) begin
-        sweep_ptr_q <= '0;
-        epoch_q     <= epoch_q + 1'b1;
-      end else begin
-        sweep_ptr_q <= sweep_ptr_q + 1'b1;
+      sweep_ptr_q <= sweep_ptr_next;
+    end
+  end
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_address_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sweep_address_q[way] <= '0;
+      end else if (sweep_step) begin
+        sweep_address_q[way] <= sweep_ptr_next;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+    end else if (sweep_step && sweep_wrap) begin
+      epoch_q <= epoch_q + 1'b1;
     end
   end
 
@@ -108,29 +163,26 @@ module pmap_timebase
   end
 
   // sweep copy, one bank per way
-  logic                 [   WAY_W-1:0] sweep_way;
-  logic                 [BUCKET_W-1:0] sweep_bucket;
-  logic                 [   WAY_W-1:0] lookup_write_way;
-  logic                 [BUCKET_W-1:0] lookup_write_bucket;
-  logic                 [BUCKET_W-1:0] copy_write_bucket;
-  timebase_copy_entry_t                copy_write_entry;
-  logic                 [  COPY_W-1:0] copy_read_data      [WAYS];
+  logic [   WAY_W-1:0] lookup_write_way;
+  logic [BUCKET_W-1:0] lookup_write_bucket;
+  logic [  COPY_W-1:0] copy_read_data      [WAYS];
 
-  assign sweep_way = sweep_ptr_q[LOCATION_W-1-:WAY_W];
-  assign sweep_bucket = sweep_ptr_q[BUCKET_W-1:0];
   assign lookup_write_way = lookup_timebase_copy_wr_addr[LOCATION_W-1-:WAY_W];
   assign lookup_write_bucket = lookup_timebase_copy_wr_addr[BUCKET_W-1:0];
-  assign copy_write_bucket = clear_write ? clear_bucket_q : lookup_write_bucket;
-  assign copy_write_entry = clear_write ? '0 : lookup_timebase_copy_wr_data;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_copy_way
     localparam logic [WAY_W-1:0] WAY_INDEX = WAY_W'(unsigned'(way));
 
-    logic read_en;
-    logic write_en;
+    logic                                read_en;
+    logic                                write_en;
+    logic                 [BUCKET_W-1:0] write_bucket;
+    timebase_copy_entry_t                write_entry;
 
-    assign read_en = init_done_q && (sweep_way == WAY_INDEX);
-    assign write_en = clear_write || (lookup_timebase_copy_wr_en && (lookup_write_way == WAY_INDEX));
+    assign read_en = init_done_q && (sweep_address_q[way][LOCATION_W-1-:WAY_W] == WAY_INDEX);
+    assign write_en = (!write_clear_done_q[way] && pipe_en) ||
+        (lookup_timebase_copy_wr_en && (lookup_write_way == WAY_INDEX));
+    assign write_bucket = write_clear_done_q[way] ? lookup_write_bucket : write_clear_bucket_q[way];
+    assign write_entry = write_clear_done_q[way] ? lookup_timebase_copy_wr_data : '0;
 
     pmap_ram_1r1w #(
         .DEPTH(BUCKETS),
@@ -139,11 +191,11 @@ module pmap_timebase
         .clk     (clk),
         .stage_en(pipe_en),
         .rd_en   (read_en),
-        .rd_addr (sweep_bucket),
+        .rd_addr (sweep_address_q[way][BUCKET_W-1:0]),
         .rd_data (copy_read_data[way]),
         .wr_en   (write_en),
-        .wr_addr (copy_write_bucket),
-        .wr_data (copy_write_entry)
+        .wr_addr (write_bucket),
+        .wr_data (write_entry)
     );
   end
 
