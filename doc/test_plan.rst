@@ -11,17 +11,23 @@ that simulation misses most easily are proved with SymbiYosys at small sizes and
 assertions in every simulation. Every test runs with the bound checkers, from random initial state,
 and fails on a cycle watchdog.
 
-The model holds the key table and the context state. It predicts timeouts only after a test has
-placed the sweep pointer with one read each of ``EPOCH`` and ``SWEEP`` (``calibrate_sweep``), and
-until then no entry times out. In the model every timeout is counted once, at its timing-out visit,
-whether the sweep's invalidate or a learning write later clears the entry. The timeout count and
-``IRQ_STATUS`` are left unchecked until the sweep has moved 128 positions past the latest
-timing-out visit, because the invalidate waits for a maintenance slot. A context operation written
-through ``CTX_CMD`` runs in the model where the next packet at S0 shows a skipped tag, or when the
-test has read ``CTX_STATUS.done`` (``wait_context_operation``) with no packet behind it.
-``CTX_RESULT``, the key and state words and the response to a further command write are predicted
-only after ``CTX_STATUS.done`` has been read, because an insert or delete finishes at its S19 cycle
-and a readout later still.
+The model holds the key table and the context state. The testbench places the sweep from the
+reset alone: the internal reset ends on the second edge after ``rst_n`` rises, the clear then takes
+``BUCKETS`` enabled cycles, and the pointer stands at position 0 of epoch 0 in the enabled cycle
+after that. Every packet's lookup sees the sweep as it stands at its S19 cycle, so the model
+predicts every timeout from reset, and every read of ``EPOCH`` and ``SWEEP`` is checked against
+the placement. In the model every timeout is counted once, at its timing-out visit, whether the
+sweep's invalidate or a learning write later clears the entry. The specification does not say how
+long a timing-out visit waits for the maintenance slot of its invalidate. A read of
+``GCNT_TIMEOUTS`` or ``IRQ_STATUS`` within 64 enabled cycles of the slot the model allows (one slot
+period, shared with control operations, queued behind earlier invalidates) plus 64 cycles of
+travel may therefore see any of the pending timeouts counted, and every older one must be.
+Outside that window the count is exact. A context operation written through ``CTX_CMD`` runs in
+the model where the next packet at S0 shows a skipped tag, or when the test has read
+``CTX_STATUS.done`` (``wait_context_operation``) with no packet behind it. ``CTX_RESULT``, the key
+and state words and the response to a further command write are predicted only after
+``CTX_STATUS.done`` has been read, because an insert or delete finishes at its S19 cycle and a
+readout later still.
 
 Built tests
 -----------
@@ -179,6 +185,33 @@ Built tests
        of packets carrying each change is lost. The following packets must fail their CRC rather
        than leave with a wrong field, the context falls back after the failure limit of 2, and
        every packet from the next refresh IR on is rebuilt.
+   * - ``top_reset_ctx``
+     - Compression contexts are learned from both ports and by the far end, then reset asserts
+       with long compressed frames cut on port 0 and headers in flight. A read of ``EPOCH`` and a
+       frame on each port are presented at the release; the read is accepted on the third edge and
+       the frames wait for the clear and pass on the disabled carrier. During the clear a profile
+       is committed and a context insert issued, which stays busy until the clear ends and then
+       places the key. A compressed packet of a context from before the reset is dropped at the far
+       end, every flow's first packet after the reset is an IR, and only the inserted flow does not
+       learn.
+   * - ``top_learn_reuse``
+     - Flow A learns a location and is deleted by the key its readout returns. A restarted with new
+       sequence fields, and then a flow of another key in the same way 0 bucket, each learn the
+       location again and start with an IR although the state RAM holds the full state before
+       them. The far end rebuilds all three flows under the one CID.
+   * - ``top_cid_reuse``
+     - Two flows on the refreshing carrier alternate under one CID at the far end: each round
+       feeds one flow's refresh IR and its next four compressed packets on both ports, so every
+       IR replaces a live context whose static fields differ. Every packet behind the IR that no
+       later packet of the round overtook is rebuilt byte for byte, and packets 1, 2 and 3 cycles
+       behind the IR on the other port and 3 cycles behind on its own port are each seen for an
+       IR on either port.
+   * - ``top_decomp_back_to_back``
+     - One decompressor context takes pairs of packets in consecutive cycles from the two ports,
+       the first of each pair ending in a pass, a repair on each of the three candidates (a packet
+       overtaken by its successor, a loss of exactly ``2^k_sn``, and the IP ID offset returning in
+       lost packets, which only the last candidate repairs) or a CRC failure, with each port
+       first. The second packet of every pair passes on the primary decode and is rebuilt.
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value. The hash of
        every way equals a table-driven CRC-32 of its polynomial computed in Python on byte
@@ -220,15 +253,6 @@ These cases are stated as stimulus and expected outcome and are not built yet.
 
    * - Test
      - Stimulus and expected outcome
-   * - ``top_learn_reuse``
-     - Learning into a location used by a timed-out flow, and into every location after reset with
-       random RAM contents: the first packet leaves as IR.
-   * - ``top_cid_reuse``
-     - A decompression IR reusing a live CID, then compressed packets 1, 2 and 3 cycles behind on
-       both ports: rebuilt headers equal the originals.
-   * - ``top_decomp_back_to_back``
-     - One context on back-to-back decompression cycles from both ports, the predecessor ending in
-       each of its five outcomes.
    * - ``top_full_bucket``
      - An insertion while the stash is full in the same cycle as a control-plane delete, in both
        slot orders.

@@ -483,6 +483,9 @@
   `include "tb_top_profiles.svh"
   `include "tb_top_crc.svh"
   `include "tb_top_lengths.svh"
+  `include "tb_top_reuse.svh"
+  `include "tb_top_reset.svh"
+  `include "tb_top_back_to_back.svh"
 
   // test selection
   initial begin : main
@@ -577,6 +580,8 @@
       "top_profiles", "top_modes", "top_refresh_time", "top_lsb_widths", "top_length_formats",
       "top_crc_widths", "top_crc_commit", "top_offset_change":
       return 1'b1;
+      "top_reset_ctx", "top_learn_reuse", "top_cid_reuse", "top_decomp_back_to_back":
+      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -622,6 +627,10 @@
   `PMAP_TOP_TEST("top_crc_widths", test_crc_widths)
   `PMAP_TOP_TEST("top_crc_commit", test_crc_commit)
   `PMAP_TOP_TEST("top_offset_change", test_offset_change)
+  `PMAP_TOP_TEST("top_reset_ctx", test_reset_ctx)
+  `PMAP_TOP_TEST("top_learn_reuse", test_learn_reuse)
+  `PMAP_TOP_TEST("top_cid_reuse", test_cid_reuse)
+  `PMAP_TOP_TEST("top_decomp_back_to_back", test_decomp_back_to_back)
 
 `undef PMAP_TOP_TEST
 
