@@ -104,6 +104,44 @@ Built tests
        compressed packet of an unknown CID (``REASON_DROP_NO_CTX``). Each frame must raise the
        counter of its reason by one. A held-back packet of the context that failed its CRC is then
        rebuilt byte for byte, and every pass and drop counter of port 1 equals the count sent.
+   * - ``top_ctx_ops``
+     - Under traffic on both ports, inserts through ``CTX_CMD`` of a key with no room, of a new key
+       and of a present key, deletes of a present key, of a key that never had room and of a key
+       that has timed out, readouts of a key word and state and of an index past the stash. Each
+       ``CTX_RESULT``, ``CTX_STATUS`` and readout word is checked against the model, and
+       ``CTX_RESULT`` reads zero and ``CTX_STATUS.busy`` is set right after each command. A second
+       command, a ``CTX_KEY`` and a ``CTX_ID`` write while busy get SLVERR. The packet of an
+       inserted key hits it in the none state and the packet of a deleted key learns again.
+       ``IRQ_CTX_DONE``, ``IRQ_NO_ROOM``, ``GCNT_CTX_OPS`` and ``GCNT_TIMEOUTS`` are read after every
+       operation.
+   * - ``top_readout_race``
+     - One voice flow alternates between the ports back to back while its context is read out
+       again and again. Every readout returns the state the model holds after the packets admitted
+       before it, whose order is read from the skipped tag, and the highest sequence number of its
+       current block comes from a packet admitted before it. At least one readout must have packets
+       of the context from both ports in the cycles right before and after it.
+   * - ``top_full_bucket``
+     - Eight target keys whose four bucket locations are filled by learning, then the stash. The
+       slot frame phase is found from the gaps of a lending stream. In each trial the holder of one
+       location of a target is deleted and the target's packet is placed in the packet slot right
+       before or right after the maintenance slot the delete takes. Ahead of the delete it passes
+       with ``REASON_PASS_NO_ROOM``, behind it it learns into the freed location. The four locations
+       before and after every trial, and the whole stash before and after the trials, are read out
+       against the model, and both orders must occur in adjacent slots.
+   * - ``top_counters``
+     - The decompression error, stride repair and parse error tests, then learning into full
+       buckets, growth and length outcomes on carriers set up for them, a timeout and context
+       operations, after which every counter and ``IRQ_STATUS`` is read against the model, the sum
+       rules of the counters hold on each port and each counter the traffic can reach is nonzero.
+       Counter clears written while both ports stream keep exactly the packets counted from the
+       cycle before the clear executes, interrupt clears timed onto the last of a run of drops
+       leave the bit set when that drop is counted in the clear's own cycle, and ``irq`` rises and
+       falls two cycles after ``IRQ_ENABLE`` or ``IRQ_STATUS`` changes and three after the event.
+   * - ``top_fill``
+     - Random voice flows learn until the first ``REASON_PASS_NO_ROOM``. The packet the model
+       names must be the block's, and the fill at that point is printed beside the mean of a
+       Monte-Carlo of 200 tables with random independent way choices and a 32-entry stash. The
+       full build only.
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value. The hash of
        every way equals a table-driven CRC-32 of its polynomial computed in Python on byte
@@ -167,9 +205,6 @@ These cases are stated as stimulus and expected outcome and are not built yet.
        3 cycles behind; every timeout between T and T + 1 sweeps after the last touch; two profiles
        with different timeouts in one bucket; stash entries timing out and learned again; a run past
        one epoch wrap in the proof build with each timeout counted once.
-   * - ``top_full_bucket``
-     - An insertion while the stash is full in the same cycle as a control-plane delete, in both
-       slot orders.
    * - ``top_crc_commit``
      - A polynomial and initial-value commit under traffic with the far end switching at the same
        packet: no false pass or fail on either side of the boundary.

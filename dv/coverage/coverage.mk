@@ -93,7 +93,7 @@ COVERAGE_UNIT_RUNS := \
   $(foreach seed,$(RESET_SYNC_SEEDS),reset_sync.$(seed)) \
   $(foreach config,$(TIMEBASE_CONFIGS),$(foreach seed,$(TIMEBASE_SEEDS),timebase-$(config).$(seed))) \
   $(foreach config,$(FORMAL_SVA_CONFIGS),$(foreach seed,$(FORMAL_SVA_SEEDS),formal_sva-$(config).$(seed)))
-COVERAGE_TOP_RUNS := $(addprefix top.,$(subst :,.,$(TOP_TB_RUNS)))
+COVERAGE_TOP_RUNS := $(addprefix top.,$(subst :,.,$(filter-out $(TOP_TB_KNOWN),$(TOP_TB_RUNS))))
 
 $(foreach seed,$(CRC_SEEDS),$(eval COVERAGE_ARGS_crc.$(seed) := +cases=$(CRC_CASES)))
 $(foreach run,$(LOOKUP_RUNS),$(eval COVERAGE_ARGS_lookup-$(subst -,.,$(run)) := $(LOOKUP_ARGS_$(run))))

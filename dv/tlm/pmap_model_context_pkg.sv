@@ -356,10 +356,8 @@ package pmap_model_context_pkg;
         result.resp = RESP_SLVERR;
         return result;
       end
-      if (operation_in_flight) begin
-        result.known = 1'b0;
-        return result;
-      end
+      // the operation run here may not have finished yet, so the answer is open
+      if (operation_in_flight) result.known = 1'b0;
       if (address == REG_CTX_CMD) begin
         if (strobe[0] && data[1:0] != 2'd0) begin
           operation_pending = int'(data[1:0]);

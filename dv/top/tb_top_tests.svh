@@ -478,6 +478,7 @@
   `include "tb_top_context.svh"
   `include "tb_top_kinds.svh"
   `include "tb_top_decomp_errors.svh"
+  `include "tb_top_ctxops.svh"
 
   // test selection
   initial begin : main
@@ -567,6 +568,8 @@
       "top_ctx_no_room", "top_ctx_refresh_count", "top_ctx_loss_bursts", "top_ctx_repair_last",
       "top_ctx_kinds", "top_ctx_decomp_errors":
       return 1'b1;
+      "top_ctx_ops", "top_readout_race", "top_full_bucket", "top_counters", "top_fill":
+      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -602,6 +605,11 @@
   `PMAP_TOP_TEST("top_ctx_repair_last", test_ctx_repair_last)
   `PMAP_TOP_TEST("top_ctx_kinds", test_ctx_kinds)
   `PMAP_TOP_TEST("top_ctx_decomp_errors", test_ctx_decomp_errors)
+  `PMAP_TOP_TEST("top_ctx_ops", test_ctx_ops)
+  `PMAP_TOP_TEST("top_readout_race", test_readout_race)
+  `PMAP_TOP_TEST("top_full_bucket", test_full_bucket)
+  `PMAP_TOP_TEST("top_counters", test_counters)
+  `PMAP_TOP_TEST("top_fill", test_fill)
 
 `undef PMAP_TOP_TEST
 

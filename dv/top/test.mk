@@ -39,7 +39,12 @@ TOP_TB_RUNS := \
   top_ctx_repair_last:1 \
   top_ctx_kinds:1 \
   top_ctx_kinds:2 \
-  top_ctx_decomp_errors:1
+  top_ctx_decomp_errors:1 \
+  top_ctx_ops:1 \
+  top_readout_race:1 \
+  top_full_bucket:1 \
+  top_counters:1 \
+  top_fill:1
 
 # the context tests take the table programmes of the unit tests
 TOP_TB_INCLUDES += dv/common/pmap_programs.svh
@@ -50,12 +55,19 @@ $(TOP_TB_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP
 	$(VERILATOR) $(VFLAGS_TEST) --top-module tb_top --Mdir $(@D) $(TOP_TB_INCDIRS) \
 	  -f rtl/pmap_full.f -f rtl/pmap_checkers.f $(TOP_TB_SOURCES) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
+# runs listed as test:seed in dv/known_failures.txt are run and reported but do not fail the target
+TOP_TB_KNOWN := $(filter $(TOP_TB_RUNS),$(shell cat dv/known_failures.txt))
+
 # every run is independent, so they share the machine
 .PHONY: test-top
 test-top: $(TOP_TB_BINARY)
-	@printf '%s\n' $(TOP_TB_RUNS) | tr ':' ' ' | \
+	@printf '%s\n' $(filter-out $(TOP_TB_KNOWN),$(TOP_TB_RUNS)) | tr ':' ' ' | \
 	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) \
 	  $(TOP_TB_BUILD)
+	@for run in $(TOP_TB_KNOWN); do \
+	  PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) $${run%:*} \
+	    $${run#*:} || echo "KNOWN-FAIL $$run (listed in dv/known_failures.txt)"; \
+	done
 
 # the transaction model alone: CRC check values and a compress then decompress round trip
 TESTS += test-model

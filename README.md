@@ -157,8 +157,12 @@ the units that have not changed since they were measured:
   decompressor's maximum-length check, made before the context is read, can be off by those two
   bytes, and the header length is settled inside the update loop.
 - The transaction model predicts timeouts only after a test has placed the sweep pointer by reading
-  `EPOCH` and `SWEEP`, and leaves the timeout count unchecked within 128 enabled cycles of a
-  timing-out visit.
+  `EPOCH` and `SWEEP`, and leaves the timeout count unchecked until the sweep is 128 positions past
+  the latest timing-out visit.
+- The context-operation, readout-race, full-bucket, counter and fill tests at the top
+  (`top_ctx_ops`, `top_readout_race`, `top_full_bucket`, `top_counters`, `top_fill`) are in the
+  run list but have not yet completed a run against the lookup and control-plane RTL of the new
+  hash, epoch and `CTX_RESULT` rules, so they are listed in `dv/known_failures.txt` until they do.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
 - A CI run takes about 29 minutes on 8 cores, inside the half-hour aim but over ten minutes,
