@@ -486,6 +486,7 @@
   `include "tb_top_reuse.svh"
   `include "tb_top_reset.svh"
   `include "tb_top_back_to_back.svh"
+  `include "tb_top_ctxops.svh"
 
   // test selection
   initial begin : main
@@ -582,6 +583,8 @@
       return 1'b1;
       "top_reset_ctx", "top_learn_reuse", "top_cid_reuse", "top_decomp_back_to_back":
       return 1'b1;
+      "top_ctx_ops", "top_readout_race", "top_full_bucket", "top_counters", "top_fill":
+      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -631,6 +634,11 @@
   `PMAP_TOP_TEST("top_learn_reuse", test_learn_reuse)
   `PMAP_TOP_TEST("top_cid_reuse", test_cid_reuse)
   `PMAP_TOP_TEST("top_decomp_back_to_back", test_decomp_back_to_back)
+  `PMAP_TOP_TEST("top_ctx_ops", test_ctx_ops)
+  `PMAP_TOP_TEST("top_readout_race", test_readout_race)
+  `PMAP_TOP_TEST("top_full_bucket", test_full_bucket)
+  `PMAP_TOP_TEST("top_counters", test_counters)
+  `PMAP_TOP_TEST("top_fill", test_fill)
 
 `undef PMAP_TOP_TEST
 
