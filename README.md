@@ -96,7 +96,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles, at most 5 | `throughput` |
 | Proofs | | 17 SymbiYosys tasks, unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base | `formal` |
 | Coverage | 90% of lines and branches | 99.0% of lines (893 of 902) and 99.7% of branches (1,071 of 1,074), every unit at or above 90%, 22 of 22 cover points hit, 49 points excluded with reasons | `coverage` |
-| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 32 drawn (19 control), 29 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
+| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 40 drawn (23 control). Of the first 32, 29 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Of rows 33 to 40, 6 killed when run alone; rows 37 and 38 (`pmap_decompress_image`) have no completed run | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 75,039 generic cells before mapping | `elab` |
 | Synthesis of the top before the context path was connected | 1.739 ns | 522,112 cells, 32 register-file macros, worst setup path 1.477 ns (an ingress port to `window_length_q`) | `synth` |
 
