@@ -174,6 +174,12 @@ Built tests
        of packets carrying each change is lost. The following packets must fail their CRC rather
        than leave with a wrong field, the context falls back after the failure limit of 2, and
        every packet from the next refresh IR on is rebuilt.
+   * - ``top_ts_wide_jump`` (``test-top-ts-wide-jump``)
+     - A silence of 70,000 strides under a loss window of 3, with formats of ``k_ts`` 8, 16 and 32.
+       The width rule judges ``TS_scaled`` on its low 16 bits, so it sends 16 bits of a value that
+       lies outside their interval, and the far end fails the CRC of that packet and of every
+       packet after it. The test requires every packet to be rebuilt, as the requirements do, and
+       fails today (known issue).
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value and the hash
        CRC equals zlib's ``crc32`` on strings from Python. RTP, UDP and IP-only flows built with

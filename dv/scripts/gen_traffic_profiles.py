@@ -302,6 +302,19 @@ def ctx_lsb_widths():
     return case
 
 
+def ctx_ts_wide_jump():
+    case = Case("ctx_ts_wide_jump", 39,
+                "one IPv4/UDP/RTP flow on the LSB window carrier with a loss window of 3 whose "
+                "timestamp runs on by 70,000 strides in one silence")
+    rng = case.rng
+    flow = RtpFlow(rng, CARRIER_LSB_WIDE, 0, 24, LSB_STRIDE)
+    for number in range(24):
+        if number == 10:
+            flow.silence(70000)
+        case.add(0, flow.carrier, 0, 0, flow.frame())
+    return case
+
+
 def ctx_refresh_time():
     case = Case("ctx_refresh_time", 34,
                 "three regular IPv4/UDP/RTP flows on the refreshing carrier, one packet of each "
@@ -425,7 +438,7 @@ def main():
     options = parser.parse_args()
     os.makedirs(options.out, exist_ok=True)
     for build in (ctx_profiles, ctx_modes, ctx_lsb_widths, ctx_refresh_time, ctx_crc_widths,
-                  ctx_crc_commit, ctx_offset_change, ctx_length_formats):
+                  ctx_crc_commit, ctx_offset_change, ctx_length_formats, ctx_ts_wide_jump):
         case = build()
         path = case.write(options.out)
         print(f"{path}: {len(case.lines)} frames")

@@ -20,7 +20,7 @@
 
   function automatic crc_setting_t crc_other_setting(int width);
     crc_setting_t setting;
-    case (width)
+    case (2'(width))
       PMAP_CRC_3: setting = '{32'h5, 32'h2, 32'h0, 2'b00};
       PMAP_CRC_7: setting = '{32'h09, 32'h35, 32'h11, 2'b01};
       PMAP_CRC_8: setting = '{32'h9B, 32'h5A, 32'h00, 2'b10};
@@ -79,7 +79,7 @@
     program_kinds();
     for (int width = 0; width < CRC_WIDTHS; width++) begin
       crc_setting_t setting;
-      setting = width == PMAP_CRC_32 ? crc_example_setting(width) : crc_other_setting(width);
+      setting = width == int'(PMAP_CRC_32) ? crc_example_setting(width) : crc_other_setting(width);
       write_crc_setting(width, setting);
       for (int bank = 0; bank < 2; bank++) egress_crc_setting(bank, width, setting);
     end

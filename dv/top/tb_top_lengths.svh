@@ -124,7 +124,7 @@
         format = lsb_format(f);
         key = 100 * carrier + f;
         allowed = profile.format_mask[f] && format.k_sn >= profile.min_sn_width &&
-            (format.k_ts == 0 || format.k_ts == 32 || format.k_ts >= profile.min_ts_width);
+            (format.k_ts == 0 || format.k_ts == 32 || format.k_ts >= 6'(profile.min_ts_width));
         if (used.exists(key)) text = {text, $sformatf(" %0d/%0d:%0d", format.k_sn, format.k_ts, used[key])};
         check(allowed == used.exists(key),
               $sformatf("carrier %0d (L %0d) %s format %0d (k_sn %0d, k_ts %0d)", carrier,
@@ -188,4 +188,25 @@
     for (int size = 150; size <= 260; size++)
       check(sizes.exists(size), $sformatf("no frame of %0d bytes was rebuilt", size));
     check(sizes.exists(1518), "no frame of 1518 bytes was rebuilt");
+  endtask
+
+  // A silence of more than 2**16 strides moves TS_scaled further than its low 16 bits show, and
+  // every packet must still be rebuilt, because no field may leave its interpretation interval.
+  task automatic test_ts_wide_jump();
+    pmap_frame frames[$];
+    ctx_packet packets[$];
+    ctx_start("ctx_ts_wide_jump", frames);
+    program_lsb();
+    for (int p = 0; p < PORTS; p++) set_port_traffic(p, 0, 0, 80, 4);
+    ctx_stream = 1'b1;
+    ctx_queue(frames, packets);
+    tx_enable = '{1'b1, 1'b1};
+    drain(200000);
+    void'(ctx_check_compressed(packets));
+    foreach (packets[i])
+      if (packets[i].delivered && packets[i].packet_type() == int'(PMAP_PACKET_COMPRESSED) &&
+          lsb_format(int'(packets[i].meta.format)).k_ts != 0)
+        $display("INFO wide jump: %s sent in format %0d (k_ts %0d)", packets[i].name(),
+                 packets[i].meta.format, lsb_format(int'(packets[i].meta.format)).k_ts);
+    void'(ctx_check_loopback());
   endtask

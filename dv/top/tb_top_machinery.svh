@@ -353,7 +353,8 @@
                      outcome.unsupported_reason));
     model.count_release(outcome);
     // a commit of CRC registers alone leaves the compressor's state update as it was
-    if (flight.ambiguous && outcome.bank != flight.old_bank && !commit_crc_only &&
+    if (flight.ambiguous && outcome.bank != flight.old_bank &&
+        !(commit_crc_only && outcome.meta.mode == MODE_COMPRESS) &&
         (outcome.state_written || flight.candidates[0].state_written))
       fail({flight.frame.name(), " used the new bank in a commit and wrote context state, ",
             "which the model applied from the old bank"});

@@ -575,7 +575,7 @@
       "top_ctx_no_room", "top_ctx_refresh_count", "top_ctx_loss_bursts", "top_ctx_repair_last",
       "top_ctx_kinds", "top_ctx_decomp_errors", "top_mixed", "top_mixed_loss",
       "top_profiles", "top_modes", "top_refresh_time", "top_lsb_widths", "top_length_formats",
-      "top_crc_widths", "top_crc_commit", "top_offset_change":
+      "top_crc_widths", "top_crc_commit", "top_offset_change", "top_ts_wide_jump":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -622,6 +622,7 @@
   `PMAP_TOP_TEST("top_crc_widths", test_crc_widths)
   `PMAP_TOP_TEST("top_crc_commit", test_crc_commit)
   `PMAP_TOP_TEST("top_offset_change", test_offset_change)
+  `PMAP_TOP_TEST("top_ts_wide_jump", test_ts_wide_jump)
 
 `undef PMAP_TOP_TEST
 

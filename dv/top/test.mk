@@ -70,6 +70,13 @@ test-top: $(TOP_TB_BINARY)
 	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) \
 	  $(TOP_TB_BUILD)
 
+# A run that fails today has a target of its own, so dv/known_failures.txt can name it alone.
+TESTS += test-top-ts-wide-jump
+
+.PHONY: test-top-ts-wide-jump
+test-top-ts-wide-jump: $(TOP_TB_BINARY)
+	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_ts_wide_jump 1
+
 # the transaction model alone: CRC check values and a compress then decompress round trip
 TESTS += test-model
 

@@ -90,7 +90,8 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Compress, loop back and decompress, UDP-RTP over IPv4 | headers equal the originals | 1,600 of 1,600 frames rebuilt byte for byte on each of two seeds | `test` (`top_ctx_loopback`) |
 | Same, IP-only, UDP and UDP-RTP over IPv4 and IPv6 | headers equal the originals | 672 of 672 frames rebuilt on each of two seeds | `test` (`top_ctx_kinds`) |
 | Packets after random loss bursts of 1 to 15 packets | at least 99% reconstructed | 965 of 965 (100.00%, 41 bursts) and 1,001 of 1,001 (100.00%, 42 bursts) | `test` (`top_ctx_loss_bursts`) |
-| Count-based refresh | on exactly the configured packet | every packet `j` after learning with `j` a multiple of `N` is an IR, and no other after the first `L` | `test` (`top_ctx_refresh_count`) |
+| Count-based refresh | on exactly the configured packet | every packet `j` after learning with `j` a multiple of `N` is an IR, and no other after the first `L`, in all six profiles | `test` (`top_ctx_refresh_count`) |
+| Time-based refresh | first packet at or after `T` | refreshed at and after the interval and not one tick of `tod[31:16]` before it, across its wrap | `test` (`top_refresh_time`) |
 | Throughput per port, both ports loaded, 64 to 1,518 bytes, growth 0 | 100 Gb/s | lowest 1.87 times the Ethernet packet rate and 1.43 times the bare byte rate (64 bytes: 278.8 Mpps against 148.8 and 195.3), pass-through traffic | `throughput` |
 | Same, growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles, at most 5 | `throughput` |
@@ -114,6 +115,14 @@ the units that have not changed since they were measured:
 | `pmap_ctrl` | 231,542 | 1.314 | `pipe_en` to a global counter |
 
 ## Known issues
+
+- `test-top-ts-wide-jump` is listed as a known failure of the specification, not of the RTL, and
+  has not yet been run on the shared machine. The width rule judges `TS_scaled` on its low 16 bits, so a timestamp that moves by 2^16 scaled
+  units or more (a silence of about 8 s with a stride of 0 at 8 kHz) can be sent as 16 bits outside
+  its interval (the traffic generator's implementation of the rule picks a `k_ts` of 16 for the
+  jump of this test). The far end then fails the CRC of that packet and of every later one until a
+  refresh or a dynamic change. The rule needs a check of the whole 32-bit
+  distance before it may choose `k_ts` of 16 or less.
 
 - The integrated top has not been synthesized: the synthesis figure above is of the top before the
   context path was connected, and `make synth-unit` has not been run on the reworked context engine,
