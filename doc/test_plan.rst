@@ -250,6 +250,12 @@ Built tests
        names must be the block's, and the fill at that point is printed beside the mean of a
        Monte-Carlo of 200 tables with random independent way choices and a 32-entry stash. The
        full build only.
+   * - ``top_ts_wide_jump`` (``test-top-ts-wide-jump``)
+     - A silence of 70,000 strides under a loss window of 3, with formats of ``k_ts`` 8, 16 and 32.
+       The width rule judges ``TS_scaled`` on its low 16 bits, so it sends 16 bits of a value that
+       lies outside their interval, and the far end fails the CRC of that packet and of every
+       packet after it. The test requires every packet to be rebuilt, as the requirements do, and
+       fails today (known issue).
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value. The hash of
        every way equals a table-driven CRC-32 of its polynomial computed in Python on byte

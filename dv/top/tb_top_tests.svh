@@ -579,7 +579,7 @@
       "top_ctx_no_room", "top_ctx_refresh_count", "top_ctx_loss_bursts", "top_ctx_repair_last",
       "top_ctx_kinds", "top_ctx_decomp_errors", "top_mixed", "top_mixed_loss",
       "top_profiles", "top_modes", "top_refresh_time", "top_lsb_widths", "top_length_formats",
-      "top_crc_widths", "top_crc_commit", "top_offset_change":
+      "top_crc_widths", "top_crc_commit", "top_offset_change", "top_ts_wide_jump":
       return 1'b1;
       "top_reset_ctx", "top_learn_reuse", "top_cid_reuse", "top_decomp_back_to_back":
       return 1'b1;
@@ -639,6 +639,7 @@
   `PMAP_TOP_TEST("top_full_bucket", test_full_bucket)
   `PMAP_TOP_TEST("top_counters", test_counters)
   `PMAP_TOP_TEST("top_fill", test_fill)
+  `PMAP_TOP_TEST("top_ts_wide_jump", test_ts_wide_jump)
 
 `undef PMAP_TOP_TEST
 
