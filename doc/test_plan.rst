@@ -137,6 +137,36 @@ Built tests
        overtaken by its successor, a loss of exactly ``2^k_sn``, and the IP ID offset returning in
        lost packets, which only the last candidate repairs) or a CRC failure, with each port
        first. The second packet of every pair passes on the primary decode and is rebuilt.
+   * - ``top_timeout_bounds``
+     - Flows of profiles with timeouts of 1, 2 and 3 epochs are touched 40 cycles before and 12
+       cycles after the sweep passes their entry, so their timing-out visits fall just over ``T``
+       and just under ``T + 1`` sweeps later. A probe 30 cycles before the visit must hit and one
+       10 cycles after it must learn the location anew, and the delay from the last touch to the
+       visit must lie between ``T`` and ``T + 1`` sweeps. ``GCNT_TIMEOUTS`` is read every 32
+       cycles against the model. A flow of a profile with the 60 s timeout is read out for its
+       stored expiry, ``E + T`` (plus one past the pointer) modulo ``2^24``, and still hits
+       several epochs later.
+   * - ``top_timeout_race``
+     - 64 flows with a timeout of one epoch. Each gets a packet whose S19 falls from 4 cycles
+       before to 4 cycles after its timing-out visit, on either port, and a second packet 1, 2 or
+       3 cycles behind on the other port. A packet at or before the visit hits, one after it
+       learns the same location anew, and the second always hits. Every offset from -3 to 3 on
+       both ports and every distance must be seen.
+   * - ``top_two_timeouts``
+     - Flows of profiles with timeouts of 1 and 3 epochs share their way 0 bucket and take ways 0
+       and 1. After the short timeout a third key learns way 0 as an IR and a readout shows the
+       long entry still valid. After the long timeout a readout shows it cleared and its flow
+       learns again.
+   * - ``top_stash_timeout``
+     - Blocking flows with a long timeout fill the four locations of four flows with a timeout of
+       one epoch, which take stash entries 0 to 3 (contexts from the four way hashes in Python).
+       Each times out between one and two sweeps after its touch, a readout shows all four
+       cleared, and the freed entries are learned again from the lowest.
+   * - ``top_epoch_wrap`` (``make test-top-proof``, proof build)
+     - Voice flows with timeouts of 2 and 100 epochs compete for the five contexts of the proof
+       build through more than two epoch wraps, idle for random spans and once for exactly one
+       wrap. Every packet is checked against the model, so no timed-out entry comes back, and
+       ``GCNT_TIMEOUTS`` is read throughout and must equal the model exactly at the end.
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value. The hash of
        every way equals a table-driven CRC-32 of its polynomial computed in Python on byte
@@ -185,12 +215,6 @@ These cases are stated as stimulus and expected outcome and are not built yet.
    * - ``top_length_formats``
      - Compress then decompress at every size across the three-beat boundary up to 1,518 bytes,
        with ingress gaps: lengths and checksums equal the originals.
-   * - ``top_timeout_race``, ``top_timeout_bounds``, ``top_two_timeouts``, ``top_stash_timeout``,
-       ``top_epoch_wrap``
-     - A timeout in the same cycle a packet of that context arrives, with a second packet 1, 2 and
-       3 cycles behind; every timeout between T and T + 1 sweeps after the last touch; two profiles
-       with different timeouts in one bucket; stash entries timing out and learned again; a run past
-       one epoch wrap in the proof build with each timeout counted once.
    * - ``top_full_bucket``
      - An insertion while the stash is full in the same cycle as a control-plane delete, in both
        slot orders.

@@ -481,6 +481,7 @@
   `include "tb_top_reuse.svh"
   `include "tb_top_reset.svh"
   `include "tb_top_back_to_back.svh"
+  `include "tb_top_timeouts.svh"
 
   // test selection
   initial begin : main
@@ -570,7 +571,9 @@
       "top_ctx_no_room", "top_ctx_refresh_count", "top_ctx_loss_bursts", "top_ctx_repair_last",
       "top_ctx_kinds", "top_ctx_decomp_errors":
       return 1'b1;
-      "top_reset_ctx", "top_learn_reuse", "top_cid_reuse", "top_decomp_back_to_back":
+      "top_reset_ctx", "top_learn_reuse", "top_cid_reuse", "top_decomp_back_to_back",
+      "top_timeout_bounds", "top_timeout_race", "top_two_timeouts", "top_stash_timeout",
+      "top_epoch_wrap":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -611,6 +614,11 @@
   `PMAP_TOP_TEST("top_learn_reuse", test_learn_reuse)
   `PMAP_TOP_TEST("top_cid_reuse", test_cid_reuse)
   `PMAP_TOP_TEST("top_decomp_back_to_back", test_decomp_back_to_back)
+  `PMAP_TOP_TEST("top_timeout_bounds", test_timeout_bounds)
+  `PMAP_TOP_TEST("top_timeout_race", test_timeout_race)
+  `PMAP_TOP_TEST("top_two_timeouts", test_two_timeouts)
+  `PMAP_TOP_TEST("top_stash_timeout", test_stash_timeout)
+  `PMAP_TOP_TEST("top_epoch_wrap", test_epoch_wrap)
 
 `undef PMAP_TOP_TEST
 

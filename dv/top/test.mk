@@ -57,9 +57,9 @@ test-top: $(TOP_TB_BINARY)
 	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) \
 	  $(TOP_TB_BUILD)
 
-# context reuse and reset, a target of its own so a known failure of one group leaves the others
-# in the pass decision
-TESTS += test-top-reuse
+# context reuse and reset, and the timeouts, each a target of its own so a known failure of one
+# leaves the others in the pass decision
+TESTS += test-top-reuse test-top-timeouts
 
 TOP_REUSE_RUNS := \
   top_reset_ctx:1 \
@@ -67,11 +67,43 @@ TOP_REUSE_RUNS := \
   top_cid_reuse:1 \
   top_decomp_back_to_back:1
 
-.PHONY: test-top-reuse
+TOP_TIMEOUT_RUNS := \
+  top_timeout_bounds:1 \
+  top_timeout_race:1 \
+  top_two_timeouts:1 \
+  top_stash_timeout:1
+
+.PHONY: test-top-reuse test-top-timeouts
 test-top-reuse: $(TOP_TB_BINARY)
 	@printf '%s\n' $(TOP_REUSE_RUNS) | tr ':' ' ' | \
 	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) \
 	  $(TOP_TB_BUILD)
+
+test-top-timeouts: $(TOP_TB_BINARY)
+	@printf '%s\n' $(TOP_TIMEOUT_RUNS) | tr ':' ' ' | \
+	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) \
+	  $(TOP_TB_BUILD)
+
+# the proof build, whose epoch wraps every 1,024 cycles, in a binary of its own
+TESTS += test-top-proof
+
+TOP_PROOF_BUILD := build/verif/top_proof
+TOP_PROOF_BINARY := $(TOP_PROOF_BUILD)/Vtb_top
+
+TOP_PROOF_RUNS := \
+  top_epoch_wrap:1
+
+$(TOP_PROOF_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP_TB_SOURCES) \
+  $(TOP_TB_INCLUDES) $(TOP_TB_DIR)/test.mk
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS_TEST) +define+PMAP_PROOF --top-module tb_top --Mdir $(@D) $(TOP_TB_INCDIRS) \
+	  -f rtl/pmap_full.f -f rtl/pmap_checkers.f $(TOP_TB_SOURCES) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+
+.PHONY: test-top-proof
+test-top-proof: $(TOP_PROOF_BINARY)
+	@printf '%s\n' $(TOP_PROOF_RUNS) | tr ':' ' ' | \
+	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_PROOF_BINARY) \
+	  $(TOP_PROOF_BUILD)
 
 # the transaction model alone: CRC check values and a compress then decompress round trip
 TESTS += test-model

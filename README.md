@@ -142,9 +142,9 @@ the units that have not changed since they were measured:
   (188.0 and 188.7 Mpps against 192.3 and 189.4), the band the specification lists as a known
   limit. They meet the Ethernet packet rate. Throughput has been measured on pass-through traffic
   only. (`make throughput`)
-- The test plan's planned tests (`doc/test_plan.rst`) do not exist yet, among them the timeout,
-  epoch-wrap, CID-reuse, length-format and CRC-commit cases at the top, so design-review rows 1 to
-  5, 8, 10, 11 and 15 have no top-level test.
+- The test plan's planned tests (`doc/test_plan.rst`) do not exist yet, among them the
+  offset-change, length-format, full-bucket and CRC-commit cases at the top, so design-review rows
+  5 and 11 have no top-level test.
 - The four way hashes differ only by a constant, because the specified hash is zlib's CRC-32 over
   the way number and the key, so keys that collide in one way collide in all four. The key table
   therefore behaves as a 4-way set-associative table rather than one with four independent choices.
@@ -156,9 +156,15 @@ the units that have not changed since they were measured:
 - Whether a compressed header carries the UDP checksum is known only from the context, so the
   decompressor's maximum-length check, made before the context is read, can be off by those two
   bytes, and the header length is settled inside the update loop.
-- The transaction model predicts timeouts only after a test has placed the sweep pointer by reading
-  `EPOCH` and `SWEEP`, and leaves the timeout count unchecked within 128 enabled cycles of a
-  timing-out visit.
+- `test-top-timeouts` (`top_timeout_bounds`, `top_timeout_race`, `top_two_timeouts`,
+  `top_stash_timeout`) and `test-top-proof` (`top_epoch_wrap` in the proof build) are written
+  against the 24-bit epoch, the four way hashes and the timeout count rule but have not yet been
+  run on the merged RTL, so they are listed as known failures and design-review rows 3, 4, 8, 10
+  and 15 still name them as planned.
+- The specification does not say how long a timing-out visit waits for the maintenance slot of its
+  invalidate, so the transaction model accepts a read of `GCNT_TIMEOUTS` or `IRQ_STATUS` with or
+  without the timeouts whose visit lies within about 128 enabled cycles (more where invalidates
+  queue). Outside that window the count is checked exactly, from a sweep placed by the reset.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
 - A CI run takes about 29 minutes on 8 cores, inside the half-hour aim but over ten minutes,
