@@ -487,6 +487,7 @@
   `include "tb_top_reset.svh"
   `include "tb_top_back_to_back.svh"
   `include "tb_top_ctxops.svh"
+  `include "tb_top_timeouts.svh"
 
   // test selection
   initial begin : main
@@ -581,7 +582,9 @@
       "top_profiles", "top_modes", "top_refresh_time", "top_lsb_widths", "top_length_formats",
       "top_crc_widths", "top_crc_commit", "top_offset_change", "top_ts_wide_jump":
       return 1'b1;
-      "top_reset_ctx", "top_learn_reuse", "top_cid_reuse", "top_decomp_back_to_back":
+      "top_reset_ctx", "top_learn_reuse", "top_cid_reuse", "top_decomp_back_to_back",
+      "top_timeout_bounds", "top_timeout_race", "top_two_timeouts", "top_stash_timeout",
+      "top_epoch_wrap":
       return 1'b1;
       "top_ctx_ops", "top_readout_race", "top_full_bucket", "top_counters", "top_fill":
       return 1'b1;
@@ -640,6 +643,11 @@
   `PMAP_TOP_TEST("top_counters", test_counters)
   `PMAP_TOP_TEST("top_fill", test_fill)
   `PMAP_TOP_TEST("top_ts_wide_jump", test_ts_wide_jump)
+  `PMAP_TOP_TEST("top_timeout_bounds", test_timeout_bounds)
+  `PMAP_TOP_TEST("top_timeout_race", test_timeout_race)
+  `PMAP_TOP_TEST("top_two_timeouts", test_two_timeouts)
+  `PMAP_TOP_TEST("top_stash_timeout", test_stash_timeout)
+  `PMAP_TOP_TEST("top_epoch_wrap", test_epoch_wrap)
 
 `undef PMAP_TOP_TEST
 
