@@ -12,6 +12,9 @@ TESTS :=
 .PHONY: all lint test elab model synth pnr clean
 all: lint test elab
 
+# binaries that several test targets share are built once, ahead of the parallel runs
+TEST_BINARIES :=
+
 include $(sort $(wildcard dv/unit/*/test.mk dv/top/test.mk dv/formal/test.mk))
 include dv/top/throughput.mk
 include dv/model/model.mk
@@ -37,6 +40,8 @@ run-%:
 test:
 	@mkdir -p build/logs
 	@rm -f build/logs/*.result
+	@$(MAKE) --no-print-directory -j 2 $(TEST_BINARIES) > build/logs/binaries.log 2>&1 || \
+	  echo "a shared test binary did not build, see build/logs/binaries.log"
 	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(addprefix run-,$(TESTS))
 	@pass=$$(cat build/logs/*.result 2>/dev/null | grep -c '^PASS' || true); \
 	 fail=$$(cat build/logs/*.result 2>/dev/null | grep -c '^FAIL' || true); \

@@ -1,4 +1,5 @@
 TESTS += test-top
+TEST_BINARIES += build/verif/top/Vtb_top build/verif/top_proof/Vtb_top
 
 TOP_TB_DIR := dv/top
 TOP_TB_BUILD := build/verif/top
