@@ -1,8 +1,5 @@
   typedef pmap_model_fields_pkg::key_word_t op_key_t;
 
-  localparam int unsigned CTX_OP_INSERT = 1;
-  localparam int unsigned CTX_OP_DELETE = 2;
-  localparam int unsigned CTX_OP_READOUT = 3;
   localparam int unsigned CTX_STATUS_BUSY_BIT = 0;
   localparam int unsigned CTX_STATUS_ERROR_BIT = 2;
   localparam int unsigned PROFILE_TIMEOUT_WORD = 6;
@@ -205,7 +202,6 @@
     write_profile_timeout(PROFILE_EDGE, 0);
     commit_tables();
     axil_write(REG_IRQ_ENABLE, '1);
-    calibrate_sweep();
     for (int p = 0; p < PORTS; p++) set_port_traffic(p, 10, 3, 70 + rng.below(25), 8);
     sets_fill();
 
@@ -787,7 +783,6 @@
                32'd64 | (32'(SHORT_PACKET_LIMIT) << 16));
     write_profile_timeout(PROFILE_EDGE, 0);
     commit_tables();
-    calibrate_sweep();
 
     // learning into full buckets, growth, length, a timeout and context operations on port 0
     for (int p = 0; p < PORTS; p++) set_port_traffic(p, 10, 3, 70 + rng.below(25), 8);

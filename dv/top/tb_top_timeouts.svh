@@ -6,7 +6,6 @@
   // 60 s in epochs of 16,384 cycles at 575 MHz
   localparam int unsigned LONG_TIMEOUT = 2_105_713;
   localparam int unsigned LONG_TIMEOUT_W = 23;
-  localparam int unsigned PROFILE_TIMEOUT_WORD = 6;
   localparam int unsigned KEY_EXPIRY_WORD = 13;
   localparam int unsigned KEY_EXPIRY_W = 24;
 
