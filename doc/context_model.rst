@@ -224,7 +224,7 @@ What the model leaves out
 * The epoch wrap. Past epochs are folded, so the model cannot revive an entry. The margin is
   arithmetic: with control operations waiting in every maintenance slot the sweep gets half of the
   512 slots of a pass, so 16,416 expired entries are invalidated within 66 passes, against the
-  32,768 epochs after which the expiry compare would turn.
+  8,388,608 epochs after which the 24-bit expiry compare would turn.
 * The field values of the context state, the CRC, repair candidates, length checks, drops other than
   no room, bank commits, egress stalls (a frozen cycle is a stutter) and reset during traffic.
 * In the rewrite run, forwarding across S28: its contexts expire four cycles after their last touch,

@@ -1656,7 +1656,8 @@ conditional invalidate through a maintenance slot. The invalidate clears the ent
 holds the key and expiry the visit saw, and has no effect on an entry that has been touched or
 replaced since. A visit that finds an entry still valid past its expiry sends the invalidate again, and
 a full table drains in about 66 passes when control operations take every other maintenance slot,
-far inside the 2^24-epoch wrap.
+far inside the 2^24-epoch wrap. An invalidate or a delete that clears an entry writes its whole key
+word as zero, so a readout of the location returns zero in every key word.
 
 Every timed-out entry is counted once, with one in ``GCNT_TIMEOUTS`` and ``IRQ_TIMEOUT`` set, by
 whichever of these comes first in the packet order:
@@ -2343,9 +2344,11 @@ All counters are 32 bits and wrap.
      - 
      - Reserved, read zero.
 
-Packets are counted at S48, once each. Once the pipeline has drained, ``CNT_RX_PACKETS`` equals
-``CNT_TX_PACKETS`` plus the seven drop counters, ``CNT_TX_PACKETS`` equals the sum of the three
-``CNT_TX_*`` mode counters, and ``CNT_TX_PASS`` equals the sum of the five pass counters.
+``CNT_RX_PACKETS`` counts a packet in its admission cycle at S0 and ``CNT_LEARN`` in the cycle
+after its lookup decision (S20). Every other per-port counter counts a packet at S48, once. Once the
+pipeline has drained, ``CNT_RX_PACKETS`` equals ``CNT_TX_PACKETS`` plus the seven drop counters,
+``CNT_TX_PACKETS`` equals the sum of the three ``CNT_TX_*`` mode counters, and ``CNT_TX_PASS``
+equals the sum of the five pass counters.
 
 Reset
 -----

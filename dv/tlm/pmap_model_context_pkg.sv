@@ -204,8 +204,7 @@ package pmap_model_context_pkg;
             invalidate_deadline.push_back(deadline + INVALIDATE_TRAVEL);
           end
         end
-        cleared = key_table[expired[i]];
-        cleared[KEY_VALID] = 1'b0;
+        cleared = '0;
         write_key(expired[i], cleared);
         global_counter[GCNT_TIMEOUTS]++;
         irq_status[IRQ_TIMEOUT_BIT] = 1'b1;
@@ -362,8 +361,7 @@ package pmap_model_context_pkg;
         return 1'b0;
       end
       operation_result = result_word(1'b1, 1'b1, index);
-      cleared = key_table[index];
-      cleared[KEY_VALID] = 1'b0;
+      cleared = '0;
       write_key(index, cleared);
       return 1'b1;
     endfunction

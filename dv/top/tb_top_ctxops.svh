@@ -593,12 +593,17 @@
   localparam int unsigned IRQ_ROUNDS = 6;
   localparam int unsigned CLEAR_BURST = 60;
 
-  // releases of a port from an enabled cycle on, of every packet or of those sent
+  // enabled cycle of a packet's count: admission for CNT_RX_PACKETS, release for the others
+  function automatic longint count_cycle(pmap_flight flight, bit sent_only);
+    return sent_only ? flight.release_cycle : flight.admit_cycle;
+  endfunction
+
+  // packets of a port counted from an enabled cycle on, admitted or sent
   function automatic int releases_from(int port, int first, longint from, bit sent_only);
     int count;
     count = 0;
     for (int i = first; i < admitted[port].size(); i++) begin
-      if (admitted[port][i].release_cycle < from) continue;
+      if (count_cycle(admitted[port][i], sent_only) < from) continue;
       if (sent_only && admitted[port][i].chosen != null && admitted[port][i].chosen.drop) continue;
       count++;
     end
@@ -618,6 +623,7 @@
 
   // A clear written while 64-byte frames stream on both ports keeps every packet counted from
   // the cycle before it executes, because that packet's count lands in the clear's own cycle.
+  // CNT_RX_PACKETS counts at admission (S0), CNT_TX_PACKETS at release (S48).
   task automatic counter_clear_race(pmap_frame pool[$], int round, ref int together);
     int first[PORTS];
     int port;
@@ -645,7 +651,7 @@
     drain(100000);
     expected = releases_from(port, first[port], executed - 1, sent_only);
     for (int i = first[port]; i < admitted[port].size(); i++)
-      if (admitted[port][i].release_cycle == executed - 1 &&
+      if (count_cycle(admitted[port][i], sent_only) == executed - 1 &&
           !(sent_only && admitted[port][i].chosen.drop))
         together++;
     axil_access(1'b0, address, '0, 4'h0, resp, value);
