@@ -44,7 +44,8 @@ context path that is not yet written, so no row claims a check that does not run
        and counts the timeout when the invalidate executes. The lookup treats the entry as free from
        its timing-out visit on.
      - ``test-lookup`` (proof build run across the epoch wrap, each timeout counted when its
-       invalidate executes), ``make model``, planned: ``top_epoch_wrap``
+       invalidate executes), ``make model``, ``top_epoch_wrap`` (proof build at the top, failing
+       today, see the README known issues)
    * - 4
      - Flow A hits just before the sweep visits its entry and its expiry write lands later. Packet B
        of the same flow, two cycles behind, reads the old expiry after the visit, finds the entry
@@ -53,7 +54,7 @@ context path that is not yet written, so no row claims a check that does not run
      - Every key-table write, the touch included, stays in the in-flight table until a read can see
        it, and both the lookup and the sweep consult it.
      - ``test-lookup`` (packets 1, 2 and 3 cycles behind a timing-out visit), ``make model``,
-       planned: ``top_timeout_race``
+       ``top_timeout_race``
    * - 5
      - Per-context CRC terms of the static fields were to be stored. After a new polynomial is
        committed every stored term is stale.
@@ -87,7 +88,7 @@ context path that is not yet written, so no row claims a check that does not run
        out and a full stash stays full.
      - Missed requirement
      - Stash entry i is checked when the pointer passes i x 512, in the same pass.
-     - ``test-lookup`` (stash entries time out and are learned again), planned: ``top_stash_timeout``
+     - ``test-lookup`` (stash entries time out and are learned again), ``top_stash_timeout``
    * - 9
      - A 1,175-byte compressed frame is admitted after three beats with its length unknown, so the
        IPv4 total length, UDP length and checksum cannot be inferred in time.
@@ -102,8 +103,7 @@ context path that is not yet written, so no row claims a check that does not run
        the right limit, and an RTP packet could treat a live UDP entry as free.
      - Data corruption
      - The key word and sweep copy hold the expiry epoch (touch epoch plus the profile's timeout).
-     - ``test-lookup`` (two profiles with different timeouts in one bucket), planned:
-       ``top_two_timeouts``
+     - ``test-lookup`` (two profiles with different timeouts in one bucket), ``top_two_timeouts``
    * - 11
      - The timestamp offset changes (start of a talk spurt) in a packet that is lost. The next
        packet
@@ -131,8 +131,7 @@ context path that is not yet written, so no row claims a check that does not run
      - Data corruption
      - A length-less format needs a frame that ends inside the header window and IP and UDP lengths
        equal to what the far end will infer. Otherwise a length-carrying format is used.
-     - ``top_ctx_loopback`` (padded 64-byte frames rebuilt byte for byte), planned:
-       ``top_length_formats``
+     - ``top_ctx_loopback`` (padded 64-byte frames rebuilt byte for byte), ``top_length_formats``
    * - 14
      - Software writes a table during a commit, before the copy into the shadow bank. The copy
        overwrites the write, or the write lands in a bank that packets still read.
@@ -152,7 +151,7 @@ context path that is not yet written, so no row claims a check that does not run
        the stored value and is retried while still valid, so a timeout falls between T and T + 1
        sweeps after the last touch.
      - ``test-lookup`` (timeout race and two timeouts in one bucket), ``make model`` (timeout
-       model), planned: ``top_timeout_bounds``
+       model), ``top_timeout_bounds``
    * - 16
      - A compressed packet's CRC base term is requested from the CRC lane at S20, before the context
        state is read at S21 to S23. An IR-DYN one slot ahead changes the TOS, or the UDP checksum
