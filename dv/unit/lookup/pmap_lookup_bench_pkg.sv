@@ -697,7 +697,7 @@ package pmap_lookup_bench_pkg;
       end else if (choice < 90) begin
         key = chance(80) ? control_key(index) : key_t'(random128());
         planned.push_back(maint_slot(chance(50) ? MAINT_DELETE : MAINT_INSERT, key, 0));
-      end else if (choice < 91) begin
+      end else if (choice < 96) begin
         // a quiet flow's entry has often timed out, so the insert takes it over
         index = 1 + below(flows.size() - 1);
         if (!flow_active[index]) begin
@@ -705,7 +705,7 @@ package pmap_lookup_bench_pkg;
         end else begin
           planned.push_back(empty_slot());
         end
-      end else if (choice < 94) begin
+      end else if (choice < 98) begin
         planned.push_back(maint_slot(MAINT_READOUT, '0, random_ctx_id()));
       end else begin
         // the same new key learned by adjacent packets

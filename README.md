@@ -30,11 +30,16 @@ images, decode and rebuild, and the CRC lanes with their column helper and const
 
 IP-only, UDP and UDP-RTP flows over IPv4 and IPv6 are compressed on one port, looped into the other
 port and decompressed back to the original headers byte for byte, with IR, IR-DYN and compressed
-formats under CRC-3, 7, 8 and 32, random backpressure, loss bursts of up to 15 packets and a repair
-on the last candidate, all checked against the transaction model at the top level. Malformed and
-context-less compressed packets are dropped with their reasons and counted. Timeouts and context
-operations from the control port are tested in the unit testbenches and the model but not yet at
-the top level.
+formats under CRC-3, 7, 8 and 32 with polynomials written and committed, random backpressure, loss
+bursts of up to 15 packets and a repair on the last candidate, all checked against the transaction
+model at the top level. Modes are chosen per carrier and per flow on both ports at once. The LSB
+width of each field, the loss window and the refresh in packets and in time follow the profile and
+format programs. IPv4 headers with options pass with `REASON_PASS_PROFILE`, and IPv6 headers
+followed by an extension header pass with `REASON_PASS_EXTENSION`, because extension chains are not
+supported. Malformed and context-less compressed packets are dropped with their reasons and
+counted. Context insert, delete and readout run through the control port at the top, with the
+outcome of each insert and delete in `CTX_RESULT`. Each of the four lookup ways has its own CRC-32
+bucket hash, and the 24-bit epoch allows timeouts up to 8,388,607 sweeps (239 s).
 
 | Unit | RTL | Unit test | In the top |
 |---|---|---|---|
@@ -88,97 +93,102 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 |---|---|---|---|
 | Admission to first egress beat | exactly 48 enabled cycles | 48 for every packet of every top-level run, compressed, decompressed, passed and dropped, with backpressure, resets, commits and a 5,000-cycle egress stall (bound checker `pmap_top_checker` and the scoreboard) | `test` (`test-top`) |
 | Compress, loop back and decompress, UDP-RTP over IPv4 | headers equal the originals | 1,600 of 1,600 frames rebuilt byte for byte on each of two seeds | `test` (`top_ctx_loopback`) |
-| Same, IP-only, UDP and UDP-RTP over IPv4 and IPv6 | headers equal the originals | 672 of 672 frames rebuilt on each of two seeds | `test` (`top_ctx_kinds`) |
-| Packets after random loss bursts of 1 to 15 packets | at least 99% reconstructed | 965 of 965 (100.00%, 41 bursts) and 1,001 of 1,001 (100.00%, 42 bursts) | `test` (`top_ctx_loss_bursts`) |
+| Same, every profile over IPv4 and IPv6, both directions, random backpressure | headers equal the originals | every frame rebuilt on two seeds, IPv4 options passed with `REASON_PASS_PROFILE`, all eleven IPv6 extension headers with `REASON_PASS_EXTENSION` | `test` (`top_ctx_kinds`, `top_profiles`) |
+| Every profile, mode and CRC width on both ports at once | headers equal the originals | 1,536 of 1,536 frames per port and seed checked, every looped frame rebuilt, on two seeds | `test` (`top_mixed`) |
+| Packets after random loss bursts of 1 to 15 packets | at least 99% reconstructed | 965 of 965 and 1,001 of 1,001 (UDP-RTP over IPv4); over the mix of every profile 643 of 643, 591 of 591 and 588 of 588 (100%). With a loss window of 4 the mix gives 95.0% and the test fails, so the check can fail | `test` (`top_ctx_loss_bursts`, `top_mixed_loss`) |
 | Count-based refresh | on exactly the configured packet | every packet `j` after learning with `j` a multiple of `N` is an IR, and no other after the first `L`, in all six profiles | `test` (`top_ctx_refresh_count`) |
-| Time-based refresh | first packet at or after `T` | refreshed at and after the interval and not one tick of `tod[31:16]` before it, across its wrap | `test` (`top_refresh_time`) |
-| Throughput per port, both ports loaded, 64 to 1,518 bytes, growth 0 | 100 Gb/s | lowest 1.87 times the Ethernet packet rate and 1.43 times the bare byte rate (64 bytes: 278.8 Mpps against 148.8 and 195.3), pass-through traffic | `throughput` |
-| Same, growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
-| Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles, at most 5 | `throughput` |
+| Time-based refresh | first packet at or after `T` | 12 packets at the interval refreshed and 12 one tick of `tod[31:16]` before it not, across its wrap | `test` (`top_refresh_time`) |
+| LSB widths and loss window | every width a format offers | the compressor chose every width its profile allows and none below the smallest, checked against an independent implementation of the width rule | `test` (`top_lsb_widths`) |
+| CRC-32 setting against `zlib.crc32` | equal | 730 images of every length from 0 to 72 bytes at the unit; 52 compressed packets at the top recomputed with zlib, with CRC-3, 7 and 8 recomputed independently | `test` (`test-crc`, `top_crc_widths`) |
+| CRC commit under compressed traffic | no false pass or fail | 131 packets on the old and 149 on the new constants, all passing on the primary decode, none lost | `test` (`top_crc_commit`) |
+| Timeout after the last touch | between `T` and `T + 1` sweeps | worst 65,524 cycles (3.9993 sweeps) at `T` = 3, every probe within its bound for `T` = 1, 2 and 3; a 60 s timeout stores its expiry as specified and still hits 4 epochs later | `test` (`top_timeout_bounds`) |
+| Table fill at the first `REASON_PASS_NO_ROOM` | | 53.25% of 16,416 contexts, against 53.79% (standard deviation 1.04%) for four independent choices and a 32-entry stash; the packet the model names is the block's | `test` (`top_fill`) |
+| Throughput per port, both ports loaded, 64 to 1,518 bytes, growth 0 | 100 Gb/s | pass-through lowest 1.87 times the Ethernet packet rate and 1.43 times the bare byte rate (64 bytes: 278.8 Mpps against 148.8 and 195.3) | `throughput` |
+| Same, compression traffic | 100 Gb/s | lowest 1.87 times the Ethernet packet rate and 1.42 times the bare byte rate (64 bytes: 277.7 Mpps), every frame compressed | `throughput` |
+| Same, decompression traffic | 100 Gb/s | lowest 1.44 times the Ethernet packet rate (102 bytes: 196.3 against 136.0 Mpps) and 1.17 times the bare byte rate, judged on the compressed ingress frames, every frame rebuilt | `throughput` |
+| Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
+| Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
 | Proofs | | 17 SymbiYosys tasks, unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base | `formal` |
-| Coverage | 90% of lines and branches | 99.0% of lines (893 of 902) and 99.7% of branches (1,071 of 1,074), every unit at or above 90%, 22 of 22 cover points hit, 49 points excluded with reasons | `coverage` |
-| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 40 drawn (23 control). Of the first 32, 29 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Of rows 33 to 40, 6 killed when run alone; rows 37 and 38 (`pmap_decompress_image`) have no completed run | `mutants` |
-| Elaboration | no latch, loop, undriven or multiply driven net | clean, 75,039 generic cells before mapping | `elab` |
+| Coverage | 90% of lines and branches | COVERAGE_FIGURE | `coverage` |
+| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | MUTANT_FIGURE | `mutants` |
+| Elaboration | no latch, loop, undriven or multiply driven net | ELAB_FIGURE | `elab` |
 | Synthesis of the top before the context path was connected | 1.739 ns | 522,112 cells, 32 register-file macros, worst setup path 1.477 ns (an ingress port to `window_length_q`) | `synth` |
 
-Per-unit synthesis before placement (`make synth-unit UNIT=<module>`, full build, slow corner), for
-the units that have not changed since they were measured:
+Per-unit synthesis before placement (`make synth-unit UNIT=<module>`, full build, slow corner) and
+placement with buffering at the layout size (`make place-unit UNIT=<module>`). Ports carry 30% of
+the period as input and output delay.
 
-| Unit | Cells | Worst setup path (ns) | Path |
-|---|---|---|---|
-| `pmap_parser` | 203,795 | 1.275 | `ingress_parser_ctrl_s0` to the extract action |
-| `pmap_classifier` | 23,756 | 1.067 | `parser_class_phv_s12` to the TCAM pick |
-| `pmap_decompress_unpack` | 15,159 | 1.575 | `parser_class_phv_s12` to the S13 front fields |
-| `pmap_realigner` | 90,648 | 1.366 | `pipe_en` to the counter event |
-| `pmap_egress` | 29,810 | 1.096 | port to port |
-| `pmap_timebase` | 13,786 | 5.397 | sweep pointer to itself through 128 unbuffered macro address pins |
-| `pmap_ctrl` | 231,542 | 1.314 | `pipe_en` to a global counter |
+| Unit | Cells | Worst setup path (ns) | Path | Placed (ns) |
+|---|---|---|---|---|
+| `pmap_ingress` | 75,794 | 1.484 | port `s_axis_tkeep` to `window_length_q` (1.091 register to register) | not run |
+| `pmap_parser` | 203,795 | 1.275 | `ingress_parser_ctrl_s0` to the extract action | |
+| `pmap_classifier` | 23,756 | 1.067 | `parser_class_phv_s12` to the TCAM pick | |
+| `pmap_decompress_unpack` | 15,159 | 1.575 | `parser_class_phv_s12` to the S13 front fields | not run |
+| `pmap_lookup` | 216,590 (896 macros) | 28.8 | key-table write address to every macro address pin, one unbuffered net (known issue) | LOOKUP_PLACED |
+| `pmap_compress`, before the extension check | 75,074 | 1.520 | port to port (1.342 register to register, `slot_next_s16` to `product_s17`) | not run |
+| `pmap_decompress_rebuild` | 42,094 | 1.179 | loop result register to `addend_low_s27` | |
+| `pmap_deparser` | 66,000 | 1.369 | `pipe_en` to the header buffer read enable of 16 macros (0.793 register to register) | |
+| `pmap_realigner` | 90,648 | 1.366 | `pipe_en` to the counter event | |
+| `pmap_egress` | 29,810 | 1.096 | port to port | |
+| `pmap_timebase` | 13,786 | 1.613 | sweep pointer copy to the sweep-copy read address (1.412 register to register) | 1.364 |
+| `pmap_ctrl`, before `CTX_RESULT` | 231,542 | 1.314 | `pipe_en` to a global counter | |
+| `pmap_ctx_engine` | ENGINE_FIGURE |
 
 ## Known issues
 
-- `test-top-ts-wide-jump` is listed as a known failure of the specification, not of the RTL, and
-  has not yet been run on the shared machine. The width rule judges `TS_scaled` on its low 16 bits, so a timestamp that moves by 2^16 scaled
-  units or more (a silence of about 8 s with a stride of 0 at 8 kHz) can be sent as 16 bits outside
-  its interval (the traffic generator's implementation of the rule picks a `k_ts` of 16 for the
-  jump of this test). The far end then fails the CRC of that packet and of every later one until a
-  refresh or a dynamic change. The rule needs a check of the whole 32-bit
-  distance before it may choose `k_ts` of 16 or less.
-
-- The integrated top has not been synthesized: the synthesis figure above is of the top before the
-  context path was connected, and `make synth-unit` has not been run on the reworked context engine,
-  the lookup, the compressor, the CRC unit, the deparser or the rebuild as they are now. Flow
-  synthesis of the context engine alone takes over an hour on the shared machine. `make pnr` and the
-  netlist-level reset test have not been run.
+- The compressor's width rule judges `TS_scaled` on its low 16 bits, so a timestamp that moves by
+  2^16 scaled units or more (about 8 s of silence for an unscaled 8 kHz timestamp) can be sent as 16
+  bits outside its interval, and a format without the timestamp is not checked against `TS_scaled`
+  at all. The far end then fails the CRC of that packet and of every later one until a refresh, or,
+  with a jump of a multiple of 2^16 and a format without the timestamp, rebuilds a wrong timestamp
+  that passes the CRC. The rule needs a check of the whole 32-bit distance in the specification,
+  the context engine and the model. `test-top-ts-wide-jump` shows it and fails today.
+- `top_epoch_wrap` (`test-top-proof`, the proof build with its 8-bit epoch) fails. A packet learns
+  into the stash where the model has timed out and freed a table location, and `GCNT_TIMEOUTS` and
+  `CNT_LEARN` end one below the model. The block keeps an entry live that the model has retired
+  across the epoch wrap, which is the case of design-review row 3. It is not yet diagnosed whether
+  the RTL or the model departs from the specification.
+- `top_full_bucket` fails. The packet placed in the slot ahead of a control delete passes with
+  `REASON_PASS_NO_ROOM` in the block, as the test intends, but the model orders the delete first and
+  expects the packet to learn. The slot order the model assumes for a control operation that now
+  finishes at its lookup decision is the likely cause.
+- `top_readout_race` fails only its stimulus requirement: no readout had packets of its context from
+  both ports in the cycles right before and after it. Every readout it made returned the model's
+  state.
+- The integrated top has not been synthesized to a timing report. Two flat `make synth` runs were
+  killed for lack of memory on the shared machine while mapping, and a hierarchical run
+  (`SYNTH_HIERARCHICAL=1`) was still in technology mapping when this was written. The figure in the
+  table is of the top before the context path was connected. `make pnr` and the netlist-level reset
+  test have not been run.
+- `make synth-unit UNIT=pmap_lookup` gives 28.8 ns because the key-table write address reaches the
+  address pins of all 896 key-table macros through one unbuffered net behind the clear select. A
+  write address per way, registered a cycle earlier, is the fix. LOOKUP_PLACED_NOTE
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
-  select driven by a registered outcome: the decompressor decodes against all 25 states the packet
-  ahead can leave and picks with an AND-OR, and the compressor forms every row before its select.
-  Their only timing figures come from runs outside the make targets, not from `make synth-unit`:
-  a Yosys and ABC run with buffering (decompressor recurrences 0.91 and 0.42 ns, longest
-  decompressor path 1.59 ns) and a flow synthesis of a reduced build (worst compressor-loop path
-  1.607 ns, but 1.789 ns into the forwarded final state from a start point not yet identified).
-  The reworks grow the engine by about 57% (decompressor) and 15% (compressor) in area.
-- Synthesis merges the case arms of the window span in `pmap_ctx_engine_track` that share an
-  operand, so the span is selected before it is subtracted and is two adds deep. An AND-OR on the
-  one-hot end selects would keep it one add deep.
-- `make synth-unit` puts the time base at 5.4 ns, because the sweep address drives the 128 address
-  pins of the sweep-copy macros through one unbuffered net and the pointer reads its own output. A
-  copy of the pointer per way would cut the fan-out; no placed figure exists yet.
-- `make synth-unit UNIT=pmap_ingress` did not finish its timing report, so ingress has no unit figure.
+  select driven by a registered outcome, and the window span is now picked by one-hot ends. The
+  flow's flat synthesis of the engine did not finish its mapping in over three hours.
+  ENGINE_NOTE The only other loop figures come from runs outside the make targets (decompressor
+  recurrences 0.91 and 0.42 ns, and a compressor-loop path of 1.607 ns with 1.789 ns into the
+  forwarded final state from a start point not yet identified).
+- `pmap_ingress` (1.484 ns) and `pmap_compress` (1.520 ns) are within 15% of the period before
+  placement and have not been placed. `pmap_crc` and `pmap_decompress_image` have no unit figure.
 - The compressor and decompressor packages still define their own enums for the header kind, the
   packet type and the CRC width index with the same codes, and each builds the sequence and dynamic
   tail of the CRC image with its own function. The format entry decode and the static part of the
   image are shared in `pmap_format_pkg`.
 - Frames of 65 and 66 bytes with a 64-byte growth allowance miss the bare byte rate of 100 Gb/s
   (188.0 and 188.7 Mpps against 192.3 and 189.4), the band the specification lists as a known
-  limit. They meet the Ethernet packet rate. Throughput has been measured on pass-through traffic
-  only. (`make throughput`)
-- The test plan's planned tests (`doc/test_plan.rst`) do not exist yet, among them the
-  offset-change, length-format, full-bucket and CRC-commit cases at the top, so design-review rows
-  5 and 11 have no top-level test.
-- The four way hashes differ only by a constant, because the specified hash is zlib's CRC-32 over
-  the way number and the key, so keys that collide in one way collide in all four. The key table
-  therefore behaves as a 4-way set-associative table rather than one with four independent choices.
-- The longest timeout is 32,767 epochs (0.93 s in the full build), a limit of the 16-bit epoch.
+  limit. They meet the Ethernet packet rate. (`make throughput`)
+- The count-based refresh fires when the packet count reaches `N`, so after a commit that lowers
+  `N` below a context's count that context is refreshed by count only after the 16-bit count wraps.
 - Whether a compressed header carries the UDP checksum is known only from the context, so the
   decompressor's maximum-length check, made before the context is read, can be off by those two
   bytes, and the header length is settled inside the update loop.
-- The transaction model predicts timeouts only after a test has placed the sweep pointer by reading
-  `EPOCH` and `SWEEP`, and leaves the timeout count unchecked until the sweep is 128 positions past
-  the latest timing-out visit.
-- The context-operation, readout-race, full-bucket, counter and fill tests at the top
-  (`top_ctx_ops`, `top_readout_race`, `top_full_bucket`, `top_counters`, `top_fill`) are in the
-  run list but have not yet completed a run against the lookup and control-plane RTL of the new
-  hash, epoch and `CTX_RESULT` rules, so they are listed in `dv/known_failures.txt` until they do.
-- `test-top-timeouts` (`top_timeout_bounds`, `top_timeout_race`, `top_two_timeouts`,
-  `top_stash_timeout`) and `test-top-proof` (`top_epoch_wrap` in the proof build) are written
-  against the 24-bit epoch, the four way hashes and the timeout count rule but have not yet been
-  run on the merged RTL, so they are listed as known failures and design-review rows 3, 4, 8, 10
-  and 15 still name them as planned.
 - The specification does not say how long a timing-out visit waits for the maintenance slot of its
   invalidate, so the transaction model accepts a read of `GCNT_TIMEOUTS` or `IRQ_STATUS` with or
   without the timeouts whose visit lies within about 128 enabled cycles (more where invalidates
   queue). Outside that window the count is checked exactly, from a sweep placed by the reset.
+- `top_fill` runs in the full build only. For the layout build (1,028 contexts) an outside Monte
+  Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
-- A CI run takes about 29 minutes on 8 cores, inside the half-hour aim but over ten minutes,
-  mostly in the top-level build, the mutants and the coverage builds.
+- CI_TIME_NOTE
