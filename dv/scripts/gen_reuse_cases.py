@@ -15,6 +15,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gen_traffic  # noqa: E402
 from gen_traffic import (  # noqa: E402
     CARRIER_COMPRESS, CARRIER_EDGE, CARRIER_REFRESH, CARRIER_REPAIR, MIN_FRAME, PROFILE_VOICE, Case, RtpFlow, key_image)
+from way_hash_vectors import way_hash  # noqa: E402
 
 COMMAND = "python3 dv/scripts/gen_reuse_cases.py"
 gen_traffic.COMMAND = COMMAND
@@ -24,9 +25,6 @@ BUCKETS = 4096
 # profile of CARRIER_REFRESH in the context programme
 PROFILE_REFRESH = 4
 
-
-# way polynomials, normal form, of the four way hashes
-WAY_POLYNOMIALS = (0x04C11DB7, 0x1EDC6F41, 0x741B8CD7, 0x814141AB)
 WAYS = 4
 STASH_FLAG = 1 << 14
 
@@ -35,37 +33,10 @@ PROFILE_EDGE = 3
 PROFILE_REPAIR = 5
 
 
-def reflect(value, width):
-    return int(f"{value:0{width}b}"[::-1], 2)
-
-
-def crc_table(polynomial):
-    reflected = reflect(polynomial, 32)
-    table = []
-    for byte in range(256):
-        crc = byte
-        for _ in range(8):
-            crc = (crc >> 1) ^ (reflected if crc & 1 else 0)
-        table.append(crc)
-    return table
-
-
-WAY_TABLES = [crc_table(polynomial) for polynomial in WAY_POLYNOMIALS]
-
-
-def crc32_reflected(data, way):
-    """Reflected CRC-32 with the way's polynomial, initial value and final XOR all ones."""
-    table = WAY_TABLES[way]
-    crc = 0xFFFFFFFF
-    for byte in data:
-        crc = (crc >> 8) ^ table[(crc ^ byte) & 0xFF]
-    return crc ^ 0xFFFFFFFF
-
-
 def way_buckets(flow, profile):
     """Bucket of each way: the way's CRC-32 over the hash image alone."""
     image = key_image(flow, profile)
-    return [crc32_reflected(image, way) % BUCKETS for way in range(WAYS)]
+    return [way_hash(way, image) % BUCKETS for way in range(WAYS)]
 
 
 def bucket_seeded(flow, profile):
@@ -266,7 +237,7 @@ def main():
     parser.add_argument("--out", default="dv/tests/cases", help="output folder")
     options = parser.parse_args()
     os.makedirs(options.out, exist_ok=True)
-    assert crc32_reflected(b"123456789", 0) == zlib.crc32(b"123456789")
+    assert way_hash(0, b"123456789") == zlib.crc32(b"123456789")
     for case in reuse_cases() + [cid_reuse_case(), back_to_back_case(), stash_case(),
                                  two_timeouts_case(), race_case(), bounds_case()]:
         path = case.write(options.out)
