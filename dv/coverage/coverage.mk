@@ -93,7 +93,8 @@ COVERAGE_UNIT_RUNS := \
   $(foreach seed,$(RESET_SYNC_SEEDS),reset_sync.$(seed)) \
   $(foreach config,$(TIMEBASE_CONFIGS),$(foreach seed,$(TIMEBASE_SEEDS),timebase-$(config).$(seed))) \
   $(foreach config,$(FORMAL_SVA_CONFIGS),$(foreach seed,$(FORMAL_SVA_SEEDS),formal_sva-$(config).$(seed)))
-COVERAGE_TOP_RUNS := $(addprefix top.,$(subst :,.,$(filter-out $(TOP_TB_KNOWN),$(TOP_TB_RUNS))))
+COVERAGE_TOP_RUNS := $(addprefix top.,$(subst :,.,$(filter-out $(TOP_TB_KNOWN),$(TOP_TB_RUNS) \
+  $(TOP_REUSE_RUNS) $(TOP_TIMEOUT_RUNS))))
 
 $(foreach seed,$(CRC_SEEDS),$(eval COVERAGE_ARGS_crc.$(seed) := +cases=$(CRC_CASES)))
 $(foreach run,$(LOOKUP_RUNS),$(eval COVERAGE_ARGS_lookup-$(subst -,.,$(run)) := $(LOOKUP_ARGS_$(run))))
@@ -129,9 +130,11 @@ $(foreach run,$(COVERAGE_TOP_RUNS),$(eval $(call COVERAGE_TOP_RUN_RULE,$(run))))
 
 # test-regs checks the register header and test-model the transaction model, and neither holds
 # design logic
-COVERAGE_TESTS := test-top test-regs test-model test-formal-sva \
+COVERAGE_TESTS := test-top test-top-reuse test-top-timeouts test-regs test-model test-formal-sva \
   $(sort $(foreach run,$(COVERAGE_UNIT_RUNS),test-$(firstword $(subst -, ,$(basename $(run))))))
-COVERAGE_UNMEASURED = $(filter-out $(COVERAGE_TESTS),$(TESTS))
+# a test target listed as a known failure leaves no data, because a failing run counts for nothing
+COVERAGE_KNOWN := $(filter $(TESTS),$(shell cat dv/known_failures.txt))
+COVERAGE_UNMEASURED = $(filter-out $(COVERAGE_TESTS) $(COVERAGE_KNOWN),$(TESTS))
 
 # every run goes ahead after a failure, and the figures are printed either way
 .PHONY: coverage

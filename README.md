@@ -82,8 +82,11 @@ macros, then times the netlist before placement at the slow corner and writes
 `build/synth/report.txt` (cells, macros by type, worst setup path). `make synth-unit` does the same
 for one unit from its own file list. Before placement only data pins are timed, and paths through
 the unbuffered reset net are left out. Ports carry 30% of the period as input and output delay, so a
-unit's worst path often starts at a port. `make pnr` runs at 1,024 contexts and a 4-entry stash (the `PMAP_LAYOUT` define) from the same
-`syn/config.mk` and `syn/constraint.sdc` as `make synth`, which takes the full 16,384-context build.
+unit's worst path often starts at a port. `SYNTH_HIERARCHICAL=1` on either target keeps the module
+hierarchy through mapping, which took the context engine under an hour where its flat mapping ran
+for over three. `make pnr` runs at 1,024 contexts and a 4-entry stash (the `PMAP_LAYOUT` define)
+from the same `syn/config.mk` and `syn/constraint.sdc` as `make synth`, which takes the full
+16,384-context build.
 
 The register header for software is `sw/pmap_regs.h`; `test-regs` checks it against the RTL package.
 
@@ -109,9 +112,9 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
 | Proofs | | 17 SymbiYosys tasks, unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base | `formal` |
-| Coverage | 90% of lines and branches | COVERAGE_FIGURE | `coverage` |
-| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | MUTANT_FIGURE | `mutants` |
-| Elaboration | no latch, loop, undriven or multiply driven net | ELAB_FIGURE | `elab` |
+| Coverage | 90% of lines and branches | 99.2% of lines (892 of 899) and 99.8% of branches (1,096 of 1,098), every unit at or above 90%, 22 of 22 cover points hit, 48 points excluded with reasons | `coverage` |
+| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 51 drawn (29 in control logic), 48 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
+| Elaboration | no latch, loop, undriven or multiply driven net | clean, 77,736 generic cells before mapping | `elab` |
 | Synthesis of the top before the context path was connected | 1.739 ns | 522,112 cells, 32 register-file macros, worst setup path 1.477 ns (an ingress port to `window_length_q`) | `synth` |
 
 Per-unit synthesis before placement (`make synth-unit UNIT=<module>`, full build, slow corner) and
@@ -124,7 +127,7 @@ the period as input and output delay.
 | `pmap_parser` | 203,795 | 1.275 | `ingress_parser_ctrl_s0` to the extract action | |
 | `pmap_classifier` | 23,756 | 1.067 | `parser_class_phv_s12` to the TCAM pick | |
 | `pmap_decompress_unpack` | 15,159 | 1.575 | `parser_class_phv_s12` to the S13 front fields | not run |
-| `pmap_lookup` | 216,590 (896 macros) | 28.8 | key-table write address to every macro address pin, one unbuffered net (known issue) | LOOKUP_PLACED |
+| `pmap_lookup` | 216,590 (896 macros) | 28.8 | key-table write address to every macro address pin, one unbuffered net (known issue) | not finished |
 | `pmap_compress`, before the extension check | 75,074 | 1.520 | port to port (1.342 register to register, `slot_next_s16` to `product_s17`) | not run |
 | `pmap_decompress_rebuild` | 42,094 | 1.179 | loop result register to `addend_low_s27` | |
 | `pmap_deparser` | 66,000 | 1.369 | `pipe_en` to the header buffer read enable of 16 macros (0.793 register to register) | |
@@ -132,7 +135,7 @@ the period as input and output delay.
 | `pmap_egress` | 29,810 | 1.096 | port to port | |
 | `pmap_timebase` | 13,786 | 1.613 | sweep pointer copy to the sweep-copy read address (1.412 register to register) | 1.364 |
 | `pmap_ctrl`, before `CTX_RESULT` | 231,542 | 1.314 | `pipe_en` to a global counter | |
-| `pmap_ctx_engine` | ENGINE_FIGURE |
+| `pmap_ctx_engine` (hierarchical synthesis) | 646,397 (512 macros) | 21.2 | a slot register through an unbuffered net of 513 loads back to itself, 7 cells (known issue) | not run |
 
 ## Known issues
 
@@ -162,11 +165,15 @@ the period as input and output delay.
   test have not been run.
 - `make synth-unit UNIT=pmap_lookup` gives 28.8 ns because the key-table write address reaches the
   address pins of all 896 key-table macros through one unbuffered net behind the clear select. A
-  write address per way, registered a cycle earlier, is the fix. LOOKUP_PLACED_NOTE
+  write address per way, registered a cycle earlier, is the fix. A `make place-unit` run of the
+  lookup had not finished placement when this was written.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is now picked by one-hot ends. The
-  flow's flat synthesis of the engine did not finish its mapping in over three hours.
-  ENGINE_NOTE The only other loop figures come from runs outside the make targets (decompressor
+  flow's flat synthesis of the engine did not finish its mapping in over three hours, and
+  `make synth-unit UNIT=pmap_ctx_engine SYNTH_HIERARCHICAL=1` gives 21.2 ns before placement, set by
+  one slot register that reaches 513 loads (the stash state among them) through one unbuffered net
+  and seven cells. Kept copies of that register per consumer group are the fix, and have not been
+  made. The only other loop figures come from runs outside the make targets (decompressor
   recurrences 0.91 and 0.42 ns, and a compressor-loop path of 1.607 ns with 1.789 ns into the
   forwarded final state from a start point not yet identified).
 - `pmap_ingress` (1.484 ns) and `pmap_compress` (1.520 ns) are within 15% of the period before
@@ -191,4 +198,6 @@ the period as input and output delay.
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
-- CI_TIME_NOTE
+- A CI run now takes longer than the half-hour aim. On the shared 8-core machine, loaded by other
+  jobs, lint and test took 27 minutes, mutants 23 and coverage 23, mostly in the two top-level
+  testbench builds and the 51 mutant builds.
