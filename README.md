@@ -160,13 +160,13 @@ the period as input and output delay.
   state.
 - The integrated top has not been synthesized to a timing report. Two flat `make synth` runs were
   killed for lack of memory on the shared machine while mapping, and a hierarchical run
-  (`SYNTH_HIERARCHICAL=1`) was still in technology mapping when this was written. The figure in the
+  (`SYNTH_HIERARCHICAL=1`) has not completed its technology mapping. The figure in the
   table is of the top before the context path was connected. `make pnr` and the netlist-level reset
   test have not been run.
 - `make synth-unit UNIT=pmap_lookup` gives 28.8 ns because the key-table write address reaches the
   address pins of all 896 key-table macros through one unbuffered net behind the clear select. A
   write address per way, registered a cycle earlier, is the fix. A `make place-unit` run of the
-  lookup had not finished placement when this was written.
+  lookup has not completed.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is now picked by one-hot ends. The
   flow's flat synthesis of the engine did not finish its mapping in over three hours, and
