@@ -127,7 +127,7 @@ the period as input and output delay.
 | `pmap_parser` | 203,795 | 1.275 | `ingress_parser_ctrl_s0` to the extract action | |
 | `pmap_classifier` | 23,756 | 1.067 | `parser_class_phv_s12` to the TCAM pick | |
 | `pmap_decompress_unpack` | 15,159 | 1.575 | `parser_class_phv_s12` to the S13 front fields | not run |
-| `pmap_lookup` | 216,590 (896 macros) | 28.8 | key-table write address to every macro address pin, one unbuffered net (known issue) | not finished |
+| `pmap_lookup` | 216,590 (896 macros) | 28.8 | key-table write address to every macro address pin, one unbuffered net (known issue) | 2.965 port to port, 2.311 register to register (S18 overlay and match to `table_decide_context_s19`) |
 | `pmap_compress`, before the extension check | 75,074 | 1.520 | port to port (1.342 register to register, `slot_next_s16` to `product_s17`) | not run |
 | `pmap_decompress_rebuild` | 42,094 | 1.179 | loop result register to `addend_low_s27` | |
 | `pmap_deparser` | 66,000 | 1.369 | `pipe_en` to the header buffer read enable of 16 macros (0.793 register to register) | |
@@ -165,8 +165,12 @@ the period as input and output delay.
   test have not been run.
 - `make synth-unit UNIT=pmap_lookup` gives 28.8 ns because the key-table write address reaches the
   address pins of all 896 key-table macros through one unbuffered net behind the clear select. A
-  write address per way, registered a cycle earlier, is the fix. A `make place-unit` run of the
-  lookup has not completed.
+  write address per way, registered a cycle earlier, is the fix. Placed with buffering at the layout
+  size (`make place-unit UNIT=pmap_lookup`), the fan-out is gone but S18 misses the period: from
+  `front_item_s18` through the newest-word overlay, the key match and the profile's context fields
+  to `table_decide_context_s19` takes 2.311 ns over 32 cells, and the port-to-port path from
+  `timebase_epoch` through the timed-out compare to the S19 result 2.965 ns. Part of the S18 work
+  must move to S17 or S19.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is now picked by one-hot ends. The
   flow's flat synthesis of the engine did not finish its mapping in over three hours, and
