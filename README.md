@@ -169,7 +169,7 @@ the period as input and output delay.
   size (`make place-unit UNIT=pmap_lookup`), the fan-out is gone but S18 misses the period: from
   `front_item_s18` through the newest-word overlay, the key match and the profile's context fields
   to `table_decide_context_s19` takes 2.311 ns over 32 cells, and the port-to-port path from
-  `timebase_epoch` through the timed-out compare to the S19 result 2.965 ns. Part of the S18 work
+  the `timebase_epoch` input to the `lookup_ctx_result_s19` output 2.965 ns. Part of the S18 work
   must move to S17 or S19.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is now picked by one-hot ends. The
