@@ -15,7 +15,7 @@ python3 dv/scripts/gen_context_cases.py
 import os
 
 from gen_traffic import (BUCKETS, CARRIER_COMPRESS, PROFILE_VOICE, STASH_DEPTH, STASH_FLAG, WAYS,
-                         Case, RtpFlow, buckets)
+                         Case, RtpFlow, buckets, fill_bucket)
 
 COMMAND = "python3 dv/scripts/gen_context_cases.py"
 FOLDER = "dv/tests/cases"
@@ -88,20 +88,9 @@ def main():
         expected.append(location)
         case.add(0, flow.carrier, 0, 0, flow.frame())
 
-    def flow_in(way, bucket):
-        while True:
-            flow = new_flow()
-            if buckets(flow, PROFILE_VOICE)[way] == bucket:
-                return flow
-
     def fill(way, bucket):
-        # a key reaches way w only when its locations in ways 0 to w-1 are taken
-        while (way, bucket) not in table.holder:
-            flow = flow_in(way, bucket)
-            own = buckets(flow, PROFILE_VOICE)
-            for lower in range(way):
-                fill(lower, own[lower])
-            send(flow)
+        fill_bucket(way, bucket, lambda w, b: (w, b) in table.holder, new_flow,
+                    lambda flow: buckets(flow, PROFILE_VOICE), send)
 
     targets = []
     used = set()

@@ -14,7 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_traffic  # noqa: E402
 from gen_traffic import (  # noqa: E402
-    CARRIER_COMPRESS, CARRIER_EDGE, CARRIER_REFRESH, CARRIER_REPAIR, MIN_FRAME, PROFILE_VOICE, Case, RtpFlow, key_image)
+    CARRIER_COMPRESS, CARRIER_EDGE, CARRIER_REFRESH, CARRIER_REPAIR, MIN_FRAME, PROFILE_VOICE, Case, RtpFlow, fill_bucket, key_image)
 from way_hash_vectors import way_hash  # noqa: E402
 
 COMMAND = "python3 dv/scripts/gen_reuse_cases.py"
@@ -148,19 +148,11 @@ def stash_case():
         expected.append(table.learn(flow, profile))
         case.add(0, flow.carrier, 0, 0, flow.frame())
 
-    def blocker_in(way, bucket):
-        while True:
-            flow = RtpFlow(rng, CARRIER_COMPRESS, 0, 24, 160)
-            if way_buckets(flow, PROFILE_VOICE)[way] == bucket:
-                return flow
-
     def fill(way, bucket):
-        while (way, bucket) not in table.taken:
-            flow = blocker_in(way, bucket)
-            own = way_buckets(flow, PROFILE_VOICE)
-            for lower in range(way):
-                fill(lower, own[lower])
-            send_one(flow, PROFILE_VOICE)
+        fill_bucket(way, bucket, lambda w, b: (w, b) in table.taken,
+                    lambda: RtpFlow(rng, CARRIER_COMPRESS, 0, 24, 160),
+                    lambda flow: way_buckets(flow, PROFILE_VOICE),
+                    lambda flow: send_one(flow, PROFILE_VOICE))
 
     for _ in range(4):
         flow = RtpFlow(rng, CARRIER_EDGE, 0, 24, 160)

@@ -712,6 +712,20 @@ def buckets(flow, profile):
     return [way_hash(way, image) % BUCKETS for way in range(WAYS)]
 
 
+def fill_bucket(way, bucket, taken, new_flow, locate, send):
+    """Learn new flows until location (way, bucket) is taken. A key reaches way w only when its
+    locations in ways 0 to w-1 are taken, so those are filled first."""
+    while not taken(way, bucket):
+        while True:
+            flow = new_flow()
+            own = locate(flow)
+            if own[way] == bucket:
+                break
+        for lower in range(way):
+            fill_bucket(lower, own[lower], taken, new_flow, locate, send)
+        send(flow)
+
+
 class KeyTable:
     """Learning as the interface specification states it: first free way, then the stash."""
 
@@ -753,13 +767,8 @@ def ctx_no_room():
                 return flow
 
     def fill(way, bucket):
-        # a key reaches way w only when its locations in ways 0 to w-1 are taken
-        while (way, bucket) not in table.taken:
-            flow = flow_in(way, bucket)
-            own = buckets(flow, PROFILE_VOICE)
-            for lower in range(way):
-                fill(lower, own[lower])
-            send(flow)
+        fill_bucket(way, bucket, lambda w, b: (w, b) in table.taken, new_flow,
+                    lambda flow: buckets(flow, PROFILE_VOICE), send)
 
     target = new_flow()
     aim = buckets(target, PROFILE_VOICE)
