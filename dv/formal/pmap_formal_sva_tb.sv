@@ -212,6 +212,159 @@ module pmap_formal_sva_tb;
 
   assign init_done = timebase_init_done;
 
+  // context engine on four table locations and one stash entry
+  localparam int unsigned ENGINE_CONTEXTS = 5;
+  localparam int unsigned PREP_DELAY = pmap_ctx_pkg::CTX_DATA_STAGE - pmap_ctx_pkg::CTX_FIRST_STAGE + 1;
+
+  pmap_pkg::profile_raw_t [1:0][PROFILES-1:0] ctx_profile_table;
+  pmap_pkg::format_raw_t [1:0][FORMATS-1:0] ctx_format_table;
+  pmap_decompress_pkg::decomp_fields_t ctx_fields_s15;
+  pkt_ctrl_t ctx_ctrl_s19;
+  phv_t ctx_phv_s19;
+  pmap_lookup_pkg::lookup_result_t ctx_lookup_s19;
+  pmap_compress_pkg::ctx_comp_prep_t ctx_prep_s23;
+  pmap_crc_pkg::crc_result_t ctx_base_s23;
+  pmap_crc_pkg::crc_columns_request_t ctx_columns_request_s23;
+  pmap_crc_pkg::crc_columns_result_t ctx_columns_s24;
+  pkt_ctrl_t ctx_compress_ctrl_s25;
+  phv_t ctx_compress_phv_s25;
+  pmap_compress_pkg::ctx_comp_result_t ctx_compress_result_s25;
+  pkt_ctrl_t ctx_decomp_ctrl_s25;
+  phv_t ctx_decomp_phv_s25;
+  pmap_decompress_pkg::decomp_result_t ctx_decomp_result_s25;
+  pmap_decompress_pkg::decomp_fields_t ctx_decomp_fields_s25;
+  pmap_ctx_pkg::ctx_key_t ctx_decomp_key_s25;
+  logic ctx_readout_valid;
+  pmap_ctx_pkg::ctx_key_t ctx_readout_key;
+  pmap_ctx_pkg::ctx_word_t ctx_readout_state;
+  logic ctx_readout_error;
+  logic [ENGINE_CONTEXTS-1:0] ctx_known;
+  logic [PREP_DELAY-1:0] ctx_learning_q;
+  pmap_compress_pkg::ctx_comp_prep_t ctx_prep_template[ENGINE_CONTEXTS];
+  int unsigned ctx_index_q[PREP_DELAY];
+  int unsigned ctx_compressed;
+  int unsigned ctx_rebuilds;
+  int unsigned ctx_readouts;
+
+  pmap_ctx_engine u_ctx_engine (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .pipe_en                       (pipe_en),
+      .ctrl_profile_table            (ctx_profile_table),
+      .ctrl_format_table             (ctx_format_table),
+      .decomp_ctx_fields_s15         (ctx_fields_s15),
+      .lookup_ctx_ctrl_s19           (ctx_ctrl_s19),
+      .lookup_ctx_phv_s19            (ctx_phv_s19),
+      .lookup_ctx_result_s19         (ctx_lookup_s19),
+      .compress_ctx_prep_s23         (ctx_prep_s23),
+      .crc_decompress_base_result_s23(ctx_base_s23),
+      .ctx_crc_columns_request_s23   (ctx_columns_request_s23),
+      .crc_ctx_columns_result_s24    (ctx_columns_s24),
+      .ctx_compress_ctrl_s25         (ctx_compress_ctrl_s25),
+      .ctx_compress_phv_s25          (ctx_compress_phv_s25),
+      .ctx_compress_result_s25       (ctx_compress_result_s25),
+      .ctx_decomp_ctrl_s25           (ctx_decomp_ctrl_s25),
+      .ctx_decomp_phv_s25            (ctx_decomp_phv_s25),
+      .ctx_decomp_result_s25         (ctx_decomp_result_s25),
+      .ctx_decomp_fields_s25         (ctx_decomp_fields_s25),
+      .ctx_decomp_key_s25            (ctx_decomp_key_s25),
+      .ctx_ctrl_readout_valid        (ctx_readout_valid),
+      .ctx_ctrl_readout_key          (ctx_readout_key),
+      .ctx_ctrl_readout_state        (ctx_readout_state),
+      .ctx_ctrl_readout_error        (ctx_readout_error)
+  );
+
+  function automatic ctx_id_t engine_ctx_id(input int unsigned index);
+    ctx_id_t ctx_id;
+    ctx_id = '0;
+    if (index == ENGINE_CONTEXTS - 1) begin
+      ctx_id[pmap_ctx_pkg::CTX_STASH_FLAG_BIT] = 1'b1;
+    end else begin
+      ctx_id[LOCATION_W-1:0] = LOCATION_W'(index);
+    end
+    return ctx_id;
+  endfunction
+
+  // A compression packet that did not learn its entry goes only to a context learned or
+  // inserted since reset and not used for decompression since, as the lookup guarantees, and
+  // a learning packet always has a preparation.
+  int unsigned ctx_index;
+  logic        ctx_packet;
+
+  assign ctx_index = ctx_lookup_s19.ctx_id[pmap_ctx_pkg::CTX_STASH_FLAG_BIT] ? ENGINE_CONTEXTS - 1 :
+      32'(ctx_lookup_s19.ctx_id[LOCATION_W-1:0]);
+  assign ctx_packet = ctx_ctrl_s19.valid && (ctx_ctrl_s19.maint_op == MAINT_NONE) &&
+      !ctx_ctrl_s19.drop && ctx_lookup_s19.ctx_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_known      <= '0;
+      ctx_learning_q <= '0;
+    end else if (pipe_en) begin
+      if ((ctx_packet && (ctx_ctrl_s19.mode == MODE_COMPRESS) && ctx_lookup_s19.learned) ||
+          (ctx_ctrl_s19.valid && (ctx_ctrl_s19.maint_op == MAINT_INSERT) &&
+           ctx_lookup_s19.ctx_valid)) begin
+        ctx_known[ctx_index] <= 1'b1;
+      end else if (ctx_packet && (ctx_ctrl_s19.mode == MODE_DECOMPRESS)) begin
+        ctx_known[ctx_index] <= 1'b0;
+      end
+      ctx_index_q[0] <= ctx_index;
+      for (int unsigned stage = 1; stage < PREP_DELAY; stage++) begin
+        ctx_index_q[stage] <= ctx_index_q[stage-1];
+      end
+      ctx_learning_q <= {
+        ctx_learning_q[PREP_DELAY-2:0],
+        ctx_packet && (ctx_ctrl_s19.mode == MODE_COMPRESS) && ctx_lookup_s19.learned
+      };
+    end
+  end
+
+  task automatic drive_context();
+    int unsigned index;
+
+    index = random_below(ENGINE_CONTEXTS);
+    ctx_ctrl_s19 = pkt_ctrl_t'({8{next_random()}});
+    ctx_ctrl_s19.valid = rst_n && chance(busy_percent);
+    ctx_ctrl_s19.drop = chance(5);
+    ctx_ctrl_s19.maint_op = chance(80) ? MAINT_NONE : maint_op_e'(1 + random_below(4));
+    ctx_ctrl_s19.mode = chance(50) ? MODE_COMPRESS : chance(90) ? MODE_DECOMPRESS : MODE_PASS;
+    ctx_phv_s19 = phv_t'({16{next_random()}});
+    ctx_lookup_s19 = pmap_lookup_pkg::lookup_result_t'({16{next_random()}});
+    ctx_lookup_s19.ctx_id = engine_ctx_id(index);
+    ctx_lookup_s19.ctx_valid = chance(95);
+    ctx_lookup_s19.readout_error = chance(10);
+    ctx_lookup_s19.key[22:21] = 2'(random_below(3));
+    ctx_lookup_s19.learned = !ctx_known[index] || chance(10);
+
+    ctx_fields_s15 = pmap_decompress_pkg::decomp_fields_t'({16{next_random()}});
+    ctx_fields_s15.packet_type = chance(25) ? pmap_decompress_pkg::PACKET_IR :
+        chance(20) ? pmap_decompress_pkg::PACKET_IR_DYN :
+        chance(95) ? pmap_decompress_pkg::PACKET_COMPRESSED : pmap_decompress_pkg::PACKET_UNUSED;
+    ctx_fields_s15.k_sn = 5'(1 + random_below(16));
+    ctx_fields_s15.k_ts = chance(30) ? 6'd0 : chance(80) ? 6'(1 + random_below(16)) : 6'd32;
+    ctx_fields_s15.carries_ts = ctx_fields_s15.k_ts != '0;
+    ctx_fields_s15.checksum_end_error = chance(5);
+    ctx_fields_s15.dynamic.kind = pmap_decompress_pkg::decomp_kind_e'(random_below(3));
+    ctx_fields_s15.crc_index = chance(60) ? pmap_decompress_pkg::CRC_INDEX_3 :
+        pmap_decompress_pkg::decomp_crc_index_e'(random_below(4));
+
+    // A flow keeps its fields, with rare dynamic changes, so its context can reach the full
+    // state and send compressed packets.
+    if (chance(3)) begin
+      ctx_prep_template[ctx_index_q[PREP_DELAY-1]].dynamic.tos = 8'(next_random());
+    end
+    ctx_prep_s23 = ctx_prep_template[ctx_index_q[PREP_DELAY-1]];
+    ctx_prep_s23.valid = ctx_learning_q[PREP_DELAY-1] || chance(95);
+    ctx_prep_s23.growth_ir = chance(5);
+    ctx_prep_s23.growth_ir_dyn = chance(5);
+    ctx_prep_s23.growth_format = chance(5) ? pmap_compress_pkg::format_set_t'(next_random()) : '0;
+    ctx_base_s23 = pmap_crc_pkg::crc_result_t'({next_random(), next_random()});
+    for (int unsigned word = 0; word <= $bits(ctx_columns_s24) / 64; word++) begin
+      ctx_columns_s24 = {ctx_columns_s24[$bits(ctx_columns_s24)-65:0], next_random()};
+    end
+
+  endtask
+
   // ingress sources: frames of 1 to MAX_FRAME_BEATS beats, held until taken
   int unsigned             frame_beats_left[PORTS];
   logic        [PORTS-1:0] ingress_taken_q;
@@ -265,6 +418,11 @@ module pmap_formal_sva_tb;
     timebase_passes <= timebase_passes + 32'(pipe_en && timebase_init_done &&
                                              (sweep_ptr == LOCATION_W'(TABLE_LOCATIONS - 1)));
     invalidates_taken <= invalidates_taken + 32'(timebase_maint_valid && timebase_maint_ready);
+    ctx_compressed <= ctx_compressed + 32'(pipe_en && ctx_compress_result_s25.valid &&
+        (ctx_compress_result_s25.packet_type == pmap_compress_pkg::COMP_TYPE_COMPRESSED));
+    ctx_rebuilds <= ctx_rebuilds + 32'(pipe_en && ctx_decomp_result_s25.rebuild &&
+                                       (ctx_decomp_ctrl_s25.crc_outcome != CRC_PASS));
+    ctx_readouts <= ctx_readouts + 32'(ctx_readout_valid && !ctx_readout_error);
   end
 
   // drive everything away from the rising edge
@@ -330,6 +488,8 @@ module pmap_formal_sva_tb;
     if (chance(1)) begin
       bank = !bank;
     end
+
+    drive_context();
   endtask
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -359,6 +519,9 @@ module pmap_formal_sva_tb;
     ingress_maint_entries = 0;
     timebase_passes = 0;
     invalidates_taken = 0;
+    ctx_compressed = 0;
+    ctx_rebuilds = 0;
+    ctx_readouts = 0;
     resets = 0;
     for (int unsigned port = 0; port < PORTS; port++) begin
       frame_beats_left[port] = 0;
@@ -372,6 +535,35 @@ module pmap_formal_sva_tb;
         carrier_table[table_bank][carrier] = carrier_entry_t'(next_random());
         carrier_table[table_bank][carrier].reserved = '0;
       end
+    end
+    // tables hold still between commits, and every format suits an IP-only flow
+    for (int unsigned table_bank = 0; table_bank < 2; table_bank++) begin
+      for (int unsigned profile = 0; profile < PROFILES; profile++) begin
+        ctx_profile_table[table_bank][profile] = pmap_pkg::profile_raw_t'({4{next_random()}});
+        ctx_profile_table[table_bank][profile][12:8] = 5'(1 + random_below(4));
+        ctx_profile_table[table_bank][profile][63:32] = '0;
+        ctx_profile_table[table_bank][profile][159:144] = '1;
+        ctx_profile_table[table_bank][profile][164:160] = '0;
+      end
+      for (int unsigned format = 0; format < FORMATS; format++) begin
+        ctx_format_table[table_bank][format] = pmap_pkg::format_raw_t'({2{next_random()}});
+        ctx_format_table[table_bank][format][1:0] = 2'd0;
+        ctx_format_table[table_bank][format][5] = 1'b0;
+        ctx_format_table[table_bank][format][12:8] = 5'(4 + random_below(13));
+        ctx_format_table[table_bank][format][21:16] = 6'd0;
+      end
+    end
+    for (int unsigned index = 0; index < ENGINE_CONTEXTS; index++) begin
+      ctx_prep_template[index] = pmap_compress_pkg::ctx_comp_prep_t'({8{next_random()}});
+      ctx_prep_template[index].kind = pmap_compress_pkg::COMP_KIND_IP;
+      ctx_prep_template[index].ipv6 = 1'b1;
+      ctx_prep_template[index].marker = 1'b0;
+      ctx_prep_template[index].lengths_inferable = 1'b1;
+      ctx_prep_template[index].format_eligible = '1;
+      ctx_prep_template[index].format_offsets = '1;
+    end
+    for (int unsigned stage = 0; stage < PREP_DELAY; stage++) begin
+      ctx_index_q[stage] = 0;
     end
     enable_percent = 90;
     busy_percent = 60;
@@ -404,17 +596,20 @@ module pmap_formal_sva_tb;
 
     if ((delay_releases == 0) || (egress_handshakes == 0) || (egress_frozen == 0) ||
         (ingress_admissions == 0) || (ingress_maint_entries == 0) || (timebase_passes == 0) ||
-        (invalidates_taken == 0) || (resets == 0)) begin
+        (invalidates_taken == 0) || (ctx_compressed == 0) || (ctx_rebuilds == 0) ||
+        (ctx_readouts == 0) || (resets == 0)) begin
       $display(
-          "FAIL formal-sva stash=%0d seed=%0d stimulus did not reach every property: releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d resets=%0d",
+          "FAIL formal-sva stash=%0d seed=%0d stimulus did not reach every property: releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d resets=%0d",
           STASH_DEPTH, seed_value, delay_releases, egress_handshakes, egress_frozen,
-          ingress_admissions, ingress_maint_entries, timebase_passes, invalidates_taken, resets);
+          ingress_admissions, ingress_maint_entries, timebase_passes, invalidates_taken,
+          ctx_compressed, ctx_rebuilds, ctx_readouts, resets);
       $fatal(1, "formal-sva stimulus incomplete");
     end
     $display(
-        "PASS formal-sva stash=%0d seed=%0d cycles=%0d releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d resets=%0d",
+        "PASS formal-sva stash=%0d seed=%0d cycles=%0d releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d resets=%0d",
         STASH_DEPTH, seed_value, CYCLES, delay_releases, egress_handshakes, egress_frozen,
-        ingress_admissions, ingress_maint_entries, timebase_passes, invalidates_taken, resets);
+        ingress_admissions, ingress_maint_entries, timebase_passes, invalidates_taken,
+        ctx_compressed, ctx_rebuilds, ctx_readouts, resets);
     $finish;
   end
 

@@ -18,6 +18,12 @@ FORMAL_SVA_DEFINE_proof := +define+PMAP_PROOF
 FORMAL_SVA_DEFINE_layout := +define+PMAP_LAYOUT
 FORMAL_SVA_SOURCES := \
   rtl/pmap_pkg.sv \
+  rtl/pmap_crc_pkg.sv \
+  rtl/pmap_format_pkg.sv \
+  rtl/pmap_lookup_pkg.sv \
+  rtl/pmap_decompress_pkg.sv \
+  rtl/pmap_compress_pkg.sv \
+  rtl/pmap_ctx_pkg.sv \
   rtl/pmap_ram_1r1w.sv \
   rtl/pmap_ram_1r1w_checker.sv \
   rtl/pmap_pipe_delay.sv \
@@ -31,6 +37,17 @@ FORMAL_SVA_SOURCES := \
   rtl/pmap_timebase.sv \
   rtl/pmap_timebase_checker.sv \
   rtl/pmap_timebase_formal_checker.sv \
+  rtl/pmap_decompress_prepare.sv \
+  rtl/pmap_decompress_decode.sv \
+  rtl/pmap_ctx_engine_track.sv \
+  rtl/pmap_ctx_engine_fit.sv \
+  rtl/pmap_ctx_engine_comp_row.sv \
+  rtl/pmap_ctx_engine_comp_pick.sv \
+  rtl/pmap_ctx_engine_comp_prep.sv \
+  rtl/pmap_ctx_engine_comp.sv \
+  rtl/pmap_ctx_engine_decomp.sv \
+  rtl/pmap_ctx_engine.sv \
+  rtl/pmap_ctx_engine_formal_checker.sv \
   $(FORMAL_DIR)/pmap_formal_sva_tb.sv
 
 $(FORMAL_SVA_BUILD)/%/Vpmap_formal_sva_tb: $(FORMAL_SVA_SOURCES) $(FORMAL_DIR)/test.mk
