@@ -451,6 +451,17 @@ loop used it, that a learned compression packet starts afresh, that nothing is c
 state other than full, that references move only on a pass, that the gaps forwarded with a
 compressor state are those its windows give, and that the forwarding select is one-hot.
 
+``pmap_ctx_engine_formal_checker`` holds the two proof properties over the engine's ports only. A
+ghost bit per context records whether the compressor has written the context since it was learned
+or inserted, and a compression packet on a context without it must leave as an IR. A sequential
+decompressor reference, with the CRC of each candidate formed from the base term and the column
+values the engine was given, predicts every verdict, drop, rebuilt field set and readout of a
+context it has seen written. The proofs ``ctx_engine_none`` and ``ctx_engine_forward`` instantiate
+the engine with this checker, the first with the decompressor loop and the second with the
+compressor loop replaced by free outputs, so each proof carries only the loop it is about and the
+forwarding both share. The checker reads a packet's unpacked fields from
+``ctx_decomp_fields_s25``, because they reach it through registers without a reset.
+
 ``test-ctx_engine`` (``dv/unit/ctx_engine``) drives 60,000 operations per seed on six context IDs,
 two in the stash, with random stalls, and compares every result, control field and state write with
 sequential models written from the specification, with the CRC computed bit by bit over the

@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and worked concrete
 cases through it. Rows 1 to 10 are the faults of that review and rows 11 to 15 those of a second
 review of the fixed plan. Each row gives the failing case, its severity, the fix now in the
-specification and the test or run that covers it. A cover marked "planned" names a test of the
-context path that is not yet written, so no row claims a check that does not run.
+specification and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +24,7 @@ context path that is not yet written, so no row claims a check that does not run
        and the forwarding window.
      - ``test-lookup`` and ``test-ctx_engine`` (learned packets into used IDs start afresh),
        ``top_learn_reuse`` (a location freed by a delete), ``top_reset_ctx`` (every flow after a
-       reset), planned: proof that nothing is compressed from the none state
+       reset), ``formal ctx_engine_none`` (bounded proof, depth 13)
    * - 2
      - The far end reuses CID c for flow B, sends an IR and a compressed packet two cycles later.
        The
@@ -82,7 +81,9 @@ context path that is not yet written, so no row claims a check that does not run
      - ``test-ctx_engine`` (each of the five predecessor outcomes, repairs on the last candidates
        followed at once by another packet), ``top_ctx_repair_last`` (a repair on the stride
        correction with the next packet of the context right behind it),
-       ``top_decomp_back_to_back``, planned: forwarding proof. Timing of the loop in the README
+       ``top_decomp_back_to_back``, ``formal ctx_engine_forward`` (bounded proof of the
+       decompressor loop to depth 13, which does not finish and is a known issue) and the same
+       property under random stimulus in ``test-formal-sva``. Timing of the loop in the README
    * - 8
      - The sweep covers 16,384 locations but there are 16,416 contexts, so stash entries never time
        out and a full stash stays full.

@@ -312,7 +312,23 @@ Built tests
        specification's image.
    * - ``make formal``, ``test-formal-sva``
      - Constant latency of the pipeline delay, egress ordering and skid bounds, slot frame and
-       credits, and the sweep, as unbounded proofs and as bound assertions.
+       credits, and the sweep, as unbounded proofs and as bound assertions. Two bounded proofs of
+       the context engine in the proof build (four table locations and one stash entry) follow.
+       ``ctx_engine_none`` (depth 13) shows that a compression packet leaves as an IR whenever
+       its context was learned by it or has not been written by the compressor since it was
+       learned or inserted. ``ctx_engine_forward`` (depth 13) states that every decompression
+       verdict, drop, rebuilt field set and readout equals that of a sequential reference that
+       applies the operations one at a time, for any stream of packets, inserts and readouts on
+       the five contexts with stalls, and for any base term and column values from the CRC unit.
+       It does not finish within its 300 s limit and is listed as a known failure. Both
+       properties live in ``pmap_ctx_engine_formal_checker``, which the proofs instantiate and
+       ``test-formal-sva`` binds under random stimulus. As the lookup guarantees, a compression
+       packet that did not learn its entry goes only to a context learned or inserted since reset
+       and not used for decompression since, and a learning packet has a preparation. The profile
+       table holds still in the forwarding proof, and the unpacked widths are those a format
+       entry can give. A depth of 13 reaches four same-context operations behind the first one
+       at S25, so every forwarding distance is exercised. Unbounded, abc pdr did not finish the
+       none-state proof within ten minutes.
    * - ``make model``
      - Murphi models of the lookup and context pipeline and of the timeout rule.
 
@@ -328,5 +344,5 @@ These cases are stated as stimulus and expected outcome and are not built yet.
    * - Test
      - Stimulus and expected outcome
    * - Proofs at four contexts
-     - Forwarding equals a sequential model, no compression from the none state, and the LSB
-       round trip inside the interval, each also bound as concurrent assertions.
+     - The compressor's forwarding equals a sequential model, and the LSB round trip inside the
+       interval, each also bound as concurrent assertions.

@@ -3,12 +3,14 @@ bmc
 cover
 
 [options]
+# clocked assertions are checked one step late, so depth 13 judges S25 up to step 11, four
+# same-context operations behind the first one after reset
 bmc: mode bmc
 bmc: depth 13
 cover: mode cover
 cover: depth 13
 vcd off
-timeout 600
+timeout 300
 
 [engines]
 bmc: smtbmc yices

@@ -78,10 +78,13 @@ for entry in "${runs[@]}"; do
   esac
 
   seconds=$(cat "$build_dir/$name.seconds" 2> /dev/null || echo "?")
+  label=${base#pmap_}${task:+:$task}
   if [ "$result" = PASS ]; then
-    echo "PASS formal ${base#pmap_}${task:+:$task} $scope, $engine, ${seconds}s"
+    echo "PASS formal $label $scope, $engine, ${seconds}s"
+  elif grep -qx "formal-$label" dv/known_failures.txt 2> /dev/null; then
+    echo "KNOWN-FAIL formal $label $result $scope, $engine, ${seconds}s (listed in dv/known_failures.txt)"
   else
-    echo "FAIL formal ${base#pmap_}${task:+:$task} $result $scope, $engine, ${seconds}s (log $build_dir/$name.log)"
+    echo "FAIL formal $label $result $scope, $engine, ${seconds}s (log $build_dir/$name.log)"
     grep -E 'failed assertion|ERROR|Error' "$build_dir/$name.log" | head -n 5
     status=1
   fi

@@ -111,7 +111,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Same, decompression traffic | 100 Gb/s | lowest 1.44 times the Ethernet packet rate (102 bytes: 196.3 against 136.0 Mpps) and 1.17 times the bare byte rate, judged on the compressed ingress frames, every frame rebuilt | `throughput` |
 | Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
-| Proofs | | 17 SymbiYosys tasks, unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base | `formal` |
+| Proofs | | 21 SymbiYosys tasks in 6 min 10 s at two at a time: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (65 s) and the decompressor loop against a sequential reference times out at 300 s (known issue) | `formal` |
 | Coverage | 90% of lines and branches | 99.2% of lines (892 of 899) and 99.8% of branches (1,096 of 1,098), every unit at or above 90%, 22 of 22 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 51 drawn (29 in control logic), 48 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 77,736 generic cells before mapping | `elab` |
@@ -138,6 +138,15 @@ the period as input and output delay.
 | `pmap_ctx_engine` (hierarchical synthesis) | 646,397 (512 macros) | 21.2 | a slot register through an unbuffered net of 513 loads back to itself, 7 cells (known issue) | not run |
 
 ## Known issues
+
+- The forwarding proof of the context engine's decompressor loop (`formal ctx_engine_forward`,
+  depth 13) does not finish within its 300 s limit. With smtbmc (yices or bitwuzla) and abc bmc3
+  alike, the step that checks the second operation at S25 runs for minutes, also with the LSB
+  widths fixed and the CRC columns zeroed, so the cause is not yet known. The same property
+  passes as bound assertions in `test-formal-sva` (six runs of 911 to 1,299 readouts and 54 to 91
+  repairs each). A forwarding compare planted on a copy so that the stash entry aliases table
+  location 0 fails that simulation, and it also failed a depth-14 run of an earlier version of the
+  proof harness.
 
 - The compressor's width rule judges `TS_scaled` on its low 16 bits, so a timestamp that moves by
   2^16 scaled units or more (about 8 s of silence for an unscaled 8 kHz timestamp) can be sent as 16
