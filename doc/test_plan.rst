@@ -316,7 +316,8 @@ Built tests
        the context engine in the proof build (four table locations and one stash entry) follow.
        ``ctx_engine_none`` (depth 13) shows that a compression packet leaves as an IR whenever
        its context was learned by it or has not been written by the compressor since it was
-       learned or inserted. ``ctx_engine_forward`` (depth 13) states that every decompression
+       learned or inserted. A copy of the compressor loop in which a learning packet also takes
+       the found row fails it at depth 13. ``ctx_engine_forward`` (depth 13) states that every decompression
        verdict, drop, rebuilt field set and readout equals that of a sequential reference that
        applies the operations one at a time, for any stream of packets, inserts and readouts on
        the five contexts with stalls, and for any base term and column values from the CRC unit.

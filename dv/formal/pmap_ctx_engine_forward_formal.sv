@@ -78,6 +78,12 @@ module pmap_ctx_engine_forward_formal
   // the property is the bound checker's, without the none-state ghost
   defparam u_dut.u_pmap_ctx_engine_formal_checker.CHECK_NONE = 1'b0;
 
+  function automatic logic widths_legal(input decomp_fields_t fields);
+    return (32'(fields.k_sn) >= 1) && (32'(fields.k_sn) <= 16) &&
+        ((32'(fields.k_ts) <= 16) || (32'(fields.k_ts) == 32)) &&
+        (fields.carries_ts == (fields.k_ts != '0));
+  endfunction
+
   // environment
   ctx_id_t ctx_id_s19;
 
@@ -96,10 +102,10 @@ module pmap_ctx_engine_forward_formal
       assume (ctx_id_s19[LOCATION_W-1:0] == '0);
     end
 
-    // widths a format entry can give
-    assume ((32'(decomp_ctx_fields_s15.k_sn) >= 1) && (32'(decomp_ctx_fields_s15.k_sn) <= 16));
-    assume ((32'(decomp_ctx_fields_s15.k_ts) <= 16) || (32'(decomp_ctx_fields_s15.k_ts) == 32));
-    assume (decomp_ctx_fields_s15.carries_ts == (decomp_ctx_fields_s15.k_ts != '0));
+    // Widths a format entry can give, also on the fields that fill the engine's stages before
+    // the first enabled cycles, which reach S25 with no input behind them.
+    assume (widths_legal(decomp_ctx_fields_s15));
+    assume (widths_legal(ctx_decomp_fields_s25));
   end
 
 endmodule

@@ -141,8 +141,9 @@ the period as input and output delay.
 
 - The forwarding proof of the context engine's decompressor loop (`formal ctx_engine_forward`,
   depth 13) does not finish within its 300 s limit. With smtbmc (yices or bitwuzla) and abc bmc3
-  alike, the step that checks the second operation at S25 runs for minutes, also with the LSB
-  widths fixed and the CRC columns zeroed, so the cause is not yet known. The same property
+  alike, the step that checks the second operation at S25 runs for minutes, also with whole-field
+  formats (`k_sn` 16, `k_ts` 32) and also with every CRC column but those of SN and DTS set to
+  zero, so the cause is not yet known. The same property
   passes as bound assertions in `test-formal-sva` (six runs of 911 to 1,299 readouts and 54 to 91
   repairs each). A forwarding compare planted on a copy so that the stash entry aliases table
   location 0 fails that simulation, and it also failed a depth-14 run of an earlier version of the
