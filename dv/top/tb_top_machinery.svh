@@ -93,9 +93,11 @@
   longint        axil_sample_enabled;
   longint        axil_started;
 
-  // tag of the last packet at S0; a tag skipped since is a maintenance operation
+  // tag of the last packet at S0; a tag skipped since is a maintenance operation, unless it
+  // belongs to an operation already run when its done bit was read
   bit            admit_tag_known;
   tag_t          admit_tag_last;
+  int            operations_unadmitted;
 
   // sweep position in enabled cycle sweep_base_cycle, counted from epoch 0 and pointer 0
   localparam int unsigned LOOKUP_STAGE = 19;
@@ -275,11 +277,13 @@
     if (sweep_known) model.sweep_to(sweep_at(enabled_cycle + longint'(LOOKUP_STAGE)));
 
     // without timeouts the only maintenance entry is the control operation
-    if (admit_tag_known && probe_admit_tag != tag_t'(admit_tag_last + 1) &&
+    if (admit_tag_known &&
+        probe_admit_tag != tag_t'(admit_tag_last + 1 + tag_t'(operations_unadmitted)) &&
         model.operation_pending != 0)
       model.run_pending_operation();
     admit_tag_known = 1'b1;
     admit_tag_last  = probe_admit_tag;
+    operations_unadmitted = 0;
     if (commit_window) begin
       pmap_expect other;
       model.trial_begin();
@@ -715,6 +719,7 @@
       sweep_known = 1'b0;
       release_edges = 0;
       admit_tag_known = 1'b0;
+      operations_unadmitted = 0;
     end else begin
       for (int p = 0; p < PORTS; p++)
         if (ingress_tready[p] && !probe_pipe_en)
@@ -836,7 +841,8 @@
   endtask
 
   // A context operation written through CTX_CMD runs in the model when the next packet at S0
-  // shows a skipped tag, or here once CTX_STATUS.done is read with no packet behind it.
+  // shows a skipped tag, or here once CTX_STATUS.done is read with no packet behind it. The tag
+  // of one run here is then skipped by the next packet and must not start another operation.
   task automatic wait_context_operation(int limit = 20000);
     logic [31:0] status;
     longint start;
@@ -848,6 +854,9 @@
         return;
       end
     end while (!status[CTX_STATUS_DONE_BIT] && !finished);
-    if (model.operation_pending != 0) model.run_pending_operation();
+    if (model.operation_pending != 0) begin
+      model.run_pending_operation();
+      operations_unadmitted++;
+    end
     model.operation_seen_done();
   endtask

@@ -151,10 +151,6 @@ the period as input and output delay.
   `CNT_LEARN` end one below the model. The block keeps an entry live that the model has retired
   across the epoch wrap, which is the case of design-review row 3. It is not yet diagnosed whether
   the RTL or the model departs from the specification.
-- `top_full_bucket` fails. The packet placed in the slot ahead of a control delete passes with
-  `REASON_PASS_NO_ROOM` in the block, as the test intends, but the model orders the delete first and
-  expects the packet to learn. The slot order the model assumes for a control operation that now
-  finishes at its lookup decision is the likely cause.
 - `top_readout_race` fails only its stimulus requirement: no readout had packets of its context from
   both ports in the cycles right before and after it. Every readout it made returned the model's
   state.
