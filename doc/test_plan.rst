@@ -224,10 +224,13 @@ Built tests
        operation.
    * - ``top_readout_race``
      - One voice flow alternates between the ports back to back while its context is read out
-       again and again. Every readout returns the state the model holds after the packets admitted
-       before it, whose order is read from the skipped tag, and the highest sequence number of its
-       current block comes from a packet admitted before it. At least one readout must have packets
-       of the context from both ports in the cycles right before and after it.
+       again and again. A quarter of its frames follow a gap of 3 to 5 cycles, so a port now and
+       then has no header ready in its own slot and lends it, because otherwise both neighbours of
+       a maintenance slot belong to one port. Every readout returns the state the model holds after
+       the packets admitted before it, whose order is read from the skipped tag, and the highest
+       sequence number of its current block comes from a packet admitted before it. At least one
+       readout must have packets of the context from both ports in the cycles right before and
+       after it.
    * - ``top_full_bucket``
      - Eight target keys whose four bucket locations are filled by learning, then the stash. The
        slot frame phase is found from the gaps of a lending stream. In each trial the holder of one

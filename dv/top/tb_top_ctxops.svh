@@ -506,6 +506,7 @@
   endtask
 
   localparam int unsigned RACE_READOUTS = 24;
+  localparam int unsigned RACE_GAP_PERCENT = 25;
 
   // Readouts of one context while its flow alternates between the ports back to back. Each
   // readout must return the state the model holds after the packets admitted before it, and the
@@ -528,6 +529,12 @@
 
     ctx_start("ctx_race", frames);
     for (int p = 0; p < PORTS; p++) set_port_traffic(p, 0, 0, 75 + rng.below(25), 4);
+
+    // Saturated ports leave both neighbours of a maintenance slot to the one port that owns them.
+    // Gaps of 3 to 5 cycles, longer than a waiting frame absorbs, make a port lend its own slot
+    // now and then.
+    foreach (frames[i])
+      frames[i].gap = i >= 2 && rng.chance(RACE_GAP_PERCENT) ? 3 + rng.below(3) : 0;
     for (int p = 0; p < PORTS; p++) first[p] = admitted[p].size();
     ctx_queue(frames, packets);
     tx_enable = '{1'b1, 1'b1};

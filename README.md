@@ -151,9 +151,6 @@ the period as input and output delay.
   `CNT_LEARN` end one below the model. The block keeps an entry live that the model has retired
   across the epoch wrap, which is the case of design-review row 3. It is not yet diagnosed whether
   the RTL or the model departs from the specification.
-- `top_readout_race` fails only its stimulus requirement: no readout had packets of its context from
-  both ports in the cycles right before and after it. Every readout it made returned the model's
-  state.
 - The integrated top has not been synthesized to a timing report. Two flat `make synth` runs were
   killed for lack of memory on the shared machine while mapping, and a hierarchical run
   (`SYNTH_HIERARCHICAL=1`) has not completed its technology mapping. The figure in the
