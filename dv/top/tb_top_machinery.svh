@@ -228,6 +228,22 @@
     ingress_tuser[port] <= tx_frame[port].user();
   endtask
 
+  // +trace_keys: every admission with the model's prediction and its key table after it, and
+  // every read of GCNT_TIMEOUTS
+  bit trace_keys = 1'b0;
+
+  function automatic void trace_admission(pmap_frame frame, pmap_expect outcome);
+    string keys;
+    keys = "";
+    for (int i = 0; i < int'(CONTEXTS); i++)
+      keys = {keys, $sformatf(" %0d:%0b/%0d", i, model.key_table[i][pmap_model_fields_pkg::KEY_VALID],
+                              model.key_table[i][pmap_model_fields_pkg::KEY_EXPIRY+:
+                                                 pmap_model_fields_pkg::EPOCH_BITS])};
+    $display("TRACE S0 %0d S19 epoch %0d pointer %0d %s ctx %0h learned %0b %s keys%s",
+             enabled_cycle, model.sweep_epoch, model.sweep_pointer, frame.name(),
+             outcome.meta.ctx_id, outcome.learned, outcome.meta.reason.name(), keys);
+  endfunction
+
   // admission at S0
   task automatic observe_admission();
     int port;
@@ -298,6 +314,7 @@
       flight.candidates.push_back(model.predict(frame, model.bank_active));
     end
     model.count_admission(frame);
+    if (trace_keys) trace_admission(frame, flight.candidates[0]);
     frames_admitted[port]++;
     if (case_reason.exists(frame.case_name) && case_carrier_parses(frame.carrier))
       check(flight.candidates[0].meta.reason == case_reason[frame.case_name],
@@ -801,6 +818,10 @@
     if (sweep_known && sweep_at(enabled_cycle) >= 0) model.sweep_to(sweep_at(enabled_cycle));
     want = model.read_register(address);
     axil_access(1'b0, address, '0, 4'h0, resp, data);
+    if (trace_keys && address == REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS))
+      $display("TRACE GCNT_TIMEOUTS sampled %0d block %0d model %0d pending %0d",
+               axil_sample_enabled, data, model.global_counter[GCNT_TIMEOUTS],
+               model.timeouts_pending());
     check(resp == want.resp, $sformatf("read %04h answered %02b, expected %02b", address, resp,
                                        want.resp));
     if (want.known)

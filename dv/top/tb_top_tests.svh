@@ -546,6 +546,7 @@
     if (!$value$plusargs("cases=%s", case_folder)) case_folder = "dv/tests/cases";
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 3_000_000;
     if (!$value$plusargs("messages=%d", message_limit)) message_limit = 40;
+    trace_keys = $test$plusargs("trace_keys") != 0;
     if ($value$plusargs("egress=%s", egress_path)) begin
       egress_file = $fopen(egress_path, "w");
       if (egress_file == 0) fail($sformatf("cannot write %s", egress_path));

@@ -146,11 +146,16 @@ the period as input and output delay.
   with a jump of a multiple of 2^16 and a format without the timestamp, rebuilds a wrong timestamp
   that passes the CRC. The rule needs a check of the whole 32-bit distance in the specification,
   the context engine and the model. `test-top-ts-wide-jump` shows it and fails today.
-- `top_epoch_wrap` (`test-top-proof`, the proof build with its 8-bit epoch) fails. A packet learns
-  into the stash where the model has timed out and freed a table location, and `GCNT_TIMEOUTS` and
-  `CNT_LEARN` end one below the model. The block keeps an entry live that the model has retired
-  across the epoch wrap, which is the case of design-review row 3. It is not yet diagnosed whether
-  the RTL or the model departs from the specification.
+- `top_epoch_wrap` (`test-top-proof`, the proof build with its 8-bit epoch) fails, and the block
+  departs from the specification. On seed 1 a table location whose entry timed out (expiry epoch
+  94, no touch after) is still taken for the lookup of a packet 136 epochs later, past the 128-epoch
+  half range of the expiry compare, although the specification keeps an entry free from its
+  timing-out visit until it is written. That packet learns into the stash instead of the location,
+  and `GCNT_TIMEOUTS` and `CNT_LEARN` end one below the model. The invalidate of that entry had not
+  executed within about 544 enabled cycles (17 maintenance slots), although no control operation
+  was waiting and at most four entries had timed out. The case of design-review row 3 is therefore
+  not yet closed in the RTL. The plusarg `+trace_keys` prints every admission with the model's key
+  table and every read of `GCNT_TIMEOUTS`.
 - The integrated top has not been synthesized to a timing report. Two flat `make synth` runs were
   killed for lack of memory on the shared machine while mapping, and a hierarchical run
   (`SYNTH_HIERARCHICAL=1`) has not completed its technology mapping. The figure in the
