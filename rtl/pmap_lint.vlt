@@ -22,6 +22,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_lookup.sv" -match "*table_overlay_w
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_lookup.sv" -match "*decide_live_*_s19*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_lookup.sv" -match "*decide_first_agrees_s19*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_lookup.sv" -match "*decide_ahead_timed_out_s19*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_lookup.sv" -match "*front_item_s16*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_ctx_engine.sv" -match "*forward_s24*"
 
 // a maintenance word ends at the lookup, and the engine reads the lookup result instead

@@ -45,7 +45,9 @@ module pmap_lookup
   localparam int unsigned NEWEST = 0;
 
   // S13 to S19 operation pipeline
+  lookup_item_t front_item_s15;
   lookup_item_t front_item_s16;
+  lookup_item_t front_item_s17;
   lookup_item_t front_item_s18;
   lookup_item_t front_item_s19;
   pkt_ctrl_t    front_ctrl_s19;
@@ -63,7 +65,9 @@ module pmap_lookup
       .ctrl_profile_table      (ctrl_profile_table),
       .decomp_lookup_length_s15(decomp_lookup_length_s15),
       .compress_lookup_fit_s15 (compress_lookup_fit_s15),
+      .front_item_s15          (front_item_s15),
       .front_item_s16          (front_item_s16),
+      .front_item_s17          (front_item_s17),
       .front_item_s18          (front_item_s18),
       .front_item_s19          (front_item_s19),
       .front_ctrl_s19          (front_ctrl_s19),
@@ -111,6 +115,29 @@ module pmap_lookup
     inflight_write[NEWEST].word.valid, inflight_write[NEWEST].word.expiry
   };
 
+  // S17 checks for the next stage: the key of the operation deciding now
+  // against the key of the operation two behind it, and the length check of
+  // every profile a hit can name
+  logic                newest_match_s18;
+  lookup_length_pass_t context_length_pass_s17;
+  lookup_length_pass_t context_length_pass_s18;
+
+  pmap_lookup_context u_context (
+      .ctrl_profile_table (ctrl_profile_table),
+      .bank               (front_item_s17.bank),
+      .decomp_length      (front_item_s17.decomp_length),
+      .context_length_pass(context_length_pass_s17)
+  );
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      newest_match_s18 <= key_match(
+          front_item_s19.probe, front_item_s17.probe, front_item_s17.key_class
+      );
+      context_length_pass_s18 <= context_length_pass_s17;
+    end
+  end
+
   // key table
   logic              [ WAYS-1:0] table_ram_wr_en;
   bucket_t                       table_ram_wr_addr;
@@ -123,24 +150,30 @@ module pmap_lookup
   lookup_context_t               table_decide_context_s19;
 
   pmap_lookup_table u_table (
-      .clk                         (clk),
-      .pipe_en                     (pipe_en),
-      .timebase_lookup_clear_valid (timebase_lookup_clear_valid),
-      .timebase_lookup_clear_bucket(timebase_lookup_clear_bucket),
-      .timebase_epoch              (timebase_epoch),
-      .ctrl_profile_table          (ctrl_profile_table),
-      .front_item_s16              (front_item_s16),
-      .front_item_s18              (front_item_s18),
-      .inflight_write              (inflight_write),
-      .table_ram_wr_en             (table_ram_wr_en),
-      .table_ram_wr_addr           (table_ram_wr_addr),
-      .table_ram_wr_data           (table_ram_wr_data),
-      .table_overlay_word_s18      (table_overlay_word_s18),
-      .table_decide_candidate_s19  (table_decide_candidate_s19),
-      .table_decide_found_s19      (table_decide_found_s19),
-      .table_decide_way_s19        (table_decide_way_s19),
-      .table_decide_word_s19       (table_decide_word_s19),
-      .table_decide_context_s19    (table_decide_context_s19)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .pipe_en                      (pipe_en),
+      .timebase_lookup_clear_valid  (timebase_lookup_clear_valid),
+      .timebase_lookup_clear_bucket (timebase_lookup_clear_bucket),
+      .timebase_epoch               (timebase_epoch),
+      .ctrl_profile_table           (ctrl_profile_table),
+      .front_item_s15               (front_item_s15),
+      .front_item_s17               (front_item_s17),
+      .front_item_s18               (front_item_s18),
+      .front_item_s19               (front_item_s19),
+      .inflight_write               (inflight_write),
+      .decide_table_write_s19       (decide_write_s19),
+      .newest_table_match_s18       (newest_match_s18),
+      .context_table_length_pass_s18(context_length_pass_s18),
+      .table_ram_wr_en              (table_ram_wr_en),
+      .table_ram_wr_addr            (table_ram_wr_addr),
+      .table_ram_wr_data            (table_ram_wr_data),
+      .table_overlay_word_s18       (table_overlay_word_s18),
+      .table_decide_candidate_s19   (table_decide_candidate_s19),
+      .table_decide_found_s19       (table_decide_found_s19),
+      .table_decide_way_s19         (table_decide_way_s19),
+      .table_decide_word_s19        (table_decide_word_s19),
+      .table_decide_context_s19     (table_decide_context_s19)
   );
 
   // stash
@@ -155,26 +188,29 @@ module pmap_lookup
   lookup_word_t                        stash_sweep_visit_word;
 
   pmap_lookup_stash u_stash (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .pipe_en                     (pipe_en),
-      .timebase_epoch              (timebase_epoch),
-      .timebase_lookup_clear_valid (timebase_lookup_clear_valid),
-      .timebase_lookup_clear_bucket(timebase_lookup_clear_bucket),
-      .timebase_stash_visit_valid  (timebase_stash_visit_valid),
-      .timebase_stash_visit_index  (timebase_stash_visit_index),
-      .ctrl_profile_table          (ctrl_profile_table),
-      .front_item_s18              (front_item_s18),
-      .inflight_write              (inflight_write),
-      .stash_decide_candidate_s19  (stash_decide_candidate_s19),
-      .stash_decide_found_s19      (stash_decide_found_s19),
-      .stash_decide_index_s19      (stash_decide_index_s19),
-      .stash_decide_word_s19       (stash_decide_word_s19),
-      .stash_decide_context_s19    (stash_decide_context_s19),
-      .stash_sweep_visit_valid     (stash_sweep_visit_valid),
-      .stash_sweep_visit_index     (stash_sweep_visit_index),
-      .stash_sweep_visit_epoch     (stash_sweep_visit_epoch),
-      .stash_sweep_visit_word      (stash_sweep_visit_word)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .pipe_en                      (pipe_en),
+      .timebase_epoch               (timebase_epoch),
+      .timebase_lookup_clear_valid  (timebase_lookup_clear_valid),
+      .timebase_lookup_clear_bucket (timebase_lookup_clear_bucket),
+      .timebase_stash_visit_valid   (timebase_stash_visit_valid),
+      .timebase_stash_visit_index   (timebase_stash_visit_index),
+      .ctrl_profile_table           (ctrl_profile_table),
+      .front_item_s17               (front_item_s17),
+      .front_item_s18               (front_item_s18),
+      .inflight_write               (inflight_write),
+      .newest_stash_match_s18       (newest_match_s18),
+      .context_stash_length_pass_s18(context_length_pass_s18),
+      .stash_decide_candidate_s19   (stash_decide_candidate_s19),
+      .stash_decide_found_s19       (stash_decide_found_s19),
+      .stash_decide_index_s19       (stash_decide_index_s19),
+      .stash_decide_word_s19        (stash_decide_word_s19),
+      .stash_decide_context_s19     (stash_decide_context_s19),
+      .stash_sweep_visit_valid      (stash_sweep_visit_valid),
+      .stash_sweep_visit_index      (stash_sweep_visit_index),
+      .stash_sweep_visit_epoch      (stash_sweep_visit_epoch),
+      .stash_sweep_visit_word       (stash_sweep_visit_word)
   );
 
   // S18 view of the operation ahead, whose write is forwarded at S19
@@ -192,14 +228,12 @@ module pmap_lookup
       front_item_s19.probe, front_item_s18.probe, front_item_s18.key_class
   );
 
-  pmap_lookup_context u_ahead_context (
-      .ctrl_profile_table(ctrl_profile_table),
-      .bank              (front_item_s18.bank),
-      .profile_index     (front_item_s19.probe.profile),
-      .kind              (front_item_s19.probe.kind),
-      .ipv6              (front_item_s19.probe.ipv6),
-      .decomp_length     (front_item_s18.decomp_length),
-      .context_info      (ahead_context_s18)
+  assign ahead_context_s18 = context_of(
+      context_length_pass_s18,
+      ctrl_profile_table[front_item_s18.bank],
+      front_item_s19.probe.profile,
+      front_item_s19.probe.kind,
+      front_item_s19.probe.ipv6
   );
 
   epoch_t                     ahead_epoch_s19;
@@ -216,6 +250,34 @@ module pmap_lookup
     end
   end
 
+  // epoch and sweep pointer of the S19 cycle
+  // The time base moves them only in enabled cycles, so the values it will
+  // hold after an enabled edge are formed here and registered, and the
+  // decision reads no time base port.
+  localparam logic [LOCATION_W-1:0] LAST_LOCATION = LOCATION_W'(TABLE_LOCATIONS - 1);
+
+  logic                    sweep_step;
+  logic                    sweep_wrap;
+  epoch_t                  time_epoch_s19;
+  logic   [LOCATION_W-1:0] time_sweep_ptr_s19;
+
+  assign sweep_step = !timebase_lookup_clear_valid;
+  assign sweep_wrap = (timebase_sweep_ptr == LAST_LOCATION);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_epoch_s19     <= '0;
+      time_sweep_ptr_s19 <= '0;
+    end else if (pipe_en) begin
+      time_epoch_s19 <= timebase_epoch + epoch_t'(sweep_step && sweep_wrap);
+      if (sweep_step) begin
+        time_sweep_ptr_s19 <= sweep_wrap ? '0 : timebase_sweep_ptr + 1'b1;
+      end else begin
+        time_sweep_ptr_s19 <= timebase_sweep_ptr;
+      end
+    end
+  end
+
   // S19 decision
   logic          [       WAYS-1:0] decide_live_way_s19;
   logic          [STASH_DEPTH-1:0] decide_live_stash_s19;
@@ -225,8 +287,8 @@ module pmap_lookup
   maint_result_t                   decide_maint_result_s19;
 
   pmap_lookup_decide u_decide (
-      .timebase_epoch              (timebase_epoch),
-      .timebase_sweep_ptr          (timebase_sweep_ptr),
+      .time_decide_epoch_s19       (time_epoch_s19),
+      .time_decide_sweep_ptr_s19   (time_sweep_ptr_s19),
       .front_item_s19              (front_item_s19),
       .front_ctrl_s19              (front_ctrl_s19),
       .crc_lookup_ir_fail_s19      (crc_lookup_ir_fail_s19),

@@ -10,6 +10,9 @@ module pmap_lookup_checker
     input epoch_t                              timebase_epoch,
     input logic           [    LOCATION_W-1:0] timebase_sweep_ptr,
     input logic                                timebase_lookup_clear_valid,
+    input bucket_t                             timebase_lookup_clear_bucket,
+    input epoch_t                              time_epoch_s19,
+    input logic           [    LOCATION_W-1:0] time_sweep_ptr_s19,
     input lookup_item_t                        front_item_s16,
     input lookup_item_t                        front_item_s18,
     input lookup_item_t                        front_item_s19,
@@ -109,6 +112,61 @@ module pmap_lookup_checker
   clear_alone :
   assert property (timebase_lookup_clear_valid |-> !inflight_write[NEWEST].valid)
   else $error("pmap_lookup: a decided write met the reset clear pass");
+
+  // the registered write copies equal the write formed from the clear pass and
+  // the newest in-flight entry in the same cycle
+  logic         [WAYS-1:0] direct_wr_en;
+  bucket_t                 direct_wr_addr;
+  lookup_word_t            direct_wr_data;
+
+  always_comb begin
+    direct_wr_addr = inflight_write[NEWEST].location.bucket;
+    direct_wr_data = inflight_write[NEWEST].word;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      direct_wr_en[way] = pipe_en && inflight_write[NEWEST].valid &&
+          !inflight_write[NEWEST].location.stash &&
+          (32'(inflight_write[NEWEST].location.way) == way);
+    end
+    if (timebase_lookup_clear_valid) begin
+      direct_wr_addr = timebase_lookup_clear_bucket;
+      direct_wr_data = '0;
+      direct_wr_en   = {WAYS{pipe_en}};
+    end
+  end
+
+  write_copies_enable :
+  assert property (table_ram_wr_en == direct_wr_en)
+  else
+    $error("pmap_lookup: key-table write enables %b, expected %b", table_ram_wr_en, direct_wr_en);
+
+  write_copies_word :
+  assert property ((|direct_wr_en) |->
+                   (table_ram_wr_addr == direct_wr_addr) && (table_ram_wr_data == direct_wr_data))
+  else $error("pmap_lookup: key-table write copies differ at bucket %0d", direct_wr_addr);
+
+  // the S19 copies of the epoch and sweep pointer follow the time base from
+  // the first enabled cycle after reset
+  logic time_loaded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_loaded <= 1'b0;
+    end else if (pipe_en) begin
+      time_loaded <= 1'b1;
+    end
+  end
+
+  time_copies :
+  assert property (time_loaded |->
+                   (time_epoch_s19 == timebase_epoch) && (time_sweep_ptr_s19 == timebase_sweep_ptr))
+  else
+    $error(
+        "pmap_lookup: epoch copy %0d and pointer copy %0d, time base %0d and %0d",
+        time_epoch_s19,
+        time_sweep_ptr_s19,
+        timebase_epoch,
+        timebase_sweep_ptr
+    );
 
   // in-flight entries move one step per enabled cycle and are never lost
   for (genvar depth = 1; depth < INFLIGHT_DEPTH; depth++) begin : g_inflight
@@ -214,25 +272,28 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind pmap_lookup pmap_lookup_checker u_pmap_lookup_checker (
-    .clk                        (clk),
-    .rst_n                      (rst_n),
-    .pipe_en                    (pipe_en),
-    .timebase_epoch             (timebase_epoch),
-    .timebase_sweep_ptr         (timebase_sweep_ptr),
-    .timebase_lookup_clear_valid(timebase_lookup_clear_valid),
-    .front_item_s16             (front_item_s16),
-    .front_item_s18             (front_item_s18),
-    .front_item_s19             (front_item_s19),
-    .front_ctrl_s19             (front_ctrl_s19),
-    .inflight_write             (inflight_write),
-    .decide_write_s19           (decide_write_s19),
-    .lookup_ctx_result_s19      (lookup_ctx_result_s19),
-    .decide_live_way_s19        (decide_live_way_s19),
-    .decide_live_stash_s19      (decide_live_stash_s19),
-    .decide_first_agrees_s19    (decide_first_agrees_s19),
-    .decide_ahead_timed_out_s19 (decide_ahead_timed_out_s19),
-    .table_ram_wr_en            (table_ram_wr_en),
-    .table_ram_wr_addr          (table_ram_wr_addr),
-    .table_ram_wr_data          (table_ram_wr_data),
-    .table_overlay_word_s18     (table_overlay_word_s18)
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .pipe_en                     (pipe_en),
+    .timebase_epoch              (timebase_epoch),
+    .timebase_sweep_ptr          (timebase_sweep_ptr),
+    .timebase_lookup_clear_valid (timebase_lookup_clear_valid),
+    .timebase_lookup_clear_bucket(timebase_lookup_clear_bucket),
+    .time_epoch_s19              (time_epoch_s19),
+    .time_sweep_ptr_s19          (time_sweep_ptr_s19),
+    .front_item_s16              (front_item_s16),
+    .front_item_s18              (front_item_s18),
+    .front_item_s19              (front_item_s19),
+    .front_ctrl_s19              (front_ctrl_s19),
+    .inflight_write              (inflight_write),
+    .decide_write_s19            (decide_write_s19),
+    .lookup_ctx_result_s19       (lookup_ctx_result_s19),
+    .decide_live_way_s19         (decide_live_way_s19),
+    .decide_live_stash_s19       (decide_live_stash_s19),
+    .decide_first_agrees_s19     (decide_first_agrees_s19),
+    .decide_ahead_timed_out_s19  (decide_ahead_timed_out_s19),
+    .table_ram_wr_en             (table_ram_wr_en),
+    .table_ram_wr_addr           (table_ram_wr_addr),
+    .table_ram_wr_data           (table_ram_wr_data),
+    .table_overlay_word_s18      (table_overlay_word_s18)
 );

@@ -2,8 +2,8 @@ module pmap_lookup_decide
   import pmap_pkg::*;
   import pmap_lookup_pkg::*;
 (
-    input  epoch_t                              timebase_epoch,
-    input  logic              [ LOCATION_W-1:0] timebase_sweep_ptr,
+    input  epoch_t                              time_decide_epoch_s19,
+    input  logic              [ LOCATION_W-1:0] time_decide_sweep_ptr_s19,
     input  lookup_item_t                        front_item_s19,
     input  pkt_ctrl_t                           front_ctrl_s19,
     input  logic                                crc_lookup_ir_fail_s19,
@@ -49,10 +49,10 @@ module pmap_lookup_decide
   // sweep as this stage sees it
   logic epoch_stepped;
 
-  assign epoch_stepped = (timebase_epoch != ahead_decide_epoch_s19);
+  assign epoch_stepped = (time_decide_epoch_s19 != ahead_decide_epoch_s19);
 
   function automatic logic passed(input position_t position);
-    return position < timebase_sweep_ptr;
+    return position < time_decide_sweep_ptr_s19;
   endfunction
 
   // flags were taken against the epoch of S18, the last visit is one back
@@ -373,10 +373,10 @@ module pmap_lookup_decide
     end
   end
 
-  assign own_base   = timebase_epoch + epoch_t'(item.timeout);
-  assign table_base = timebase_epoch + epoch_t'(table_decide_context_s19.timeout);
-  assign stash_base = timebase_epoch + epoch_t'(stash_decide_context_s19.timeout);
-  assign ahead_base = timebase_epoch + epoch_t'(ahead_decide_context_s19.timeout);
+  assign own_base   = time_decide_epoch_s19 + epoch_t'(item.timeout);
+  assign table_base = time_decide_epoch_s19 + epoch_t'(table_decide_context_s19.timeout);
+  assign stash_base = time_decide_epoch_s19 + epoch_t'(stash_decide_context_s19.timeout);
+  assign ahead_base = time_decide_epoch_s19 + epoch_t'(ahead_decide_context_s19.timeout);
   assign own_zero   = (item.timeout == '0);
 
   always_comb begin

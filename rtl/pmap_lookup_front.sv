@@ -17,7 +17,9 @@ module pmap_lookup_front
     input  profile_raw_t          [1:0][PROFILES-1:0] ctrl_profile_table,
     input  lookup_decomp_length_t                     decomp_lookup_length_s15,
     input  logic                                      compress_lookup_fit_s15,
+    output lookup_item_t                              front_item_s15,
     output lookup_item_t                              front_item_s16,
+    output lookup_item_t                              front_item_s17,
     output lookup_item_t                              front_item_s18,
     output lookup_item_t                              front_item_s19,
     output pkt_ctrl_t                                 front_ctrl_s19,
@@ -311,9 +313,13 @@ module pmap_lookup_front
     end
   end
 
+  assign front_item_s15 = item_s15;
+
   always_comb begin
     front_item_s16    = item_s16;
     front_item_s16.op = op_s16;
+    front_item_s17    = item_s17;
+    front_item_s17.op = op_s17;
     front_item_s18    = item_s18;
     front_item_s18.op = op_s18;
     front_item_s19    = item_s19;

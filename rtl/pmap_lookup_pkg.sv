@@ -140,6 +140,21 @@ package pmap_lookup_pkg;
     timeout_t timeout;
   } lookup_context_t;
 
+  // length check of an operation against every profile, kind and ip version
+  localparam int unsigned KINDS = 1 << KIND_W;
+  typedef logic [PROFILES-1:0][KINDS-1:0][1:0] lookup_length_pass_t;
+
+  // Each way of the key table is split into groups of at most 1,024 rows, and
+  // every group has its own registered read and write ports, so that no flop
+  // drives the pins of more than 56 register-file macros.
+  localparam int unsigned GROUP_BUCKETS_MAX = 1024;
+  localparam int unsigned GROUP_BUCKETS =
+      (BUCKETS < GROUP_BUCKETS_MAX) ? BUCKETS : GROUP_BUCKETS_MAX;
+  localparam int unsigned GROUPS = BUCKETS / GROUP_BUCKETS;
+  localparam int unsigned ROW_W = $clog2(GROUP_BUCKETS);
+
+  typedef logic [ROW_W-1:0] row_t;
+
   typedef enum logic [1:0] {
     WRITE_TOUCH = 2'd0,
     WRITE_OWN   = 2'd1,
@@ -402,6 +417,18 @@ package pmap_lookup_pkg;
     signs[2] = (distance == '1) ? 1'b1 : ((distance == (EPOCH_HALF - 1'b1)) ? 1'b0 : signs[1]);
     return signs;
   endfunction
+
+  // profile fields of a hit context, from the length checks made a stage ahead
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic lookup_context_t context_of(
+      input lookup_length_pass_t length_pass, input profile_raw_t [PROFILES-1:0] profiles,
+      input logic [PROFILE_W-1:0] profile, input logic [KIND_W-1:0] kind, input logic ipv6);
+    lookup_context_t context_info;
+    context_info.length_pass = length_pass[profile][kind][ipv6];
+    context_info.timeout     = profile_timeout(profiles[profile]);
+    return context_info;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [7:0] rebuilt_header_length(input logic [KIND_W-1:0] kind,
                                                        input logic ipv6);

@@ -2,35 +2,38 @@ module pmap_lookup_stash
   import pmap_pkg::*;
   import pmap_lookup_pkg::*;
 (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  logic                                                 pipe_en,
-    input  epoch_t                                               timebase_epoch,
-    input  logic                                                 timebase_lookup_clear_valid,
-    input  bucket_t                                              timebase_lookup_clear_bucket,
-    input  logic                                                 timebase_stash_visit_valid,
-    input  logic              [       STASH_W-1:0]               timebase_stash_visit_index,
-    input  profile_raw_t      [               1:0][PROFILES-1:0] ctrl_profile_table,
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic                                                   pipe_en,
+    input  epoch_t                                                 timebase_epoch,
+    input  logic                                                   timebase_lookup_clear_valid,
+    input  bucket_t                                                timebase_lookup_clear_bucket,
+    input  logic                                                   timebase_stash_visit_valid,
+    input  logic                [       STASH_W-1:0]               timebase_stash_visit_index,
+    input  profile_raw_t        [               1:0][PROFILES-1:0] ctrl_profile_table,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lookup_item_t                                         front_item_s18,
+    input  lookup_item_t                                           front_item_s17,
+    input  lookup_item_t                                           front_item_s18,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lookup_write_t     [INFLIGHT_DEPTH-1:0]               inflight_write,
-    output lookup_candidate_t [   STASH_DEPTH-1:0]               stash_decide_candidate_s19,
-    output logic                                                 stash_decide_found_s19,
-    output logic              [       STASH_W-1:0]               stash_decide_index_s19,
-    output lookup_word_t                                         stash_decide_word_s19,
-    output lookup_context_t                                      stash_decide_context_s19,
-    output logic                                                 stash_sweep_visit_valid,
-    output logic              [       STASH_W-1:0]               stash_sweep_visit_index,
-    output epoch_t                                               stash_sweep_visit_epoch,
-    output lookup_word_t                                         stash_sweep_visit_word
+    input  lookup_write_t       [INFLIGHT_DEPTH-1:0]               inflight_write,
+    input  logic                                                   newest_stash_match_s18,
+    input  lookup_length_pass_t                                    context_stash_length_pass_s18,
+    output lookup_candidate_t   [   STASH_DEPTH-1:0]               stash_decide_candidate_s19,
+    output logic                                                   stash_decide_found_s19,
+    output logic                [       STASH_W-1:0]               stash_decide_index_s19,
+    output lookup_word_t                                           stash_decide_word_s19,
+    output lookup_context_t                                        stash_decide_context_s19,
+    output logic                                                   stash_sweep_visit_valid,
+    output logic                [       STASH_W-1:0]               stash_sweep_visit_index,
+    output epoch_t                                                 stash_sweep_visit_epoch,
+    output lookup_word_t                                           stash_sweep_visit_word
 );
 
   localparam int unsigned NEWEST = 0;
 
   // entries, valid bits reset and words unreset
   logic          [STASH_DEPTH-1:0] entry_valid;
-  lookup_word_t [STASH_DEPTH-1:0] entry_word;
+  lookup_word_t  [STASH_DEPTH-1:0] entry_word;
   /* verilator lint_off UNUSEDSIGNAL */
   lookup_write_t                   write;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -72,7 +75,29 @@ module pmap_lookup_stash
     return word;
   endfunction
 
-  // S18 compare, with the write issued in this cycle laid over its entry
+  // S17 compare against the entries as the next stage will hold them
+  logic [STASH_DEPTH-1:0] entry_match_s17;
+  logic [STASH_DEPTH-1:0] entry_match_s18;
+
+  always_comb begin
+    for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
+      if (write.valid && write.location.stash && (32'(write.location.index) == index)) begin
+        entry_match_s17[index] =
+            key_match(write.word, front_item_s17.probe, front_item_s17.key_class);
+      end else begin
+        entry_match_s17[index] =
+            key_match(entry_word[index], front_item_s17.probe, front_item_s17.key_class);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      entry_match_s18 <= entry_match_s17;
+    end
+  end
+
+  // S18 candidates, with the write issued in this cycle laid over its entry
   logic                                write_here_s18;
   lookup_candidate_t                   write_candidate_s18;
   lookup_candidate_t [STASH_DEPTH-1:0] candidate_s18;
@@ -85,9 +110,7 @@ module pmap_lookup_stash
 
   assign write_here_s18 = write.valid && write.location.stash;
   assign write_candidate_s18.valid = write.word.valid;
-  assign write_candidate_s18.match = key_match(
-      write.word, front_item_s18.probe, front_item_s18.key_class
-  );
+  assign write_candidate_s18.match = newest_stash_match_s18;
   assign write_candidate_s18.timed_out = timed_out_signs(timebase_epoch, write.word.expiry);
   assign location_op_s18 = (front_item_s18.op == OP_READOUT) ||
       (front_item_s18.op == OP_INVALIDATE);
@@ -98,8 +121,7 @@ module pmap_lookup_stash
         candidate_s18[index] = write_candidate_s18;
       end else begin
         candidate_s18[index].valid = entry_valid[index];
-        candidate_s18[index].match =
-            key_match(entry_word[index], front_item_s18.probe, front_item_s18.key_class);
+        candidate_s18[index].match = entry_match_s18[index];
         candidate_s18[index].timed_out = timed_out_signs(timebase_epoch, entry_word[index].expiry);
       end
     end
@@ -130,14 +152,12 @@ module pmap_lookup_stash
 
   lookup_context_t context_s18;
 
-  pmap_lookup_context u_context (
-      .ctrl_profile_table(ctrl_profile_table),
-      .bank              (front_item_s18.bank),
-      .profile_index     (first_word_s18.profile),
-      .kind              (first_word_s18.kind),
-      .ipv6              (first_word_s18.ipv6),
-      .decomp_length     (front_item_s18.decomp_length),
-      .context_info      (context_s18)
+  assign context_s18 = context_of(
+      context_stash_length_pass_s18,
+      ctrl_profile_table[front_item_s18.bank],
+      first_word_s18.profile,
+      first_word_s18.kind,
+      first_word_s18.ipv6
   );
 
   always_ff @(posedge clk) begin

@@ -2,30 +2,39 @@ module pmap_lookup_table
   import pmap_pkg::*;
   import pmap_lookup_pkg::*;
 (
-    input  logic                                                 clk,
-    input  logic                                                 pipe_en,
-    input  logic                                                 timebase_lookup_clear_valid,
-    input  bucket_t                                              timebase_lookup_clear_bucket,
-    input  epoch_t                                               timebase_epoch,
-    input  profile_raw_t      [               1:0][PROFILES-1:0] ctrl_profile_table,
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic                                                   pipe_en,
+    input  logic                                                   timebase_lookup_clear_valid,
+    input  bucket_t                                                timebase_lookup_clear_bucket,
+    input  epoch_t                                                 timebase_epoch,
+    input  profile_raw_t        [               1:0][PROFILES-1:0] ctrl_profile_table,
     // each stage reads only the fields of the operation it needs
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lookup_item_t                                         front_item_s16,
-    input  lookup_item_t                                         front_item_s18,
+    input  lookup_item_t                                           front_item_s15,
+    input  lookup_item_t                                           front_item_s17,
+    input  lookup_item_t                                           front_item_s18,
+    input  lookup_item_t                                           front_item_s19,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lookup_write_t     [INFLIGHT_DEPTH-1:0]               inflight_write,
-    output logic              [          WAYS-1:0]               table_ram_wr_en,
-    output bucket_t                                              table_ram_wr_addr,
-    output lookup_word_t                                         table_ram_wr_data,
-    output lookup_word_t      [          WAYS-1:0]               table_overlay_word_s18,
-    output lookup_candidate_t [          WAYS-1:0]               table_decide_candidate_s19,
-    output logic                                                 table_decide_found_s19,
-    output logic              [         WAY_W-1:0]               table_decide_way_s19,
-    output lookup_word_t                                         table_decide_word_s19,
-    output lookup_context_t                                      table_decide_context_s19
+    input  lookup_write_t       [INFLIGHT_DEPTH-1:0]               inflight_write,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lookup_write_t                                          decide_table_write_s19,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                   newest_table_match_s18,
+    input  lookup_length_pass_t                                    context_table_length_pass_s18,
+    output logic                [          WAYS-1:0]               table_ram_wr_en,
+    output bucket_t                                                table_ram_wr_addr,
+    output lookup_word_t                                           table_ram_wr_data,
+    output lookup_word_t        [          WAYS-1:0]               table_overlay_word_s18,
+    output lookup_candidate_t   [          WAYS-1:0]               table_decide_candidate_s19,
+    output logic                                                   table_decide_found_s19,
+    output logic                [         WAY_W-1:0]               table_decide_way_s19,
+    output lookup_word_t                                           table_decide_word_s19,
+    output lookup_context_t                                        table_decide_context_s19
 );
 
   localparam int unsigned NEWEST = 0;
+  localparam bucket_t LAST_BUCKET = BUCKET_W'(BUCKETS - 1);
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic writes_way(input lookup_write_t write, input int unsigned way,
@@ -33,72 +42,243 @@ module pmap_lookup_table
     return write.valid && !write.location.stash &&
         (32'(write.location.way) == way) && (write.location.bucket == bucket);
   endfunction
+
+  function automatic row_t row_of(input bucket_t bucket);
+    return row_t'(bucket);
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // key-table write port, shared by the clear pass and the in-flight table
-  always_comb begin
-    table_ram_wr_addr = inflight_write[NEWEST].location.bucket;
-    table_ram_wr_data = inflight_write[NEWEST].word;
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      table_ram_wr_en[way] = pipe_en && inflight_write[NEWEST].valid &&
-          !inflight_write[NEWEST].location.stash &&
-          (32'(inflight_write[NEWEST].location.way) == way);
-    end
-    if (timebase_lookup_clear_valid) begin
-      table_ram_wr_addr = timebase_lookup_clear_bucket;
-      table_ram_wr_data = '0;
-      table_ram_wr_en   = {WAYS{pipe_en}};
-    end
-  end
+  function automatic logic in_group(input bucket_t bucket, input int unsigned group);
+    return (32'(bucket) >> ROW_W) == group;
+  endfunction
 
-  // one read per way issued at S16, data at S18
-  logic         read_en_s16;
-  lookup_word_t ram_word_s18[WAYS];
+  // key-table write port, registered per way and group one cycle ahead
+  // The write of the next enabled cycle is formed from the decision and the
+  // clear pass, which advance only in enabled cycles. Every group has its own
+  // row and select and every way its own data, and the keep attribute stops
+  // synthesis from merging the copies again.
+  logic    clear_next;
+  bucket_t clear_bucket_next;
+  row_t    write_row_q   [WAYS][GROUPS];
+  logic    write_select_q[WAYS][GROUPS];
+  lookup_word_t write_word_q[WAYS];
 
-  assign read_en_s16 = (front_item_s16.op != OP_NONE);
+  logic [WAYS-1:0] decide_way_write;
 
-  for (genvar way = 0; way < WAYS; way++) begin : g_way
-    pmap_ram_1r1w #(
-        .DEPTH(BUCKETS),
-        .WIDTH(WORD_W)
-    ) u_ram (
-        .clk     (clk),
-        .stage_en(pipe_en),
-        .rd_en   (read_en_s16),
-        .rd_addr (front_item_s16.bucket[way]),
-        .rd_data (ram_word_s18[way]),
-        .wr_en   (table_ram_wr_en[way]),
-        .wr_addr (table_ram_wr_addr),
-        .wr_data (table_ram_wr_data)
-    );
-  end
-
-  // S18 newest word per way, then compare
-  lookup_candidate_t [WAYS-1:0] candidate_s18;
-  logic                         location_op_s18;
-
-  assign location_op_s18 = (front_item_s18.op == OP_READOUT) ||
-      (front_item_s18.op == OP_INVALIDATE);
+  assign clear_next = timebase_lookup_clear_valid && (timebase_lookup_clear_bucket != LAST_BUCKET);
+  assign clear_bucket_next = timebase_lookup_clear_bucket + 1'b1;
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      table_overlay_word_s18[way] = ram_word_s18[way];
-      for (int depth = INFLIGHT_DEPTH - 1; depth >= 0; depth--) begin
-        if (writes_way(inflight_write[depth], way, front_item_s18.bucket[way])) begin
-          table_overlay_word_s18[way] = inflight_write[depth].word;
+      decide_way_write[way] = decide_table_write_s19.valid &&
+          !decide_table_write_s19.location.stash &&
+          (32'(decide_table_write_s19.location.way) == way);
+    end
+  end
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_write_way
+    for (genvar group = 0; group < GROUPS; group++) begin : g_write_group
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          write_row_q[way][group]    <= '0;
+          write_select_q[way][group] <= (group == 0);
+        end else if (pipe_en) begin
+          if (clear_next) begin
+            write_row_q[way][group]    <= row_of(clear_bucket_next);
+            write_select_q[way][group] <= in_group(clear_bucket_next, group);
+          end else begin
+            write_row_q[way][group] <= row_of(decide_table_write_s19.location.bucket);
+            write_select_q[way][group] <= decide_way_write[way] && in_group(
+                decide_table_write_s19.location.bucket, group
+            );
+          end
         end
       end
-      candidate_s18[way].valid = table_overlay_word_s18[way].valid;
-      candidate_s18[way].match =
-          key_match(table_overlay_word_s18[way], front_item_s18.probe, front_item_s18.key_class);
-      candidate_s18[way].timed_out =
-          timed_out_signs(timebase_epoch, table_overlay_word_s18[way].expiry);
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_word_q[way] <= '0;
+      end else if (pipe_en) begin
+        write_word_q[way] <= clear_next ? '0 : decide_table_write_s19.word;
+      end
+    end
+  end
+
+  // key-table write as the macros see it
+  always_comb begin
+    table_ram_wr_addr = '0;
+    table_ram_wr_data = '0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      table_ram_wr_en[way] = 1'b0;
+      for (int unsigned group = 0; group < GROUPS; group++) begin
+        if (pipe_en && write_select_q[way][group]) begin
+          table_ram_wr_en[way] = 1'b1;
+          table_ram_wr_addr = bucket_t'(group * GROUP_BUCKETS) | bucket_t'(write_row_q[way][group]);
+          table_ram_wr_data = write_word_q[way];
+        end
+      end
+    end
+  end
+
+  // read port, one read per way issued at S16 with data at S18
+  row_t read_row_q[WAYS][GROUPS];
+  logic read_en_q [WAYS][GROUPS];
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_read_way
+    for (genvar group = 0; group < GROUPS; group++) begin : g_read_group
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_row_q[way][group] <= '0;
+          read_en_q[way][group]  <= 1'b0;
+        end else if (pipe_en) begin
+          read_row_q[way][group] <= row_of(front_item_s15.bucket[way]);
+          read_en_q[way][group] <= (front_item_s15.op != OP_NONE) && in_group(
+              front_item_s15.bucket[way], group
+          );
+        end
+      end
+    end
+  end
+
+  lookup_word_t group_word_s18[WAYS][GROUPS];
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_way
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group
+      pmap_ram_1r1w #(
+          .DEPTH(GROUP_BUCKETS),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .clk     (clk),
+          .stage_en(pipe_en),
+          .rd_en   (read_en_q[way][group]),
+          .rd_addr (read_row_q[way][group]),
+          .rd_data (group_word_s18[way][group]),
+          .wr_en   (pipe_en && write_select_q[way][group]),
+          .wr_addr (write_row_q[way][group]),
+          .wr_data (write_word_q[way])
+      );
+    end
+  end
+
+  // S17 compare against the in-flight writes the read will miss
+  // The newest of them is decided at S19 in this cycle. Its word holds the key
+  // of the operation that decided it whenever it is valid, so the key of that
+  // operation stands in for it.
+  logic [INFLIGHT_DEPTH-1:1]           older_match_s17;
+  logic [INFLIGHT_DEPTH-1:1][WAYS-1:0] older_hit_s17;
+  logic [          WAYS-1:0]           newest_same_bucket_s17;
+  logic [INFLIGHT_DEPTH-1:1]           older_match_s18;
+  logic [INFLIGHT_DEPTH-1:1][WAYS-1:0] older_hit_s18;
+  logic [          WAYS-1:0]           newest_same_bucket_s18;
+
+  always_comb begin
+    for (int unsigned depth = 1; depth < INFLIGHT_DEPTH; depth++) begin
+      older_match_s17[depth] =
+          key_match(inflight_write[depth-1].word, front_item_s17.probe, front_item_s17.key_class);
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        older_hit_s17[depth][way] =
+            writes_way(inflight_write[depth-1], way, front_item_s17.bucket[way]);
+      end
+    end
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      newest_same_bucket_s17[way] = (front_item_s19.bucket[way] == front_item_s17.bucket[way]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_hit_s18 <= '0;
+    end else if (pipe_en) begin
+      older_hit_s18 <= older_hit_s17;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      older_match_s18        <= older_match_s17;
+      newest_same_bucket_s18 <= newest_same_bucket_s17;
+    end
+  end
+
+  // S18 word of the addressed group
+  lookup_word_t [WAYS-1:0] ram_word_s18;
+  logic         [WAYS-1:0] ram_match_s18;
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      ram_word_s18[way] = group_word_s18[way][0];
+      ram_match_s18[way] =
+          key_match(group_word_s18[way][0], front_item_s18.probe, front_item_s18.key_class);
+      for (int unsigned group = 1; group < GROUPS; group++) begin
+        if (in_group(front_item_s18.bucket[way], group)) begin
+          ram_word_s18[way] = group_word_s18[way][group];
+          ram_match_s18[way] =
+              key_match(group_word_s18[way][group], front_item_s18.probe, front_item_s18.key_class);
+        end
+      end
+    end
+  end
+
+  // S18 newest word per way, laid over the ram word
+  signs_t [INFLIGHT_DEPTH-1:0] inflight_timed_out_s18;
+  logic   [          WAYS-1:0] newest_hit_s18;
+
+  always_comb begin
+    for (int unsigned depth = 0; depth < INFLIGHT_DEPTH; depth++) begin
+      inflight_timed_out_s18[depth] =
+          timed_out_signs(timebase_epoch, inflight_write[depth].word.expiry);
+    end
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      newest_hit_s18[way] = inflight_write[NEWEST].valid &&
+          !inflight_write[NEWEST].location.stash &&
+          (32'(inflight_write[NEWEST].location.way) == way) && newest_same_bucket_s18[way];
+    end
+  end
+
+  lookup_candidate_t [WAYS-1:0] candidate_s18;
+  lookup_context_t   [WAYS-1:0] way_context_s18;
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      table_overlay_word_s18[way]  = ram_word_s18[way];
+      candidate_s18[way].valid     = ram_word_s18[way].valid;
+      candidate_s18[way].match     = ram_match_s18[way];
+      candidate_s18[way].timed_out = timed_out_signs(timebase_epoch, ram_word_s18[way].expiry);
+      for (int depth = INFLIGHT_DEPTH - 1; depth >= 1; depth--) begin
+        if (older_hit_s18[depth][way]) begin
+          table_overlay_word_s18[way]  = inflight_write[depth].word;
+          candidate_s18[way].valid     = inflight_write[depth].word.valid;
+          candidate_s18[way].match     = older_match_s18[depth];
+          candidate_s18[way].timed_out = inflight_timed_out_s18[depth];
+        end
+      end
+      if (newest_hit_s18[way]) begin
+        table_overlay_word_s18[way]  = inflight_write[NEWEST].word;
+        candidate_s18[way].valid     = inflight_write[NEWEST].word.valid;
+        candidate_s18[way].match     = newest_table_match_s18;
+        candidate_s18[way].timed_out = inflight_timed_out_s18[NEWEST];
+      end
+      way_context_s18[way] = context_of(
+        context_table_length_pass_s18,
+        ctrl_profile_table[front_item_s18.bank],
+        table_overlay_word_s18[way].profile,
+        table_overlay_word_s18[way].kind,
+        table_overlay_word_s18[way].ipv6
+      );
     end
   end
 
   // first valid match, or the addressed way of a location operation
+  logic             location_op_s18;
   logic             found_s18;
   logic [WAY_W-1:0] first_way_s18;
+
+  assign location_op_s18 = (front_item_s18.op == OP_READOUT) ||
+      (front_item_s18.op == OP_INVALIDATE);
 
   always_comb begin
     found_s18     = 1'b0;
@@ -116,25 +296,13 @@ module pmap_lookup_table
     end
   end
 
-  lookup_context_t context_s18;
-
-  pmap_lookup_context u_context (
-      .ctrl_profile_table(ctrl_profile_table),
-      .bank              (front_item_s18.bank),
-      .profile_index     (table_overlay_word_s18[first_way_s18].profile),
-      .kind              (table_overlay_word_s18[first_way_s18].kind),
-      .ipv6              (table_overlay_word_s18[first_way_s18].ipv6),
-      .decomp_length     (front_item_s18.decomp_length),
-      .context_info      (context_s18)
-  );
-
   always_ff @(posedge clk) begin
     if (pipe_en) begin
       table_decide_candidate_s19 <= candidate_s18;
       table_decide_found_s19     <= found_s18;
       table_decide_way_s19       <= first_way_s18;
       table_decide_word_s19      <= table_overlay_word_s18[first_way_s18];
-      table_decide_context_s19   <= context_s18;
+      table_decide_context_s19   <= way_context_s18[first_way_s18];
     end
   end
 
