@@ -94,8 +94,11 @@ spends the same number of stages in it.
      - Classification TCAM, flow key and the four way hashes, compressed-header unpacking.
    * - S16 to S19
      - lookup, CRC
-     - Key-table read issued at S16, data at S18, compare, stash, in-flight writes, timeout status,
-       learn decision. IR CRC finished. Context ID known at S19.
+     - Key-table read issued at S16, data at S18. At S17 the key is compared with the in-flight
+       writes and the stash, and the length check is made for every profile. At S18 the RAM words
+       are compared and the newest word is chosen. Timeout status and the learn decision at S19,
+       from the epoch and sweep positions registered at S18. IR CRC finished. Context ID known at
+       S19.
    * - S20 to S23
      - context engine, CRC
      - State read issued at S21, data at S23, everything the update needs that does not depend on an
@@ -137,7 +140,7 @@ Memories
      - Layout build
    * - Key table, one per way
      - 1R1W
-     - 4,096 x key word
+     - 4 groups of 1,024 x key word
      - 256 x key word
    * - Context state
      - 1R1W
@@ -160,6 +163,10 @@ Memories
      - carrier 256 x 32, parser 16 x 128, classifier 16 x 512, profile 8 x 256, format 16 x 128,
        CRC 4 x 128
      - same
+
+Each way of the key table is split into groups of at most 1,024 rows, and each group has its own
+read and write address registers, loaded a cycle ahead from the same sources, so that no flop drives
+more than 56 macros.
 
 Every array over 4,096 bits goes through ``pmap_ram_1r1w``. Its simulation model has a two-cycle
 read latency and returns old data on a read of the address written in the same cycle. With

@@ -236,14 +236,12 @@ module pmap_lookup
       front_item_s19.probe.ipv6
   );
 
-  epoch_t                     ahead_epoch_s19;
   logic            [WAYS-1:0] ahead_same_bucket_s19;
   logic                       ahead_key_equal_s19;
   lookup_context_t            ahead_context_s19;
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      ahead_epoch_s19       <= timebase_epoch;
       ahead_same_bucket_s19 <= same_bucket_s18;
       ahead_key_equal_s19   <= key_equal_s18;
       ahead_context_s19     <= ahead_context_s18;
@@ -251,30 +249,58 @@ module pmap_lookup
   end
 
   // epoch and sweep pointer of the S19 cycle
-  // The time base moves them only in enabled cycles, so the values it will
-  // hold after an enabled edge are formed here and registered, and the
-  // decision reads no time base port.
+  // The time base moves them only in enabled cycles, so the epoch it will hold
+  // after an enabled edge, and the positions its pointer will have passed, are
+  // formed here and registered. The decision reads no time base port.
   localparam logic [LOCATION_W-1:0] LAST_LOCATION = LOCATION_W'(TABLE_LOCATIONS - 1);
+  localparam int unsigned STASH_SHIFT = $clog2(STASH_STRIDE);
 
-  logic                    sweep_step;
-  logic                    sweep_wrap;
-  epoch_t                  time_epoch_s19;
-  logic   [LOCATION_W-1:0] time_sweep_ptr_s19;
+  typedef logic [LOCATION_W-1:0] position_t;
+
+  logic                     sweep_step;
+  logic                     sweep_wrap;
+  logic   [       WAYS-1:0] way_passed_s18;
+  logic   [STASH_DEPTH-1:0] stash_passed_s18;
+  logic   [       WAYS-1:0] ahead_passed_s18;
+  epoch_t                   time_epoch_s19;
+  logic                     time_stepped_s19;
+  logic   [       WAYS-1:0] time_way_passed_s19;
+  logic   [STASH_DEPTH-1:0] time_stash_passed_s19;
+  logic   [       WAYS-1:0] time_ahead_passed_s19;
 
   assign sweep_step = !timebase_lookup_clear_valid;
   assign sweep_wrap = (timebase_sweep_ptr == LAST_LOCATION);
 
+  function automatic logic passed_next(input position_t position);
+    if (sweep_step) begin
+      return !sweep_wrap && (position <= timebase_sweep_ptr);
+    end
+    return position < timebase_sweep_ptr;
+  endfunction
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      way_passed_s18[way]   = passed_next(position_t'({WAY_W'(way), front_item_s18.bucket[way]}));
+      ahead_passed_s18[way] = passed_next(position_t'({WAY_W'(way), front_item_s19.bucket[way]}));
+    end
+    for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
+      stash_passed_s18[index] = passed_next(position_t'(index << STASH_SHIFT));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_epoch_s19     <= '0;
-      time_sweep_ptr_s19 <= '0;
+      time_epoch_s19        <= '0;
+      time_stepped_s19      <= 1'b0;
+      time_way_passed_s19   <= '0;
+      time_stash_passed_s19 <= '0;
+      time_ahead_passed_s19 <= '0;
     end else if (pipe_en) begin
-      time_epoch_s19 <= timebase_epoch + epoch_t'(sweep_step && sweep_wrap);
-      if (sweep_step) begin
-        time_sweep_ptr_s19 <= sweep_wrap ? '0 : timebase_sweep_ptr + 1'b1;
-      end else begin
-        time_sweep_ptr_s19 <= timebase_sweep_ptr;
-      end
+      time_epoch_s19        <= timebase_epoch + epoch_t'(sweep_step && sweep_wrap);
+      time_stepped_s19      <= sweep_step && sweep_wrap;
+      time_way_passed_s19   <= way_passed_s18;
+      time_stash_passed_s19 <= stash_passed_s18;
+      time_ahead_passed_s19 <= ahead_passed_s18;
     end
   end
 
@@ -288,11 +314,13 @@ module pmap_lookup
 
   pmap_lookup_decide u_decide (
       .time_decide_epoch_s19       (time_epoch_s19),
-      .time_decide_sweep_ptr_s19   (time_sweep_ptr_s19),
+      .time_decide_stepped_s19     (time_stepped_s19),
+      .time_decide_way_passed_s19  (time_way_passed_s19),
+      .time_decide_stash_passed_s19(time_stash_passed_s19),
+      .time_decide_ahead_passed_s19(time_ahead_passed_s19),
       .front_item_s19              (front_item_s19),
       .front_ctrl_s19              (front_ctrl_s19),
       .crc_lookup_ir_fail_s19      (crc_lookup_ir_fail_s19),
-      .ahead_decide_epoch_s19      (ahead_epoch_s19),
       .ahead_decide_same_bucket_s19(ahead_same_bucket_s19),
       .ahead_decide_key_equal_s19  (ahead_key_equal_s19),
       .ahead_decide_context_s19    (ahead_context_s19),

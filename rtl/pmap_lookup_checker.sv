@@ -12,7 +12,9 @@ module pmap_lookup_checker
     input logic                                timebase_lookup_clear_valid,
     input bucket_t                             timebase_lookup_clear_bucket,
     input epoch_t                              time_epoch_s19,
-    input logic           [    LOCATION_W-1:0] time_sweep_ptr_s19,
+    input logic                                time_stepped_s19,
+    input logic           [          WAYS-1:0] time_way_passed_s19,
+    input logic           [   STASH_DEPTH-1:0] time_stash_passed_s19,
     input lookup_item_t                        front_item_s16,
     input lookup_item_t                        front_item_s18,
     input lookup_item_t                        front_item_s19,
@@ -156,15 +158,38 @@ module pmap_lookup_checker
     end
   end
 
-  time_copies :
+  logic [       WAYS-1:0] direct_way_passed;
+  logic [STASH_DEPTH-1:0] direct_stash_passed;
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      direct_way_passed[way] =
+          (LOCATION_W'({WAY_W'(way), front_item_s19.bucket[way]}) < timebase_sweep_ptr);
+    end
+    for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
+      direct_stash_passed[index] = (LOCATION_W'(index << STASH_SHIFT) < timebase_sweep_ptr);
+    end
+  end
+
+  time_epoch_copy :
+  assert property (time_loaded |-> time_epoch_s19 == timebase_epoch)
+  else $error("pmap_lookup: epoch copy %0d, time base %0d", time_epoch_s19, timebase_epoch);
+
+  time_epoch_step :
+  assert property (time_loaded && pipe_en |=> time_stepped_s19 == (timebase_epoch != $past(
+      timebase_epoch
+  )))
+  else $error("pmap_lookup: epoch step flag differs from the time base");
+
+  time_passed_flags :
   assert property (time_loaded |->
-                   (time_epoch_s19 == timebase_epoch) && (time_sweep_ptr_s19 == timebase_sweep_ptr))
+                   (time_way_passed_s19 == direct_way_passed) &&
+                   (time_stash_passed_s19 == direct_stash_passed))
   else
     $error(
-        "pmap_lookup: epoch copy %0d and pointer copy %0d, time base %0d and %0d",
-        time_epoch_s19,
-        time_sweep_ptr_s19,
-        timebase_epoch,
+        "pmap_lookup: passed flags %b and %b, pointer %0d",
+        time_way_passed_s19,
+        time_stash_passed_s19,
         timebase_sweep_ptr
     );
 
@@ -280,7 +305,9 @@ bind pmap_lookup pmap_lookup_checker u_pmap_lookup_checker (
     .timebase_lookup_clear_valid (timebase_lookup_clear_valid),
     .timebase_lookup_clear_bucket(timebase_lookup_clear_bucket),
     .time_epoch_s19              (time_epoch_s19),
-    .time_sweep_ptr_s19          (time_sweep_ptr_s19),
+    .time_stepped_s19            (time_stepped_s19),
+    .time_way_passed_s19         (time_way_passed_s19),
+    .time_stash_passed_s19       (time_stash_passed_s19),
     .front_item_s16              (front_item_s16),
     .front_item_s18              (front_item_s18),
     .front_item_s19              (front_item_s19),

@@ -3,11 +3,13 @@ module pmap_lookup_decide
   import pmap_lookup_pkg::*;
 (
     input  epoch_t                              time_decide_epoch_s19,
-    input  logic              [ LOCATION_W-1:0] time_decide_sweep_ptr_s19,
+    input  logic                                time_decide_stepped_s19,
+    input  logic              [       WAYS-1:0] time_decide_way_passed_s19,
+    input  logic              [STASH_DEPTH-1:0] time_decide_stash_passed_s19,
+    input  logic              [       WAYS-1:0] time_decide_ahead_passed_s19,
     input  lookup_item_t                        front_item_s19,
     input  pkt_ctrl_t                           front_ctrl_s19,
     input  logic                                crc_lookup_ir_fail_s19,
-    input  epoch_t                              ahead_decide_epoch_s19,
     input  logic              [       WAYS-1:0] ahead_decide_same_bucket_s19,
     input  logic                                ahead_decide_key_equal_s19,
     input  lookup_context_t                     ahead_decide_context_s19,
@@ -34,9 +36,6 @@ module pmap_lookup_decide
 );
 
   localparam int unsigned STASH_FLAG_BIT = CTX_ID_W - 1;
-  localparam int unsigned STASH_SHIFT = $clog2(STASH_STRIDE);
-
-  typedef logic [LOCATION_W-1:0] position_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   lookup_item_t  item;
@@ -46,20 +45,18 @@ module pmap_lookup_decide
   assign item  = front_item_s19;
   assign ahead = inflight_decide_write_s19;
 
-  // sweep as this stage sees it
-  logic epoch_stepped;
+  // sweep as this stage sees it, from flags registered at S18
+  logic                   epoch_stepped;
+  logic [       WAYS-1:0] way_passed;
+  logic [STASH_DEPTH-1:0] stash_passed;
 
-  assign epoch_stepped = (time_decide_epoch_s19 != ahead_decide_epoch_s19);
-
-  function automatic logic passed(input position_t position);
-    return position < time_decide_sweep_ptr_s19;
-  endfunction
+  assign epoch_stepped = time_decide_stepped_s19;
+  assign way_passed    = time_decide_way_passed_s19;
+  assign stash_passed  = time_decide_stash_passed_s19;
 
   // flags were taken against the epoch of S18, the last visit is one back
   // unless the pointer has passed the position
-  function automatic logic timed_out_now(input signs_t timed_out, input position_t position);
-    logic last_visit_now;
-    last_visit_now = passed(position);
+  function automatic logic timed_out_now(input signs_t timed_out, input logic last_visit_now);
     if (epoch_stepped && last_visit_now) begin
       return timed_out[2];
     end else if (epoch_stepped || last_visit_now) begin
@@ -70,27 +67,32 @@ module pmap_lookup_decide
 
   // The write ahead stored the epoch of its own last visit plus one plus its
   // timeout, so it has timed out only with a zero timeout and one visit since.
-  function automatic logic ahead_timed_out(input position_t position);
+  function automatic logic ahead_timed_out(input logic ahead_passed);
     logic visited_since;
     visited_since = epoch_stepped ?
-        (passed(position) == ahead.passed) : (passed(position) && !ahead.passed);
+        (ahead_passed == ahead.passed) : (ahead_passed && !ahead.passed);
     return ahead.zero_timeout && visited_since;
   endfunction
 
-  function automatic position_t table_position(input int unsigned way);
-    return position_t'({WAY_W'(way), item.bucket[way]});
-  endfunction
+  // the pointer against the location of the write ahead
+  logic ahead_passed_now;
 
-  function automatic position_t stash_position(input int unsigned index);
-    return position_t'(index << STASH_SHIFT);
-  endfunction
-
-  function automatic position_t ahead_position();
-    if (ahead.location.stash) begin
-      return stash_position(32'(ahead.location.index));
+  always_comb begin
+    ahead_passed_now = 1'b0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      if (32'(ahead.location.way) == way) begin
+        ahead_passed_now = time_decide_ahead_passed_s19[way];
+      end
     end
-    return position_t'({ahead.location.way, ahead.location.bucket});
-  endfunction
+    if (ahead.location.stash) begin
+      ahead_passed_now = 1'b0;
+      for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
+        if (32'(ahead.location.index) == index) begin
+          ahead_passed_now = stash_passed[index];
+        end
+      end
+    end
+  end
 
   // candidates after the write ahead
   logic [       WAYS-1:0] ahead_way;
@@ -105,7 +107,7 @@ module pmap_lookup_decide
   logic                   ahead_expired;
 
   assign ahead_gone = (ahead.kind == WRITE_CLEAR);
-  assign ahead_expired = ahead_timed_out(ahead_position());
+  assign ahead_expired = ahead_timed_out(ahead_passed_now);
   assign decide_ahead_timed_out_s19 = ahead_expired;
 
   always_comb begin
@@ -120,7 +122,7 @@ module pmap_lookup_decide
         way_valid[way] = table_decide_candidate_s19[way].valid;
         way_match[way] = table_decide_candidate_s19[way].match;
         way_timed_out[way] =
-            timed_out_now(table_decide_candidate_s19[way].timed_out, table_position(way));
+            timed_out_now(table_decide_candidate_s19[way].timed_out, way_passed[way]);
       end
     end
 
@@ -135,7 +137,7 @@ module pmap_lookup_decide
         stash_valid[index] = stash_decide_candidate_s19[index].valid;
         stash_match[index] = stash_decide_candidate_s19[index].match;
         stash_timed_out[index] =
-            timed_out_now(stash_decide_candidate_s19[index].timed_out, stash_position(index));
+            timed_out_now(stash_decide_candidate_s19[index].timed_out, stash_passed[index]);
       end
     end
   end
@@ -350,28 +352,17 @@ module pmap_lookup_decide
 
   // expiry of a touch or a new entry: every sum and position compare is made
   // beside the choice of location, which then only selects among them
-  logic   [       WAYS-1:0] way_passed;
-  logic   [STASH_DEPTH-1:0] stash_passed;
-  epoch_t                   own_base;
-  epoch_t                   table_base;
-  epoch_t                   stash_base;
-  epoch_t                   ahead_base;
-  logic                     own_zero;
-  logic                     context_zero;
-  epoch_t                   hit_base;
-  logic                     action_passed;
-  epoch_t                   action_base;
-  logic                     action_zero;
-  epoch_t                   action_expiry;
-
-  always_comb begin
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      way_passed[way] = passed(table_position(way));
-    end
-    for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
-      stash_passed[index] = passed(stash_position(index));
-    end
-  end
+  epoch_t own_base;
+  epoch_t table_base;
+  epoch_t stash_base;
+  epoch_t ahead_base;
+  logic   own_zero;
+  logic   context_zero;
+  epoch_t hit_base;
+  logic   action_passed;
+  epoch_t action_base;
+  logic   action_zero;
+  epoch_t action_expiry;
 
   assign own_base   = time_decide_epoch_s19 + epoch_t'(item.timeout);
   assign table_base = time_decide_epoch_s19 + epoch_t'(table_decide_context_s19.timeout);
