@@ -1654,9 +1654,10 @@ software error, and the timing of that profile's timeouts is not specified. From
 its timing-out visit on, an entry counts as free to every packet and lookup, and the sweep sends a
 conditional invalidate through a maintenance slot. The invalidate clears the entry only if it still
 holds the key and expiry the visit saw, and has no effect on an entry that has been touched or
-replaced since. A visit that finds an entry still valid past its expiry sends the invalidate again, and
-a full table drains in about 66 passes when control operations take every other maintenance slot,
-far inside the 2^24-epoch wrap. An invalidate or a delete that clears an entry writes its whole key
+replaced since. A visit that finds an entry still valid past its expiry sends the invalidate again,
+unless the one sent earlier for that entry has not yet reached its decision (S19). Each timed-out
+entry therefore holds at most one place in the invalidate queue, and a full table drains in about 66
+passes when control operations take every other maintenance slot, far inside the 2^24-epoch wrap. An invalidate or a delete that clears an entry writes its whole key
 word as zero, so a readout of the location returns zero in every key word.
 
 Every timed-out entry is counted once, with one in ``GCNT_TIMEOUTS`` and ``IRQ_TIMEOUT`` set, by

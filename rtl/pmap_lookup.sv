@@ -403,6 +403,8 @@ module pmap_lookup
       .stash_sweep_visit_epoch         (stash_sweep_visit_epoch),
       .stash_sweep_visit_word          (stash_sweep_visit_word),
       .inflight_write                  (inflight_write),
+      .front_sweep_op_s19              (front_item_s19.op),
+      .front_sweep_ctx_id_s19          (lookup_ctx_maint_s19.ctx_id),
       .timebase_lookup_invalidate_ready(timebase_lookup_invalidate_ready),
       .lookup_timebase_invalidate_valid(lookup_timebase_invalidate_valid),
       .lookup_timebase_invalidate      (lookup_timebase_invalidate)

@@ -16,6 +16,8 @@ module pmap_lookup_sweep
     input  lookup_word_t                       stash_sweep_visit_word,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lookup_write_t [INFLIGHT_DEPTH-1:0] inflight_write,
+    input  lookup_op_e                         front_sweep_op_s19,
+    input  ctx_id_t                            front_sweep_ctx_id_s19,
     input  logic                               timebase_lookup_invalidate_ready,
     output logic                               lookup_timebase_invalidate_valid,
     output maint_t                             lookup_timebase_invalidate
@@ -28,6 +30,10 @@ module pmap_lookup_sweep
   // decided after the pointer cycle belong after the visit and are left out.
   localparam int unsigned POINTER_CYCLE_WRITE = 1;
   localparam int unsigned EARLIER_WRITE = 2;
+
+  // invalidates in the time base queue or the pipeline, at most the queue
+  // depth plus the one maintenance slot between the queue and S19
+  localparam int unsigned SENT_DEPTH = 8;
 
   typedef struct packed {
     logic   valid;
@@ -93,17 +99,38 @@ module pmap_lookup_sweep
       ctx_id_t'(timebase_lookup_visit_location), table_entry.expiry
   );
 
+  // invalidates sent and not yet decided
+  // A timed-out entry is found again on every pass until its invalidate
+  // executes. Each invalidate is sent once and held here until its decision
+  // at S19, because copies sent on later passes would fill the queue and hold
+  // back the invalidates of other entries past the half range of the epoch.
+  logic    [SENT_DEPTH-1:0] sent_valid;
+  ctx_id_t                  sent_ctx_id     [SENT_DEPTH];
+  logic                     sent_room;
+  logic                     sent_push;
+  logic    [SENT_DEPTH-1:0] sent_free_first;
+  logic    [SENT_DEPTH-1:0] sent_done_first;
+
+  function automatic logic is_sent(input ctx_id_t ctx_id);
+    logic found;
+    found = 1'b0;
+    for (int unsigned entry = 0; entry < SENT_DEPTH; entry++) begin
+      found |= sent_valid[entry] && (sent_ctx_id[entry] == ctx_id);
+    end
+    return found;
+  endfunction
+
   // stash visit, held while table invalidates take the port
   copy_entry_t stash_entry;
   logic        stash_expired;
   ctx_id_t     stash_ctx_id;
+  logic        table_request;
   logic        pending_valid;
   maint_t      pending_invalidate;
   logic        pending_sent;
 
-  assign stash_entry.valid = stash_sweep_visit_word.valid;
+  assign stash_entry.valid  = stash_sweep_visit_word.valid;
   assign stash_entry.expiry = stash_sweep_visit_word.expiry;
-  assign stash_expired = stash_sweep_visit_valid && expired(stash_entry, stash_sweep_visit_epoch);
 
   always_comb begin
     stash_ctx_id                 = '0;
@@ -111,9 +138,58 @@ module pmap_lookup_sweep
     stash_ctx_id[STASH_W-1:0]    = stash_sweep_visit_index;
   end
 
-  assign lookup_timebase_invalidate_valid = table_expired || pending_valid;
-  assign lookup_timebase_invalidate = table_expired ? table_invalidate : pending_invalidate;
-  assign pending_sent = !table_expired && pending_valid && timebase_lookup_invalidate_ready;
+  assign stash_expired = stash_sweep_visit_valid && expired(
+      stash_entry, stash_sweep_visit_epoch
+  ) && !is_sent(
+      stash_ctx_id
+  );
+  assign table_request = table_expired && !is_sent(ctx_id_t'(timebase_lookup_visit_location));
+  assign sent_room = !(&sent_valid);
+
+  assign lookup_timebase_invalidate_valid = sent_room && (table_request || pending_valid);
+  assign lookup_timebase_invalidate = table_request ? table_invalidate : pending_invalidate;
+  assign pending_sent = sent_room && !table_request && pending_valid &&
+      timebase_lookup_invalidate_ready;
+  assign sent_push = lookup_timebase_invalidate_valid && timebase_lookup_invalidate_ready;
+
+  always_comb begin
+    sent_free_first = '0;
+    sent_done_first = '0;
+    for (int entry = SENT_DEPTH - 1; entry >= 0; entry--) begin
+      if (!sent_valid[entry]) begin
+        sent_free_first = '0;
+        sent_free_first[entry] = 1'b1;
+      end
+    end
+    for (int entry = SENT_DEPTH - 1; entry >= 0; entry--) begin
+      if (sent_valid[entry] && (sent_ctx_id[entry] == front_sweep_ctx_id_s19)) begin
+        sent_done_first = '0;
+        sent_done_first[entry] = 1'b1;
+      end
+    end
+    if (!pipe_en || (front_sweep_op_s19 != OP_INVALIDATE)) begin
+      sent_done_first = '0;
+    end
+    if (!sent_push) begin
+      sent_free_first = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_valid <= '0;
+    end else if (pipe_en) begin
+      sent_valid <= (sent_valid & ~sent_done_first) | sent_free_first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < SENT_DEPTH; entry++) begin
+      if (pipe_en && sent_free_first[entry]) begin
+        sent_ctx_id[entry] <= lookup_timebase_invalidate.ctx_id;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

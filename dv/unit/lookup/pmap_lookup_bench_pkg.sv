@@ -890,6 +890,7 @@ package pmap_lookup_bench_pkg;
     expected_invalidate_t table_visit       [2];
     expected_invalidate_t stash_visit       [2];
     expected_invalidate_t pending;
+    int unsigned          sent_invalidates  [$];
     int unsigned          last_decided_flow;
 
     function void check_decision(input slot_t slot, input int unsigned pointer,
@@ -1174,9 +1175,24 @@ package pmap_lookup_bench_pkg;
       result_due = 1'b0;
     endfunction
 
+    // an invalidate is offered once, and offered again only after its decision
+    function bit invalidate_sent(input int unsigned ctx_id);
+      foreach (sent_invalidates[index]) begin
+        if (sent_invalidates[index] == ctx_id) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     function void check_invalidate();
       expected_invalidate_t offered;
-      offered = table_visit[1].valid ? table_visit[1] : pending;
+      expected_invalidate_t table_offer;
+      table_offer = table_visit[1];
+      if (table_offer.valid && invalidate_sent(table_offer.ctx_id)) begin
+        table_offer.valid = 1'b0;
+      end
+      offered = table_offer.valid ? table_offer : pending;
       if (sample.invalidate_valid != offered.valid) begin
         report_error($sformatf(
                      "invalidate offered %0d, expected %0d (ctx %h)",
@@ -1202,10 +1218,21 @@ package pmap_lookup_bench_pkg;
                      offered.expiry
                      ));
       end
-      if (stash_visit[1].valid) begin
+      if (stash_visit[1].valid && !invalidate_sent(stash_visit[1].ctx_id)) begin
         pending = stash_visit[1];
-      end else if (!table_visit[1].valid && pending.valid && sample.invalidate_ready) begin
+      end else if (!table_offer.valid && pending.valid && sample.invalidate_ready) begin
         pending.valid = 1'b0;
+      end
+      if (offered.valid && sample.invalidate_ready) begin
+        sent_invalidates.push_back(offered.ctx_id);
+      end
+      if (stage[S19].request.op == REF_INVALIDATE) begin
+        foreach (sent_invalidates[index]) begin
+          if (sent_invalidates[index] == stage[S19].request.ctx_id) begin
+            sent_invalidates.delete(index);
+            break;
+          end
+        end
       end
     endfunction
 
@@ -1388,6 +1415,7 @@ package pmap_lookup_bench_pkg;
         previous_valid = 1'b0;
         result_due = 1'b0;
         pending = '{default: 0};
+        sent_invalidates.delete();
         table_visit = '{default: '{default: 0}};
         stash_visit = '{default: '{default: 0}};
         enabled_after_init = 0;
