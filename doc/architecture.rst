@@ -164,9 +164,9 @@ Memories
        CRC 4 x 128
      - same
 
-Each way of the key table is split into groups of at most 1,024 rows, and each group has its own
-read and write address registers, loaded a cycle ahead from the same sources, so that no flop drives
-more than 56 macros.
+Each way of the key table is split into groups of at most 1,024 rows. Each group has its own read
+and write address registers, loaded a cycle ahead from the same sources, so that no address flop
+drives more than 56 macros.
 
 Every array over 4,096 bits goes through ``pmap_ram_1r1w``. Its simulation model has a two-cycle
 read latency and returns old data on a read of the address written in the same cycle. With

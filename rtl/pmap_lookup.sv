@@ -89,8 +89,13 @@ module pmap_lookup
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
+  // The data are reset, and a cycle without a decision stores a zero word, so
+  // the newest word is zero throughout the clear pass and also serves as the
+  // clear data of the key-table write port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_data <= '0;
+    end else if (pipe_en) begin
       inflight_data[NEWEST] <= decide_write_s19;
       for (int unsigned depth = 1; depth < INFLIGHT_DEPTH; depth++) begin
         inflight_data[depth] <= inflight_data[depth-1];

@@ -64,17 +64,18 @@ module pmap_lookup_hash
     $error("pmap_lookup_hash has a polynomial for at most four ways");
   end
 
-  // S13 field groups per way
-  partial_t [WAYS-1:0] hash_partial_s13;
-  partial_t [WAYS-1:0] hash_partial_s14;
-  partial_t [WAYS-1:0] hash_partial_s15;
+  // S13 fields, S14 field groups per way
+  // The fields are registered before the parity trees, which need a whole stage.
+  lookup_word_t            hash_source_s13;
+  partial_t     [WAYS-1:0] hash_partial_s14;
+  partial_t     [WAYS-1:0] hash_partial_s15;
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
+      hash_source_s13 <= front_hash_source_s12;
       for (int unsigned way = 0; way < WAYS; way++) begin
-        hash_partial_s13[way] <= partial_hashes(way, front_hash_source_s12);
+        hash_partial_s14[way] <= partial_hashes(way, hash_source_s13);
       end
-      hash_partial_s14 <= hash_partial_s13;
       hash_partial_s15 <= hash_partial_s14;
     end
   end

@@ -145,8 +145,8 @@ package pmap_lookup_pkg;
   typedef logic [PROFILES-1:0][KINDS-1:0][1:0] lookup_length_pass_t;
 
   // Each way of the key table is split into groups of at most 1,024 rows, and
-  // every group has its own registered read and write ports, so that no flop
-  // drives the pins of more than 56 register-file macros.
+  // every group has its own registered read and write addresses, so that no
+  // address flop drives the pins of more than 56 register-file macros.
   localparam int unsigned GROUP_BUCKETS_MAX = 1024;
   localparam int unsigned GROUP_BUCKETS =
       (BUCKETS < GROUP_BUCKETS_MAX) ? BUCKETS : GROUP_BUCKETS_MAX;

@@ -52,16 +52,15 @@ module pmap_lookup_table
     return (32'(bucket) >> ROW_W) == group;
   endfunction
 
-  // key-table write port, registered per way and group one cycle ahead
+  // key-table write port, row and select registered per way and group
   // The write of the next enabled cycle is formed from the decision and the
-  // clear pass, which advance only in enabled cycles. Every group has its own
-  // row and select and every way its own data, and the keep attribute stops
-  // synthesis from merging the copies again.
+  // clear pass, which advance only in enabled cycles, and the keep attribute
+  // stops synthesis from merging the copies again. The data are the newest
+  // in-flight word, which is zero during the clear pass.
   logic    clear_next;
   bucket_t clear_bucket_next;
   row_t    write_row_q   [WAYS][GROUPS];
   logic    write_select_q[WAYS][GROUPS];
-  lookup_word_t write_word_q[WAYS];
 
   logic [WAYS-1:0] decide_way_write;
 
@@ -96,15 +95,6 @@ module pmap_lookup_table
         end
       end
     end
-
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        write_word_q[way] <= '0;
-      end else if (pipe_en) begin
-        write_word_q[way] <= clear_next ? '0 : decide_table_write_s19.word;
-      end
-    end
   end
 
   // key-table write as the macros see it
@@ -117,7 +107,7 @@ module pmap_lookup_table
         if (pipe_en && write_select_q[way][group]) begin
           table_ram_wr_en[way] = 1'b1;
           table_ram_wr_addr = bucket_t'(group * GROUP_BUCKETS) | bucket_t'(write_row_q[way][group]);
-          table_ram_wr_data = write_word_q[way];
+          table_ram_wr_data = inflight_write[NEWEST].word;
         end
       end
     end
@@ -159,7 +149,7 @@ module pmap_lookup_table
           .rd_data (group_word_s18[way][group]),
           .wr_en   (pipe_en && write_select_q[way][group]),
           .wr_addr (write_row_q[way][group]),
-          .wr_data (write_word_q[way])
+          .wr_data (inflight_write[NEWEST].word)
       );
     end
   end
