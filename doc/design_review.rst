@@ -41,11 +41,11 @@ context path that is not yet written, so no row claims a check that does not run
        twice.
      - Data corruption
      - The sweep sends a conditional invalidate through a maintenance slot, retries on later passes
-       and counts the timeout when the invalidate executes. The lookup treats the entry as free from
-       its timing-out visit on.
+       once the earlier invalidate of the entry has reached its decision, and counts the timeout
+       when the invalidate executes. The lookup treats the entry as free from its timing-out visit
+       on.
      - ``test-lookup`` (proof build run across the epoch wrap, each timeout counted when its
-       invalidate executes), ``make model``, ``top_epoch_wrap`` (proof build at the top, failing
-       today, see the README known issues)
+       invalidate executes), ``make model``, ``top_epoch_wrap`` (proof build at the top)
    * - 4
      - Flow A hits just before the sweep visits its entry and its expiry write lands later. Packet B
        of the same flow, two cycles behind, reads the old expiry after the visit, finds the entry

@@ -146,11 +146,6 @@ the period as input and output delay.
   with a jump of a multiple of 2^16 and a format without the timestamp, rebuilds a wrong timestamp
   that passes the CRC. The rule needs a check of the whole 32-bit distance in the specification,
   the context engine and the model. `test-top-ts-wide-jump` shows it and fails today.
-- `top_epoch_wrap` (`test-top-proof`, the proof build with its 8-bit epoch) fails. A packet learns
-  into the stash where the model has timed out and freed a table location, and `GCNT_TIMEOUTS` and
-  `CNT_LEARN` end one below the model. The block keeps an entry live that the model has retired
-  across the epoch wrap, which is the case of design-review row 3. It is not yet diagnosed whether
-  the RTL or the model departs from the specification.
 - `top_full_bucket` fails. The packet placed in the slot ahead of a control delete passes with
   `REASON_PASS_NO_ROOM` in the block, as the test intends, but the model orders the delete first and
   expects the packet to learn. The slot order the model assumes for a control operation that now
