@@ -174,57 +174,26 @@ module pmap_ctx_engine
 
   // s21 to s23: state memory and stash
   ctx_slot_t slot_s23;
-  logic      memory_read_s21;
-  ctx_word_t memory_data_s23;
-  logic      memory_write_s25;
   ctx_word_t final_word_s25;
-  ctx_word_t [STASH_DEPTH-1:0] stash_state;
-  ctx_word_t stash_read_s22;
-  ctx_word_t stash_read_s23;
-  logic      stash_s22;
-  logic      stash_s23;
   ctx_word_t word_s23;
   ctx_word_t word_s24;
 
   assign slot_s23 = slot[CTX_DATA_STAGE];
-  assign memory_read_s21 = slot[CTX_READ_STAGE].read &&
-      !slot[CTX_READ_STAGE].ctx_id[CTX_STASH_FLAG_BIT];
-  assign memory_write_s25 = pipe_en && slot[CTX_WRITE_STAGE].write &&
-      !slot[CTX_WRITE_STAGE].ctx_id[CTX_STASH_FLAG_BIT];
 
-  pmap_ram_1r1w #(
-      .DEPTH(TABLE_LOCATIONS),
-      .WIDTH(CTX_STATE_W)
-  ) u_state (
-      .clk     (clk),
-      .stage_en(pipe_en),
-      .rd_en   (memory_read_s21),
-      .rd_addr (slot[CTX_READ_STAGE].ctx_id[LOCATION_W-1:0]),
-      .rd_data (memory_data_s23),
-      .wr_en   (memory_write_s25),
-      .wr_addr (slot[CTX_WRITE_STAGE].ctx_id[LOCATION_W-1:0]),
-      .wr_data (final_word_s25)
+  pmap_ctx_engine_store u_store (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pipe_en               (pipe_en),
+      .engine_store_slot     (slot),
+      .engine_store_final_s25(final_word_s25),
+      .store_engine_word_s23 (word_s23)
   );
-
-  // stash states are read with the memory's two-cycle timing, so one forwarding
-  // window serves both
-  always_ff @(posedge clk) begin
-    if (pipe_en && slot[CTX_WRITE_STAGE].write && slot[CTX_WRITE_STAGE].ctx_id[CTX_STASH_FLAG_BIT]) begin
-      stash_state[slot[CTX_WRITE_STAGE].ctx_id[STASH_W-1:0]] <= final_word_s25;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      stash_s22      <= slot[CTX_READ_STAGE].ctx_id[CTX_STASH_FLAG_BIT];
-      stash_read_s22 <= stash_state[slot[CTX_READ_STAGE].ctx_id[STASH_W-1:0]];
-      stash_s23      <= stash_s22;
-      stash_read_s23 <= stash_read_s22;
-      word_s24       <= word_s23;
+      word_s24 <= word_s23;
     end
   end
-
-  assign word_s23 = stash_s23 ? stash_read_s23 : memory_data_s23;
 
   // s23: older writers of the same context still in flight, at S24 to S27
   logic [MATCH_DEPTH-1:0] match_s23;
@@ -325,7 +294,6 @@ module pmap_ctx_engine
   ctx_final_t [CTX_FORWARD_DEPTH-1:0] final_stage;
   logic       [  CTX_FORWARD_DEPTH:0] forward_s24;
   logic                               pred_same_s24;
-  logic                               pred_same_s25;
   ctx_word_t                          base_word_s24;
   ctx_word_t                          base_word_s25;
 
@@ -346,10 +314,8 @@ module pmap_ctx_engine
     if (!rst_n) begin
       forward_s24   <= '0;
       pred_same_s24 <= 1'b0;
-      pred_same_s25 <= 1'b0;
     end else if (pipe_en) begin
       pred_same_s24 <= match_s23[0];
-      pred_same_s25 <= pred_same_s24;
       forward_s24   <= forward_s23;
     end
   end
@@ -407,6 +373,7 @@ module pmap_ctx_engine
       .rst_n                         (rst_n),
       .pipe_en                       (pipe_en),
       .engine_decomp_slot            (slot),
+      .engine_decomp_slot_next_s23   (slot_s24_next),
       .engine_decomp_pred_same_s23   (match_s23[0]),
       .engine_decomp_pred_same_s24   (pred_same_s24),
       .ctrl_profile_table            (ctrl_profile_table),
@@ -426,6 +393,7 @@ module pmap_ctx_engine
 
   pmap_ctx_engine_comp_prep u_comp_prep (
       .clk                  (clk),
+      .rst_n                (rst_n),
       .pipe_en              (pipe_en),
       .engine_comp_slot     (slot),
       .ctrl_profile_table   (ctrl_profile_table),
@@ -443,6 +411,7 @@ module pmap_ctx_engine
       .rst_n                    (rst_n),
       .pipe_en                  (pipe_en),
       .engine_comp_slot         (slot),
+      .engine_comp_slot_next_s23(slot_s24_next),
       .engine_comp_pred_same_s23(match_s23[0]),
       .engine_comp_forward_s23  (forward_s23),
       .engine_comp_final        (final_stage),
@@ -513,16 +482,64 @@ module pmap_ctx_engine
     end
   end
 
-  // s25: readout of the state as every older packet left it
-  ctx_word_t resolved_word_s25;
+  // s25: readout of the state as every older packet left it, with one copy of its selects
+  // per 64 bits of key or state
+  localparam int unsigned READOUT_SLICE_W = 64;
+  localparam int unsigned KEY_SLICES = CTX_KEY_WORDS * 32 / READOUT_SLICE_W;
+  localparam int unsigned STATE_SLICES = CTX_STATE_W / READOUT_SLICE_W;
 
-  assign resolved_word_s25 = pred_same_s25 ? final_stage[0].word : base_word_s25;
+  typedef struct packed {
+    logic read;
+    logic pred_same;
+  } readout_select_t;
+
+  logic            [  KEY_SLICES-1:0] readout_key_n_s25;
+  readout_select_t [STATE_SLICES-1:0] readout_state_n_s25;
+
+  for (genvar slice = 0; slice < KEY_SLICES; slice++) begin : g_readout_key
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        readout_key_n_s25[slice] <= 1'b1;
+      end else if (pipe_en) begin
+        readout_key_n_s25[slice] <= !slot[CTX_LOOP_STAGE].read;
+      end
+    end
+  end
+
+  for (genvar slice = 0; slice < STATE_SLICES; slice++) begin : g_readout_state
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        readout_state_n_s25[slice] <= '1;
+      end else if (pipe_en) begin
+        readout_state_n_s25[slice] <= ~readout_select_t'{
+            read: slot[CTX_LOOP_STAGE].read,
+            pred_same: pred_same_s24
+        };
+      end
+    end
+  end
+
+  ctx_word_t resolved_word_s25;
 
   always_comb begin
     ctx_ctrl_readout_valid = pipe_en && (slot[CTX_WRITE_STAGE].op == CTX_OP_READOUT);
     ctx_ctrl_readout_error = !slot[CTX_WRITE_STAGE].read;
-    ctx_ctrl_readout_key   = slot[CTX_WRITE_STAGE].read ? key_stage[CTX_WRITE_STAGE] : '0;
-    ctx_ctrl_readout_state = slot[CTX_WRITE_STAGE].read ? resolved_word_s25 : '0;
+    for (int unsigned slice = 0; slice < KEY_SLICES; slice++) begin
+      ctx_ctrl_readout_key[slice*READOUT_SLICE_W+:READOUT_SLICE_W] =
+          {READOUT_SLICE_W{!readout_key_n_s25[slice]}} &
+          key_stage[CTX_WRITE_STAGE][slice*READOUT_SLICE_W+:READOUT_SLICE_W];
+    end
+    for (int unsigned slice = 0; slice < STATE_SLICES; slice++) begin
+      resolved_word_s25[slice*READOUT_SLICE_W+:READOUT_SLICE_W] =
+          readout_state_n_s25[slice].pred_same ?
+          base_word_s25[slice*READOUT_SLICE_W+:READOUT_SLICE_W] :
+          final_stage[0].word[slice*READOUT_SLICE_W+:READOUT_SLICE_W];
+      ctx_ctrl_readout_state[slice*READOUT_SLICE_W+:READOUT_SLICE_W] =
+          {READOUT_SLICE_W{!readout_state_n_s25[slice].read}} &
+          resolved_word_s25[slice*READOUT_SLICE_W+:READOUT_SLICE_W];
+    end
   end
 
   // s25: the decompressor's outcome on the packet's control

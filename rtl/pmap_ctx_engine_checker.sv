@@ -159,7 +159,7 @@ bind pmap_ctx_engine pmap_ctx_engine_checker u_pmap_ctx_engine_checker (
     .rst_n                    (rst_n),
     .pipe_en                  (pipe_en),
     .slot                     (slot),
-    .pred_same_s25            (pred_same_s25),
+    .pred_same_s25            (!readout_state_n_s25[0].pred_same),
     .forward_s24              (forward_s24),
     .final_s25                (final_s25),
     .resolved_word_s25        (resolved_word_s25),
@@ -171,5 +171,5 @@ bind pmap_ctx_engine pmap_ctx_engine_checker u_pmap_ctx_engine_checker (
     .decomp_engine_verdict_s25(decomp_engine_verdict_s25),
     .ctx_compress_result_s25  (ctx_compress_result_s25),
     .ctx_ctrl_readout_valid   (ctx_ctrl_readout_valid),
-    .memory_write_s25         (memory_write_s25)
+    .memory_write_s25         (u_store.memory_write_en[0])
 );

@@ -12,9 +12,10 @@ module pmap_ctx_engine_comp
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  logic                                     pipe_en,
-    // only the operations and learned bits of S24 and S25 are read
+    // only the operation and learned bit of S23 and S24 are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_slots_t                               engine_comp_slot,
+    input  ctx_slot_t                                engine_comp_slot_next_s23,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                     engine_comp_pred_same_s23,
     input  logic             [  CTX_FORWARD_DEPTH:0] engine_comp_forward_s23,
@@ -89,13 +90,36 @@ module pmap_ctx_engine_comp
     logic         due;
   } effective_t;
 
-  ctx_op_e op_s24;
-  ctx_op_e op_s25;
-  logic    learned_s24;
+  // Own copies of the operation fields, registered from the stage before, so the loop
+  // does not load the engine's slot registers. They hold the complement, so that the
+  // slot register with the same inputs cannot be merged into them.
+  typedef struct packed {
+    logic [$bits(ctx_op_e)-1:0] op_s24;
+    logic                       learned_s24;
+    logic [$bits(ctx_op_e)-1:0] op_s25;
+  } operation_t;
 
-  assign op_s24      = engine_comp_slot[CTX_LOOP_STAGE].op;
-  assign op_s25      = engine_comp_slot[CTX_WRITE_STAGE].op;
-  assign learned_s24 = engine_comp_slot[CTX_LOOP_STAGE].learned;
+  operation_t operation_n;
+  ctx_op_e    op_s24;
+  ctx_op_e    op_s25;
+  logic       learned_s24;
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operation_n <= '1;
+    end else if (pipe_en) begin
+      operation_n <= ~operation_t'{
+          op_s24: engine_comp_slot_next_s23.op,
+          learned_s24: engine_comp_slot_next_s23.learned,
+          op_s25: engine_comp_slot[CTX_LOOP_STAGE].op
+      };
+    end
+  end
+
+  assign op_s24      = ctx_op_e'(~operation_n.op_s24);
+  assign op_s25      = ctx_op_e'(~operation_n.op_s25);
+  assign learned_s24 = !operation_n.learned_s24;
 
   // start state of a packet, from its own fields
   /* verilator lint_off UNUSEDSIGNAL */

@@ -3,12 +3,12 @@ module pmap_ctx_engine_comp_pick #(
     parameter int unsigned WAYS  = 2,
     parameter int unsigned LOADS = 32
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        pipe_en,
-    input  logic [ WAYS-1:0]            pick_select_next,
-    input  logic [WAYS*WIDTH-1:0]       pick_ways,
-    output logic [WIDTH-1:0]            pick_value
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  pipe_en,
+    input  logic [      WAYS-1:0] pick_select_next,
+    input  logic [WAYS*WIDTH-1:0] pick_ways,
+    output logic [     WIDTH-1:0] pick_value
 );
 
   localparam int unsigned COPIES = (WIDTH + LOADS - 1) / LOADS;

@@ -6,8 +6,9 @@ module pmap_ctx_engine_comp_prep
   import pmap_compress_pkg::COMP_KIND_RTP;
 (
     input  logic                                 clk,
+    input  logic                                 rst_n,
     input  logic                                 pipe_en,
-    // only the bank and profile of S22 are read
+    // only the bank and profile of S21 are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_slots_t                           engine_comp_slot,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,15 +24,72 @@ module pmap_ctx_engine_comp_prep
 
   localparam int unsigned PROFILE_STAGE = 22;
 
+  // s22: one-hot table selects, registered from S21 with one copy per group of at most
+  // 64 select inputs, so that the slot's bank and profile do not drive the whole table
+  // multiplexers. The copies hold the complement, so that no register holding the bank
+  // itself can be merged into one of them.
+  localparam int unsigned PROFILE_W_BITS = $bits(ctx_profile_t);
+  localparam int unsigned PROFILE_COPIES = (PROFILE_W_BITS + 63) / 64;
+  localparam int unsigned FORMAT_GROUP = 2;
+  localparam int unsigned FORMAT_COPIES = FORMATS / FORMAT_GROUP;
+
+  typedef logic [1:0][PROFILES-1:0] profile_select_t;
+  typedef logic [1:0] bank_select_t;
+
+  profile_select_t [PROFILE_COPIES-1:0] profile_select_n_s22;
+  bank_select_t    [ FORMAT_COPIES-1:0] bank_select_n_s22;
+  profile_select_t                      profile_select_s21;
+  bank_select_t                         bank_select_s21;
+
+  always_comb begin
+    profile_select_s21 = '0;
+    profile_select_s21[engine_comp_slot[PROFILE_STAGE-1].bank][engine_comp_slot[PROFILE_STAGE-1].profile] = 1'b1;
+    bank_select_s21 = '0;
+    bank_select_s21[engine_comp_slot[PROFILE_STAGE-1].bank] = 1'b1;
+  end
+
+  for (genvar copy = 0; copy < PROFILE_COPIES; copy++) begin : g_profile_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        profile_select_n_s22[copy] <= ~profile_select_t'(1);
+      end else if (pipe_en) begin
+        profile_select_n_s22[copy] <= ~profile_select_s21;
+      end
+    end
+  end
+
+  for (genvar copy = 0; copy < FORMAT_COPIES; copy++) begin : g_bank_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_select_n_s22[copy] <= ~bank_select_t'(1);
+      end else if (pipe_en) begin
+        bank_select_n_s22[copy] <= ~bank_select_s21;
+      end
+    end
+  end
+
   // s22: profile and format table of the packet's bank; the format checks that need
   // no window come with the preparation record
   ctx_profile_t profile_s22;
-  logic         bank_s22;
 
-  assign bank_s22 = engine_comp_slot[PROFILE_STAGE].bank;
-  assign profile_s22 = profile_fields(
-      ctrl_profile_table[bank_s22][engine_comp_slot[PROFILE_STAGE].profile]
-  );
+  always_comb begin
+    logic [PROFILE_W_BITS-1:0] entry;
+    logic [PROFILE_W_BITS-1:0] picked;
+    picked = '0;
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      for (int unsigned profile = 0; profile < PROFILES; profile++) begin
+        entry = profile_fields(ctrl_profile_table[bank][profile]);
+        for (int unsigned index = 0; index < PROFILE_W_BITS; index++) begin
+          picked[index] |=
+              !profile_select_n_s22[index*PROFILE_COPIES/PROFILE_W_BITS][bank][profile] &&
+              entry[index];
+        end
+      end
+    end
+    profile_s22 = picked;
+  end
 
   logic [FORMATS-1:0][4:0] sn_width_s22;
   logic [FORMATS-1:0][5:0] ts_width_s22;
@@ -42,9 +100,15 @@ module pmap_ctx_engine_comp_prep
     for (int unsigned format = 0; format < FORMATS; format++) begin
       // only the widths and interval offsets of an entry are the loop's
       /* verilator lint_off UNUSEDSIGNAL */
+      format_raw_t   raw;
       format_entry_t entry;
       /* verilator lint_on UNUSEDSIGNAL */
-      entry = format_fields(ctrl_format_table[bank_s22][format]);
+      raw = '0;
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        raw |= {$bits(format_raw_t) {!bank_select_n_s22[format/FORMAT_GROUP][bank]}} &
+            ctrl_format_table[bank][format];
+      end
+      entry = format_fields(raw);
       sn_width_s22[format] = entry.k_sn;
       ts_width_s22[format] = entry.k_ts;
       sn_p_s22[format] = {{(CTX_VALUE_W - OFFSET_P_W) {entry.p_sn[OFFSET_P_W-1]}}, entry.p_sn};

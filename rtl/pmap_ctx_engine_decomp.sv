@@ -7,9 +7,10 @@ module pmap_ctx_engine_decomp
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  logic                                    pipe_en,
-    // the operation of S25 and the bank and profile of S24 are read
+    // only the operation of S24 and the next operation of S23 are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_slots_t                              engine_decomp_slot,
+    input  ctx_slot_t                               engine_decomp_slot_next_s23,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                    engine_decomp_pred_same_s23,
     input  logic                                    engine_decomp_pred_same_s24,
@@ -104,9 +105,36 @@ module pmap_ctx_engine_decomp
   localparam int unsigned COPY_CONTROL = COPY_VERDICT + 1;
   localparam int unsigned SELECT_COPIES = COPY_CONTROL + 1;
 
-  ctx_op_e op_s25;
+  // Own copies of the operation fields, registered from the stage before, so the loop
+  // does not load the engine's slot registers. They hold the complement, so that the
+  // slot register with the same inputs cannot be merged into them.
+  typedef struct packed {
+    logic [$bits(ctx_op_e)-1:0] op_s24;
+    logic                       bank_s24;
+    logic [PROFILE_W-1:0]       profile_s24;
+    logic [$bits(ctx_op_e)-1:0] op_s25;
+  } operation_t;
 
-  assign op_s25 = engine_decomp_slot[CTX_WRITE_STAGE].op;
+  operation_t operation_n;
+  ctx_op_e    op_s24;
+  ctx_op_e    op_s25;
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operation_n <= '1;
+    end else if (pipe_en) begin
+      operation_n <= ~operation_t'{
+          op_s24: engine_decomp_slot_next_s23.op,
+          bank_s24: engine_decomp_slot_next_s23.bank,
+          profile_s24: engine_decomp_slot_next_s23.profile,
+          op_s25: engine_decomp_slot[CTX_LOOP_STAGE].op
+      };
+    end
+  end
+
+  assign op_s24 = ctx_op_e'(~operation_n.op_s24);
+  assign op_s25 = ctx_op_e'(~operation_n.op_s25);
 
   function automatic crc_value_t width_mask(input decomp_crc_index_e index);
     return crc_value_t'((64'(1) << crc_bits(index)) - 64'(1));
@@ -191,8 +219,6 @@ module pmap_ctx_engine_decomp
   pick_t [PICK_COPIES-1:0] pick_s24;
 
   always_comb begin
-    ctx_op_e op_s24;
-    op_s24 = engine_decomp_slot[CTX_LOOP_STAGE].op;
     pick_next = BASE_PICK;
     if (engine_decomp_pred_same_s23) begin
       if (op_s24 == CTX_OP_INSERT) begin
@@ -446,7 +472,7 @@ module pmap_ctx_engine_decomp
   logic [3:0] failure_limit_s24;
 
   assign failure_limit_s24 = profile_fields(
-      ctrl_profile_table[engine_decomp_slot[CTX_LOOP_STAGE].bank][engine_decomp_slot[CTX_LOOP_STAGE].profile]
+      ctrl_profile_table[!operation_n.bank_s24][~operation_n.profile_s24]
   ).failure_limit;
 
   always_ff @(posedge clk) begin

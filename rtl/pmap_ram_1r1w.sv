@@ -1,16 +1,22 @@
 module pmap_ram_1r1w #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned COPIES = 1,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-    input  logic              clk,
-    input  logic              stage_en,
-    input  logic              rd_en,
-    input  logic [ADDR_W-1:0] rd_addr,
-    output logic [ WIDTH-1:0] rd_data,
-    input  logic              wr_en,
-    input  logic [ADDR_W-1:0] wr_addr,
-    input  logic [ WIDTH-1:0] wr_data
+    input  logic                          clk,
+    input  logic                          stage_en,
+    // every copy carries the same value; copies past the first drive only macro groups
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [COPIES-1:0]             rd_en,
+    input  logic [COPIES-1:0][ADDR_W-1:0] rd_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [ WIDTH-1:0]             rd_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [COPIES-1:0]             wr_en,
+    input  logic [COPIES-1:0][ADDR_W-1:0] wr_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [ WIDTH-1:0]             wr_data
 );
 
 `ifdef PMAP_ASAP7_MACROS
@@ -81,39 +87,44 @@ module pmap_ram_1r1w #(
   localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
   localparam int unsigned ROW_W = (ADDR_W < MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
 
+  // consecutive banks share one address copy
+  function automatic int unsigned bank_copy(input int unsigned bank);
+    return (bank * COPIES) / BANKS;
+  endfunction
+
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
 
-  if (DEPTH < 2 || WIDTH < 1) begin : g_shape_check
-    $error("pmap_ram_1r1w needs DEPTH >= 2 and WIDTH >= 1");
+  if (DEPTH < 2 || WIDTH < 1 || COPIES < 1) begin : g_shape_check
+    $error("pmap_ram_1r1w needs DEPTH >= 2, WIDTH >= 1 and COPIES >= 1");
   end
 
-  logic read_issue;
   logic read_valid_s1;
-
-  assign read_issue = rd_en && stage_en;
 
   always_ff @(posedge clk) begin
     if (stage_en) begin
-      read_valid_s1 <= rd_en;
+      read_valid_s1 <= rd_en[0];
     end
   end
 
   if (!USE_MACROS) begin : g_flop
 
-    logic [WIDTH-1:0] memory[DEPTH];
+    logic [WIDTH-1:0] memory       [DEPTH];
     logic [WIDTH-1:0] read_data_s1;
+    logic             read_issue;
+
+    assign read_issue = rd_en[0] && stage_en;
 
     always_ff @(posedge clk) begin
-      if (wr_en) begin
-        memory[wr_addr] <= wr_data;
+      if (wr_en[0]) begin
+        memory[wr_addr[0]] <= wr_data;
       end
     end
 
     always_ff @(posedge clk) begin
       if (read_issue) begin
-        read_data_s1 <= memory[rd_addr];
+        read_data_s1 <= memory[rd_addr[0]];
       end
     end
 
@@ -129,25 +140,32 @@ module pmap_ram_1r1w #(
     typedef logic [MACRO_ADDR_W-1:0] macro_addr_t;
     typedef logic [PADDED_W-1:0] padded_word_t;
 
-    // address split
-    macro_addr_t read_row;
-    macro_addr_t write_row;
-    logic [BANKS-1:0] read_bank_onehot;
-    logic [BANKS-1:0] write_bank_onehot;
+    // address split, each group of banks from its own address copy
+    macro_addr_t [COPIES-1:0] read_row;
+    macro_addr_t [COPIES-1:0] write_row;
+    logic        [COPIES-1:0] read_issue_copy;
+    logic        [ BANKS-1:0] read_bank_onehot;
+    logic        [ BANKS-1:0] write_bank_onehot;
 
     always_comb begin
-      read_row = '0;
-      write_row = '0;
-      read_row[ROW_W-1:0] = rd_addr[ROW_W-1:0];
-      write_row[ROW_W-1:0] = wr_addr[ROW_W-1:0];
+      for (int unsigned copy = 0; copy < COPIES; copy++) begin
+        read_row[copy] = '0;
+        write_row[copy] = '0;
+        read_row[copy][ROW_W-1:0] = rd_addr[copy][ROW_W-1:0];
+        write_row[copy][ROW_W-1:0] = wr_addr[copy][ROW_W-1:0];
+        read_issue_copy[copy] = rd_en[copy] && stage_en;
+      end
     end
 
     if (BANKS > 1) begin : g_banked
+      localparam int unsigned BANK_W = ADDR_W - MACRO_ADDR_W;
+
       always_comb begin
-        read_bank_onehot = '0;
-        write_bank_onehot = '0;
-        read_bank_onehot[rd_addr[ADDR_W-1:MACRO_ADDR_W]] = 1'b1;
-        write_bank_onehot[wr_addr[ADDR_W-1:MACRO_ADDR_W]] = 1'b1;
+        for (int unsigned bank = 0; bank < BANKS; bank++) begin
+          read_bank_onehot[bank] = rd_addr[bank_copy(bank)][ADDR_W-1:MACRO_ADDR_W] == BANK_W'(bank);
+          write_bank_onehot[bank] = wr_addr[bank_copy(bank)][ADDR_W-1:MACRO_ADDR_W] ==
+              BANK_W'(bank);
+        end
       end
     end else begin : g_single
       assign read_bank_onehot  = 1'b1;
@@ -168,19 +186,19 @@ module pmap_ram_1r1w #(
       logic bank_read_en;
       logic bank_write_en;
 
-      assign bank_read_en  = read_issue && read_bank_onehot[bank];
-      assign bank_write_en = wr_en && write_bank_onehot[bank];
+      assign bank_read_en  = read_issue_copy[bank_copy(bank)] && read_bank_onehot[bank];
+      assign bank_write_en = wr_en[bank_copy(bank)] && write_bank_onehot[bank];
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         if (MACRO_KIND == MACRO_128X64) begin : g_128x64
           fakeregfile_128x64 u_regfile (
               .rclk     (clk),
               .ren_in   (bank_read_en),
-              .raddr_in (read_row),
+              .raddr_in (read_row[bank_copy(bank)]),
               .rdata_out(bank_read_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wclk     (clk),
               .wen_in   (bank_write_en),
-              .waddr_in (write_row),
+              .waddr_in (write_row[bank_copy(bank)]),
               .wdata_in (write_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in (write_mask_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
           );
@@ -188,11 +206,11 @@ module pmap_ram_1r1w #(
           fakeregfile_64x64 u_regfile (
               .rclk     (clk),
               .ren_in   (bank_read_en),
-              .raddr_in (read_row),
+              .raddr_in (read_row[bank_copy(bank)]),
               .rdata_out(bank_read_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wclk     (clk),
               .wen_in   (bank_write_en),
-              .waddr_in (write_row),
+              .waddr_in (write_row[bank_copy(bank)]),
               .wdata_in (write_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in (write_mask_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
           );
@@ -200,11 +218,11 @@ module pmap_ram_1r1w #(
           fakeregfile_32x46 u_regfile (
               .rclk     (clk),
               .ren_in   (bank_read_en),
-              .raddr_in (read_row),
+              .raddr_in (read_row[bank_copy(bank)]),
               .rdata_out(bank_read_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wclk     (clk),
               .wen_in   (bank_write_en),
-              .waddr_in (write_row),
+              .waddr_in (write_row[bank_copy(bank)]),
               .wdata_in (write_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in (write_mask_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
           );
@@ -224,9 +242,11 @@ module pmap_ram_1r1w #(
     if (BANKS > 1) begin : g_select
       logic [BANKS-1:0] read_bank_s1;
 
-      always_ff @(posedge clk) begin
-        if (read_issue) begin
-          read_bank_s1 <= read_bank_onehot;
+      for (genvar bank = 0; bank < BANKS; bank++) begin : g_read_bank
+        always_ff @(posedge clk) begin
+          if (read_issue_copy[bank_copy(bank)]) begin
+            read_bank_s1[bank] <= read_bank_onehot[bank];
+          end
         end
       end
 

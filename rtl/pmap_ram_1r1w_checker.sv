@@ -1,18 +1,38 @@
 module pmap_ram_1r1w_checker #(
     parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned COPIES = 1,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-    input logic              clk,
-    input logic              stage_en,
-    input logic              rd_en,
-    input logic [ADDR_W-1:0] rd_addr,
-    input logic              wr_en,
-    input logic [ADDR_W-1:0] wr_addr
+    input logic                          clk,
+    input logic                          stage_en,
+    input logic [COPIES-1:0]             rd_en_copies,
+    input logic [COPIES-1:0][ADDR_W-1:0] rd_addr_copies,
+    input logic [COPIES-1:0]             wr_en_copies,
+    input logic [COPIES-1:0][ADDR_W-1:0] wr_addr_copies
 );
 
-  logic read_issue;
+  logic              read_issue;
+  logic              rd_en;
+  logic [ADDR_W-1:0] rd_addr;
+  logic              wr_en;
+  logic [ADDR_W-1:0] wr_addr;
 
+  assign rd_en      = rd_en_copies[0];
+  assign rd_addr    = rd_addr_copies[0];
+  assign wr_en      = wr_en_copies[0];
+  assign wr_addr    = wr_addr_copies[0];
   assign read_issue = stage_en && rd_en;
+
+  // copies
+  read_copies_equal :
+  assert property (@(posedge clk) stage_en |->
+      (rd_en_copies == {COPIES{rd_en}}) && (!rd_en || (rd_addr_copies == {COPIES{rd_addr}})))
+  else $error("pmap_ram_1r1w: read enable or address copies differ");
+
+  write_copies_equal :
+  assert property (@(posedge clk)
+      (wr_en_copies == {COPIES{wr_en}}) && (!wr_en || (wr_addr_copies == {COPIES{wr_addr}})))
+  else $error("pmap_ram_1r1w: write enable or address copies differ");
 
   // enables
   enables_known :
@@ -47,12 +67,13 @@ module pmap_ram_1r1w_checker #(
 endmodule
 
 bind pmap_ram_1r1w pmap_ram_1r1w_checker #(
-    .DEPTH(DEPTH)
+    .DEPTH (DEPTH),
+    .COPIES(COPIES)
 ) u_pmap_ram_1r1w_checker (
-    .clk     (clk),
-    .stage_en(stage_en),
-    .rd_en   (rd_en),
-    .rd_addr (rd_addr),
-    .wr_en   (wr_en),
-    .wr_addr (wr_addr)
+    .clk           (clk),
+    .stage_en      (stage_en),
+    .rd_en_copies  (rd_en),
+    .rd_addr_copies(rd_addr),
+    .wr_en_copies  (wr_en),
+    .wr_addr_copies(wr_addr)
 );

@@ -15,5 +15,6 @@ rtl/pmap_ctx_engine_comp_pick.sv
 rtl/pmap_ctx_engine_comp_prep.sv
 rtl/pmap_ctx_engine_comp.sv
 rtl/pmap_ctx_engine_decomp.sv
+rtl/pmap_ctx_engine_store.sv
 rtl/pmap_ctx_engine.sv
 rtl/pmap_ctx_engine_checker.sv

@@ -1,6 +1,7 @@
 module pmap_ram_1r1w_bench #(
     parameter int unsigned DEPTH  = 64,
     parameter int unsigned WIDTH  = 64,
+    parameter int unsigned COPIES = 1,
     parameter int unsigned STREAM = 0,
     parameter int unsigned CYCLES = 20000
 ) (
@@ -51,16 +52,17 @@ module pmap_ram_1r1w_bench #(
   word_t wr_data;
 
   pmap_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH),
+      .COPIES(COPIES)
   ) u_dut (
       .clk     (clk),
       .stage_en(stage_en),
-      .rd_en   (rd_en),
-      .rd_addr (rd_addr),
+      .rd_en   ({COPIES{rd_en}}),
+      .rd_addr ({COPIES{rd_addr}}),
       .rd_data (rd_data),
-      .wr_en   (wr_en),
-      .wr_addr (wr_addr),
+      .wr_en   ({COPIES{wr_en}}),
+      .wr_addr ({COPIES{wr_addr}}),
       .wr_data (wr_data)
   );
 

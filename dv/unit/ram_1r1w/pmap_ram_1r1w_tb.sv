@@ -21,6 +21,9 @@ module pmap_ram_1r1w_tb;
   };
   localparam int unsigned SHAPE_WIDTH[SHAPES] = '{577, 1024, 256, 420, 17, 17, 150, 200, 70, 420};
 
+  // address copies, one group of banks each where the tiling has several banks
+  localparam int unsigned SHAPE_COPIES[SHAPES] = '{1, 1, 4, 1, 1, 8, 1, 1, 3, 1};
+
 `ifdef PMAP_ASAP7_MACROS
   localparam string IMPLEMENTATION = "macro";
 `else
@@ -55,6 +58,7 @@ module pmap_ram_1r1w_tb;
     pmap_ram_1r1w_bench #(
         .DEPTH (SHAPE_DEPTH[shape]),
         .WIDTH (SHAPE_WIDTH[shape]),
+        .COPIES(SHAPE_COPIES[shape]),
         .STREAM(shape),
         .CYCLES(CYCLES)
     ) u_bench (

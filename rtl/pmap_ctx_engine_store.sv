@@ -1,0 +1,163 @@
+module pmap_ctx_engine_store
+  import pmap_pkg::*;
+  import pmap_ctx_pkg::*;
+(
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       pipe_en,
+    // only the operations of S20, S21 and S24 are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctx_slots_t engine_store_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ctx_word_t  engine_store_final_s25,
+    output ctx_word_t  store_engine_word_s23
+);
+
+  // Each group of at most 64 state macros has its own copy of the read and write access,
+  // and each 64 bits of the stash their own entry selects, registered from the stage
+  // before, so no slot register drives the whole array. The copies hold the complement,
+  // so that the slot register with the same inputs cannot be merged into one of them.
+  localparam int unsigned MEMORY_COPY_LOCATIONS = 2048;
+  localparam int unsigned MEMORY_COPIES =
+      (TABLE_LOCATIONS + MEMORY_COPY_LOCATIONS - 1) / MEMORY_COPY_LOCATIONS;
+  localparam int unsigned STASH_SLICE_W = 64;
+  localparam int unsigned STASH_SLICES = CTX_STATE_W / STASH_SLICE_W;
+
+  typedef struct packed {
+    logic                  enable;
+    logic [LOCATION_W-1:0] location;
+  } memory_access_t;
+
+  typedef logic [STASH_DEPTH-1:0] stash_select_t;
+
+  function automatic memory_access_t memory_access(input ctx_id_t ctx_id, input logic enable);
+    memory_access_t access;
+    access.enable   = enable && !ctx_id[CTX_STASH_FLAG_BIT];
+    access.location = ctx_id[LOCATION_W-1:0];
+    return access;
+  endfunction
+
+  function automatic stash_select_t stash_select(input logic [STASH_W-1:0] index,
+                                                 input logic enable);
+    stash_select_t select;
+    for (int unsigned entry = 0; entry < STASH_DEPTH; entry++) begin
+      select[entry] = enable && (index == STASH_W'(entry));
+    end
+    return select;
+  endfunction
+
+  // access copies
+  memory_access_t [MEMORY_COPIES-1:0] memory_read_n_s21;
+  memory_access_t [MEMORY_COPIES-1:0] memory_write_n_s25;
+  stash_select_t  [ STASH_SLICES-1:0] stash_read_n_s21;
+  stash_select_t  [ STASH_SLICES-1:0] stash_write_n_s25;
+
+  for (genvar copy = 0; copy < MEMORY_COPIES; copy++) begin : g_memory_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        memory_read_n_s21[copy]  <= '1;
+        memory_write_n_s25[copy] <= '1;
+      end else if (pipe_en) begin
+        memory_read_n_s21[copy] <= ~memory_access(
+            engine_store_slot[CTX_FIRST_STAGE].ctx_id, engine_store_slot[CTX_FIRST_STAGE].read
+        );
+        memory_write_n_s25[copy] <= ~memory_access(
+            engine_store_slot[CTX_LOOP_STAGE].ctx_id, engine_store_slot[CTX_LOOP_STAGE].write
+        );
+      end
+    end
+  end
+
+  for (genvar slice = 0; slice < STASH_SLICES; slice++) begin : g_stash_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stash_read_n_s21[slice]  <= ~stash_select_t'(1);
+        stash_write_n_s25[slice] <= '1;
+      end else if (pipe_en) begin
+        stash_read_n_s21[slice] <= ~stash_select(
+            engine_store_slot[CTX_FIRST_STAGE].ctx_id[STASH_W-1:0], 1'b1
+        );
+        stash_write_n_s25[slice] <= ~stash_select(
+            engine_store_slot[CTX_LOOP_STAGE].ctx_id[STASH_W-1:0],
+            engine_store_slot[CTX_LOOP_STAGE].write && engine_store_slot[CTX_LOOP_STAGE].ctx_id[CTX_STASH_FLAG_BIT]
+        );
+      end
+    end
+  end
+
+  // state memory
+  logic      [MEMORY_COPIES-1:0]                 memory_read_en;
+  logic      [MEMORY_COPIES-1:0][LOCATION_W-1:0] memory_read_location;
+  logic      [MEMORY_COPIES-1:0]                 memory_write_en;
+  logic      [MEMORY_COPIES-1:0][LOCATION_W-1:0] memory_write_location;
+  ctx_word_t                                     memory_data_s23;
+
+  always_comb begin
+    for (int unsigned copy = 0; copy < MEMORY_COPIES; copy++) begin
+      memory_read_en[copy]        = !memory_read_n_s21[copy].enable;
+      memory_read_location[copy]  = ~memory_read_n_s21[copy].location;
+      memory_write_en[copy]       = pipe_en && !memory_write_n_s25[copy].enable;
+      memory_write_location[copy] = ~memory_write_n_s25[copy].location;
+    end
+  end
+
+  pmap_ram_1r1w #(
+      .DEPTH (TABLE_LOCATIONS),
+      .WIDTH (CTX_STATE_W),
+      .COPIES(MEMORY_COPIES)
+  ) u_state (
+      .clk     (clk),
+      .stage_en(pipe_en),
+      .rd_en   (memory_read_en),
+      .rd_addr (memory_read_location),
+      .rd_data (memory_data_s23),
+      .wr_en   (memory_write_en),
+      .wr_addr (memory_write_location),
+      .wr_data (engine_store_final_s25)
+  );
+
+  // stash states are read with the memory's two-cycle timing, so one forwarding
+  // window serves both
+  ctx_word_t [STASH_DEPTH-1:0] stash_state;
+  ctx_word_t                   stash_pick_s21;
+  ctx_word_t                   stash_read_s22;
+  ctx_word_t                   stash_read_s23;
+  logic                        stash_s22;
+  logic                        stash_s23;
+
+  for (genvar entry = 0; entry < STASH_DEPTH; entry++) begin : g_stash_entry
+    for (genvar slice = 0; slice < STASH_SLICES; slice++) begin : g_slice
+      always_ff @(posedge clk) begin
+        if (pipe_en && !stash_write_n_s25[slice][entry]) begin
+          stash_state[entry][slice*STASH_SLICE_W+:STASH_SLICE_W] <=
+              engine_store_final_s25[slice*STASH_SLICE_W+:STASH_SLICE_W];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    stash_pick_s21 = '0;
+    for (int unsigned slice = 0; slice < STASH_SLICES; slice++) begin
+      for (int unsigned entry = 0; entry < STASH_DEPTH; entry++) begin
+        stash_pick_s21[slice*STASH_SLICE_W+:STASH_SLICE_W] |=
+            {STASH_SLICE_W{!stash_read_n_s21[slice][entry]}} &
+            stash_state[entry][slice*STASH_SLICE_W+:STASH_SLICE_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      stash_s22      <= engine_store_slot[CTX_READ_STAGE].ctx_id[CTX_STASH_FLAG_BIT];
+      stash_read_s22 <= stash_pick_s21;
+      stash_s23      <= stash_s22;
+      stash_read_s23 <= stash_read_s22;
+    end
+  end
+
+  assign store_engine_word_s23 = stash_s23 ? stash_read_s23 : memory_data_s23;
+
+endmodule
