@@ -13,11 +13,12 @@ module pmap_ctx_engine_store
     output ctx_word_t  store_engine_word_s23
 );
 
-  // Each group of at most 64 state macros has its own copy of the read and write access,
-  // and each 64 bits of the stash their own entry selects, registered from the stage
-  // before, so no slot register drives the whole array. The copies hold the complement,
-  // so that the slot register with the same inputs cannot be merged into one of them.
-  localparam int unsigned MEMORY_COPY_LOCATIONS = 2048;
+  // Every 512 locations of the state memory (16 register-file macros, whose address pins
+  // are a heavy load) have their own copy of the read and write access, and each 64 bits
+  // of the stash their own entry selects, registered from the stage before, so no slot
+  // register drives the whole array. The copies hold the complement, so that the slot
+  // register with the same inputs cannot be merged into one of them.
+  localparam int unsigned MEMORY_COPY_LOCATIONS = 512;
   localparam int unsigned MEMORY_COPIES =
       (TABLE_LOCATIONS + MEMORY_COPY_LOCATIONS - 1) / MEMORY_COPY_LOCATIONS;
   localparam int unsigned STASH_SLICE_W = 64;
