@@ -419,11 +419,51 @@ that is from its row-select registers at S25 back to the same registers.
      - Candidate rows of the packet ahead at S25, one 16-bit add per gap, fit or join select, pick
        by a row select, S25 registers.
 
-Every compressor row select is held in one register copy per 32 bits it picks
-(``pmap_ctx_engine_comp_pick``), so no select net drives a whole row. The copies carry the
-``keep`` attribute because synthesis would otherwise merge them back into one register. They hold
-the complement of the select, so that a register elsewhere holding the select itself cannot be
-merged into a copy and hand it its own loads.
+Register copies
+~~~~~~~~~~~~~~~
+
+A register that would drive more than a few dozen inputs is held in several copies, each loaded
+from the same sources one stage earlier and driving one group of consumers. The copies are written
+in separate blocks marked ``(* keep *)``, because synthesis would otherwise merge them back into one
+register. Most hold the complement of the value, so that a register elsewhere holding the value
+itself (the slot register of the same stage, for example) cannot be merged into a copy and hand it
+all its own loads. Every copy changes on the same enabled edge as the register it stands for, so the
+engine behaves exactly as with one register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Register
+     - Copies
+     - Consumers
+   * - State memory read enable and location (S21), write enable and location (S25)
+     - One per 512 locations (16 macros of the full build)
+     - Address, enable and bank decode of those macros, through the ``COPIES`` ports of
+       ``pmap_ram_1r1w``
+   * - Stash entry selects for the read (S21) and the write (S25), decoded one-hot
+     - One per 64 bits of the state word
+     - Stash read AND-OR and write enables of those bits
+   * - Readout selects (S25): the read bit, and the read bit with ``pred_same``
+     - One per 64 bits of the key and of the state
+     - ``ctx_ctrl_readout_key`` and ``ctx_ctrl_readout_state``
+   * - Profile and format table selects (S22), decoded one-hot over bank and profile
+     - One per 64 profile bits, and one bank select per two format entries
+     - Profile and format table reads of ``pmap_ctx_engine_comp_prep``
+   * - Operation and learned bit (S24), operation (S25), bank and profile (S24)
+     - One for each loop
+     - ``pmap_ctx_engine_comp`` and ``pmap_ctx_engine_decomp``
+   * - Forwarding select (S24) and final-state select (S25)
+     - One per 48 bits of the word
+     - Forwarded word and final state
+   * - Decompressor choice and select registers (S24, S25)
+     - One per 48 select inputs
+     - Row, candidate and control choices
+   * - Compressor row selects (S25)
+     - One per 32 bits picked (``pmap_ctx_engine_comp_pick``)
+     - Row and candidate picks
+
+The state memory and the stash are in ``pmap_ctx_engine_store``, which holds their access copies.
 
 An unplaced synthesis of the reduced build of ``pmap_ctx_engine``, timed at the slow corner on data
 pins only, puts the longest compressor-loop path at 1.61 ns. It runs from the registered packet

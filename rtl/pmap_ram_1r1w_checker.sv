@@ -23,14 +23,19 @@ module pmap_ram_1r1w_checker #(
   assign wr_addr    = wr_addr_copies[0];
   assign read_issue = stage_en && rd_en;
 
+  // A simulation starts from random flop values, and a reset already low at time zero
+  // reaches the copies only at the first edge, so they are compared from the second.
+  bit clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+
   // copies
   read_copies_equal :
-  assert property (@(posedge clk) stage_en |->
+  assert property (@(posedge clk) clocked_q && stage_en |->
       (rd_en_copies == {COPIES{rd_en}}) && (!rd_en || (rd_addr_copies == {COPIES{rd_addr}})))
   else $error("pmap_ram_1r1w: read enable or address copies differ");
 
   write_copies_equal :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) clocked_q |->
       (wr_en_copies == {COPIES{wr_en}}) && (!wr_en || (wr_addr_copies == {COPIES{wr_addr}})))
   else $error("pmap_ram_1r1w: write enable or address copies differ");
 
