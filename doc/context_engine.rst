@@ -456,6 +456,9 @@ engine behaves exactly as with one register.
    * - Forwarding select (S24) and final-state select (S25)
      - One per 48 bits of the word
      - Forwarded word and final state
+   * - Final-state select of the write data (S25)
+     - One per 4,096 locations (32 banks) of the memory, and one for the stash
+     - Write data of those banks, and of the stash entries
    * - Decompressor choice and select registers (S24, S25)
      - One per 48 select inputs
      - Row, candidate and control choices
@@ -464,6 +467,10 @@ engine behaves exactly as with one register.
      - Row and candidate picks
 
 The state memory and the stash are in ``pmap_ctx_engine_store``, which holds their access copies.
+It forms the write data from the two loops' final states with its own selects, instead of taking
+the engine's final state, so that the final state of the compressor and decompressor drives only
+the forwarding register at S26 and a few select gates, and not the data pins of every macro and
+stash entry. The write stays at S25, four stages after the read.
 
 An unplaced synthesis of the reduced build of ``pmap_ctx_engine``, timed at the slow corner on data
 pins only, puts the longest compressor-loop path at 1.61 ns. It runs from the registered packet

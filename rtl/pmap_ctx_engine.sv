@@ -172,22 +172,12 @@ module pmap_ctx_engine
     end
   end
 
-  // s21 to s23: state memory and stash
+  // s21 to s23: state memory and stash, in pmap_ctx_engine_store below
   ctx_slot_t slot_s23;
-  ctx_word_t final_word_s25;
   ctx_word_t word_s23;
   ctx_word_t word_s24;
 
   assign slot_s23 = slot[CTX_DATA_STAGE];
-
-  pmap_ctx_engine_store u_store (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .pipe_en               (pipe_en),
-      .engine_store_slot     (slot),
-      .engine_store_final_s25(final_word_s25),
-      .store_engine_word_s23 (word_s23)
-  );
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
@@ -424,28 +414,17 @@ module pmap_ctx_engine
       .comp_engine_start_s25    (comp_engine_start_s25)
   );
 
-  // s25: state written, and the final states forwarded from S26 to S28
-  typedef struct packed {
-    logic comp;
-    logic decomp;
-  } final_select_t;
-
-  function automatic final_select_t final_select(input ctx_op_e op);
-    final_select_t select;
-    select.comp = op == CTX_OP_COMPRESS;
-    select.decomp = (op == CTX_OP_DECOMP_IR) || (op == CTX_OP_DECOMP_DYN) ||
-        (op == CTX_OP_DECOMP_COMP);
-    return select;
-  endfunction
-
+  // s25: final state, forwarded from S26 to S28
   // The loop select of the final state has one register copy per FINAL_LOADS bits, so the
   // write-stage operation does not fan out to the whole state. The copies hold the
-  // complement, so no other register of the same select is merged into one of them.
+  // complement, so no other register of the same select is merged into one of them. The
+  // store forms its write data with selects of its own, so this final state drives only
+  // the forwarding registers.
   localparam int unsigned FINAL_W = $bits(ctx_final_t);
   localparam int unsigned FINAL_LOADS = 48;
   localparam int unsigned FINAL_COPIES = (FINAL_W + FINAL_LOADS - 1) / FINAL_LOADS;
 
-  final_select_t [FINAL_COPIES-1:0] final_select_n_s25;
+  ctx_final_select_t [FINAL_COPIES-1:0] final_select_n_s25;
 
   for (genvar copy = 0; copy < FINAL_COPIES; copy++) begin : g_final_select
     (* keep *)
@@ -471,7 +450,22 @@ module pmap_ctx_engine
     end
   end
 
+  // the state written, observed by the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_word_t final_word_s25;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign final_word_s25 = final_s25.word;
+
+  pmap_ctx_engine_store u_store (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .pipe_en                      (pipe_en),
+      .engine_store_slot            (slot),
+      .engine_store_comp_final_s25  (comp_engine_final_s25.word),
+      .engine_store_decomp_final_s25(decomp_engine_final_s25),
+      .store_engine_word_s23        (word_s23)
+  );
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin

@@ -9,7 +9,8 @@ module pmap_ctx_engine_store
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_slots_t engine_store_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ctx_word_t  engine_store_final_s25,
+    input  ctx_word_t  engine_store_comp_final_s25,
+    input  ctx_word_t  engine_store_decomp_final_s25,
     output ctx_word_t  store_engine_word_s23
 );
 
@@ -88,6 +89,56 @@ module pmap_ctx_engine_store
     end
   end
 
+  // Each 32 banks of the memory and the stash form their write data from the two loops'
+  // final states with kept selects of their own, so that no final-state net drives every
+  // macro and the engine's forwarding registers sit on a short net. Like the engine's
+  // final-state selects, they hold the complement.
+  localparam int unsigned DATA_COPY_LOCATIONS = 4096;
+  localparam int unsigned DATA_COPIES =
+      (TABLE_LOCATIONS + DATA_COPY_LOCATIONS - 1) / DATA_COPY_LOCATIONS;
+
+  function automatic ctx_word_t final_word(input ctx_final_select_t select_n,
+                                           input ctx_word_t comp_state,
+                                           input ctx_word_t decomp_state);
+    return ({CTX_STATE_W{!select_n.comp}} & comp_state) |
+        ({CTX_STATE_W{!select_n.decomp}} & decomp_state);
+  endfunction
+
+  ctx_final_select_t [DATA_COPIES-1:0] memory_select_n_s25;
+  ctx_final_select_t                   stash_select_n_s25;
+
+  for (genvar copy = 0; copy < DATA_COPIES; copy++) begin : g_data_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        memory_select_n_s25[copy] <= '1;
+      end else if (pipe_en) begin
+        memory_select_n_s25[copy] <= ~final_select(engine_store_slot[CTX_LOOP_STAGE].op);
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_select_n_s25 <= '1;
+    end else if (pipe_en) begin
+      stash_select_n_s25 <= ~final_select(engine_store_slot[CTX_LOOP_STAGE].op);
+    end
+  end
+
+  ctx_word_t [DATA_COPIES-1:0] memory_data_s25;
+  ctx_word_t                   stash_data_s25;
+
+  always_comb begin
+    for (int unsigned copy = 0; copy < DATA_COPIES; copy++) begin
+      memory_data_s25[copy] = final_word(memory_select_n_s25[copy], engine_store_comp_final_s25,
+                                         engine_store_decomp_final_s25);
+    end
+    stash_data_s25 =
+        final_word(stash_select_n_s25, engine_store_comp_final_s25, engine_store_decomp_final_s25);
+  end
+
   // state memory
   logic      [MEMORY_COPIES-1:0]                 memory_read_en;
   logic      [MEMORY_COPIES-1:0][LOCATION_W-1:0] memory_read_location;
@@ -105,9 +156,10 @@ module pmap_ctx_engine_store
   end
 
   pmap_ram_1r1w #(
-      .DEPTH (TABLE_LOCATIONS),
-      .WIDTH (CTX_STATE_W),
-      .COPIES(MEMORY_COPIES)
+      .DEPTH      (TABLE_LOCATIONS),
+      .WIDTH      (CTX_STATE_W),
+      .COPIES     (MEMORY_COPIES),
+      .DATA_COPIES(DATA_COPIES)
   ) u_state (
       .clk     (clk),
       .stage_en(pipe_en),
@@ -116,7 +168,7 @@ module pmap_ctx_engine_store
       .rd_data (memory_data_s23),
       .wr_en   (memory_write_en),
       .wr_addr (memory_write_location),
-      .wr_data (engine_store_final_s25)
+      .wr_data (memory_data_s25)
   );
 
   // stash states are read with the memory's two-cycle timing, so one forwarding
@@ -133,7 +185,7 @@ module pmap_ctx_engine_store
       always_ff @(posedge clk) begin
         if (pipe_en && !stash_write_n_s25[slice][entry]) begin
           stash_state[entry][slice*STASH_SLICE_W+:STASH_SLICE_W] <=
-              engine_store_final_s25[slice*STASH_SLICE_W+:STASH_SLICE_W];
+              stash_data_s25[slice*STASH_SLICE_W+:STASH_SLICE_W];
         end
       end
     end

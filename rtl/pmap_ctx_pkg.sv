@@ -81,6 +81,20 @@ package pmap_ctx_pkg;
 
   typedef ctx_slot_t [CTX_LAST_STAGE:CTX_FIRST_STAGE] ctx_slots_t;
 
+  // the loop whose final state an operation writes
+  typedef struct packed {
+    logic comp;
+    logic decomp;
+  } ctx_final_select_t;
+
+  function automatic ctx_final_select_t final_select(input ctx_op_e op);
+    ctx_final_select_t select;
+    select.comp = op == CTX_OP_COMPRESS;
+    select.decomp = (op == CTX_OP_DECOMP_IR) || (op == CTX_OP_DECOMP_DYN) ||
+        (op == CTX_OP_DECOMP_COMP);
+    return select;
+  endfunction
+
   // profile fields the engine reads
   typedef struct packed {
     logic [1:0]          kind;

@@ -1,22 +1,23 @@
 module pmap_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 64,
-    parameter  int unsigned COPIES = 1,
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned COPIES = 1,
+    parameter int unsigned DATA_COPIES = 1,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-    input  logic                          clk,
-    input  logic                          stage_en,
+    input  logic                               clk,
+    input  logic                               stage_en,
     // every copy carries the same value; copies past the first drive only macro groups
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [COPIES-1:0]             rd_en,
-    input  logic [COPIES-1:0][ADDR_W-1:0] rd_addr,
+    input  logic [     COPIES-1:0]             rd_en,
+    input  logic [     COPIES-1:0][ADDR_W-1:0] rd_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [ WIDTH-1:0]             rd_data,
+    output logic [      WIDTH-1:0]             rd_data,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [COPIES-1:0]             wr_en,
-    input  logic [COPIES-1:0][ADDR_W-1:0] wr_addr,
+    input  logic [     COPIES-1:0]             wr_en,
+    input  logic [     COPIES-1:0][ADDR_W-1:0] wr_addr,
+    input  logic [DATA_COPIES-1:0][ WIDTH-1:0] wr_data
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [ WIDTH-1:0]             wr_data
 );
 
 `ifdef PMAP_ASAP7_MACROS
@@ -87,17 +88,21 @@ module pmap_ram_1r1w #(
   localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
   localparam int unsigned ROW_W = (ADDR_W < MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
 
-  // consecutive banks share one address copy
+  // consecutive banks share one address copy and one data copy
   function automatic int unsigned bank_copy(input int unsigned bank);
     return (bank * COPIES) / BANKS;
+  endfunction
+
+  function automatic int unsigned bank_data_copy(input int unsigned bank);
+    return (bank * DATA_COPIES) / BANKS;
   endfunction
 
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
 
-  if (DEPTH < 2 || WIDTH < 1 || COPIES < 1) begin : g_shape_check
-    $error("pmap_ram_1r1w needs DEPTH >= 2, WIDTH >= 1 and COPIES >= 1");
+  if (DEPTH < 2 || WIDTH < 1 || COPIES < 1 || DATA_COPIES < 1) begin : g_shape_check
+    $error("pmap_ram_1r1w needs DEPTH >= 2, WIDTH >= 1 and at least one copy");
   end
 
   logic read_valid_s1;
@@ -118,7 +123,7 @@ module pmap_ram_1r1w #(
 
     always_ff @(posedge clk) begin
       if (wr_en[0]) begin
-        memory[wr_addr[0]] <= wr_data;
+        memory[wr_addr[0]] <= wr_data[0];
       end
     end
 
@@ -175,11 +180,16 @@ module pmap_ram_1r1w #(
     // macro array
     // A read and a write of one word on the same edge rely on the register
     // file sampling its array before the write lands, which gives old data.
-    padded_word_t write_data_padded;
-    padded_word_t write_mask_padded;
-    padded_word_t bank_read_data[BANKS];
+    padded_word_t [DATA_COPIES-1:0] write_data_padded;
+    padded_word_t                   write_mask_padded;
+    padded_word_t                   bank_read_data    [BANKS];
 
-    assign write_data_padded = padded_word_t'(wr_data);
+    always_comb begin
+      for (int unsigned copy = 0; copy < DATA_COPIES; copy++) begin
+        write_data_padded[copy] = padded_word_t'(wr_data[copy]);
+      end
+    end
+
     assign write_mask_padded = padded_word_t'({WIDTH{1'b1}});
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -199,7 +209,7 @@ module pmap_ram_1r1w #(
               .wclk     (clk),
               .wen_in   (bank_write_en),
               .waddr_in (write_row[bank_copy(bank)]),
-              .wdata_in (write_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wdata_in (write_data_padded[bank_data_copy(bank)][column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in (write_mask_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else if (MACRO_KIND == MACRO_64X64) begin : g_64x64
@@ -211,7 +221,7 @@ module pmap_ram_1r1w #(
               .wclk     (clk),
               .wen_in   (bank_write_en),
               .waddr_in (write_row[bank_copy(bank)]),
-              .wdata_in (write_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wdata_in (write_data_padded[bank_data_copy(bank)][column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in (write_mask_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else begin : g_32x46
@@ -223,7 +233,7 @@ module pmap_ram_1r1w #(
               .wclk     (clk),
               .wen_in   (bank_write_en),
               .waddr_in (write_row[bank_copy(bank)]),
-              .wdata_in (write_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wdata_in (write_data_padded[bank_data_copy(bank)][column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in (write_mask_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end

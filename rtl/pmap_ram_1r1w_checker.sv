@@ -1,14 +1,17 @@
 module pmap_ram_1r1w_checker #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned COPIES = 1,
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned COPIES = 1,
+    parameter int unsigned DATA_COPIES = 1,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-    input logic                          clk,
-    input logic                          stage_en,
-    input logic [COPIES-1:0]             rd_en_copies,
-    input logic [COPIES-1:0][ADDR_W-1:0] rd_addr_copies,
-    input logic [COPIES-1:0]             wr_en_copies,
-    input logic [COPIES-1:0][ADDR_W-1:0] wr_addr_copies
+    input logic                               clk,
+    input logic                               stage_en,
+    input logic [     COPIES-1:0]             rd_en_copies,
+    input logic [     COPIES-1:0][ADDR_W-1:0] rd_addr_copies,
+    input logic [     COPIES-1:0]             wr_en_copies,
+    input logic [     COPIES-1:0][ADDR_W-1:0] wr_addr_copies,
+    input logic [DATA_COPIES-1:0][ WIDTH-1:0] wr_data_copies
 );
 
   logic              read_issue;
@@ -38,6 +41,11 @@ module pmap_ram_1r1w_checker #(
   assert property (@(posedge clk) clocked_q |->
       (wr_en_copies == {COPIES{wr_en}}) && (!wr_en || (wr_addr_copies == {COPIES{wr_addr}})))
   else $error("pmap_ram_1r1w: write enable or address copies differ");
+
+  write_data_copies_equal :
+  assert property (@(posedge clk) clocked_q && wr_en |->
+      wr_data_copies == {DATA_COPIES{wr_data_copies[0]}})
+  else $error("pmap_ram_1r1w: write data copies differ");
 
   // enables
   enables_known :
@@ -72,13 +80,16 @@ module pmap_ram_1r1w_checker #(
 endmodule
 
 bind pmap_ram_1r1w pmap_ram_1r1w_checker #(
-    .DEPTH (DEPTH),
-    .COPIES(COPIES)
+    .DEPTH      (DEPTH),
+    .WIDTH      (WIDTH),
+    .COPIES     (COPIES),
+    .DATA_COPIES(DATA_COPIES)
 ) u_pmap_ram_1r1w_checker (
     .clk           (clk),
     .stage_en      (stage_en),
     .rd_en_copies  (rd_en),
     .rd_addr_copies(rd_addr),
     .wr_en_copies  (wr_en),
-    .wr_addr_copies(wr_addr)
+    .wr_addr_copies(wr_addr),
+    .wr_data_copies(wr_data)
 );

@@ -1,7 +1,8 @@
 module pmap_ram_1r1w_bench #(
-    parameter int unsigned DEPTH  = 64,
-    parameter int unsigned WIDTH  = 64,
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 64,
     parameter int unsigned COPIES = 1,
+    parameter int unsigned DATA_COPIES = 1,
     parameter int unsigned STREAM = 0,
     parameter int unsigned CYCLES = 20000
 ) (
@@ -52,9 +53,10 @@ module pmap_ram_1r1w_bench #(
   word_t wr_data;
 
   pmap_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH),
-      .COPIES(COPIES)
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH),
+      .COPIES(COPIES),
+      .DATA_COPIES(DATA_COPIES)
   ) u_dut (
       .clk     (clk),
       .stage_en(stage_en),
@@ -63,7 +65,7 @@ module pmap_ram_1r1w_bench #(
       .rd_data (rd_data),
       .wr_en   ({COPIES{wr_en}}),
       .wr_addr ({COPIES{wr_addr}}),
-      .wr_data (wr_data)
+      .wr_data ({DATA_COPIES{wr_data}})
   );
 
   // random source

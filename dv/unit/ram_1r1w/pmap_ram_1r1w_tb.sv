@@ -21,8 +21,9 @@ module pmap_ram_1r1w_tb;
   };
   localparam int unsigned SHAPE_WIDTH[SHAPES] = '{577, 1024, 256, 420, 17, 17, 150, 200, 70, 420};
 
-  // address copies, one group of banks each where the tiling has several banks
+  // address and write data copies, one group of banks each where the tiling has several
   localparam int unsigned SHAPE_COPIES[SHAPES] = '{1, 1, 4, 1, 1, 8, 1, 1, 3, 1};
+  localparam int unsigned SHAPE_DATA_COPIES[SHAPES] = '{1, 1, 2, 1, 1, 4, 1, 1, 3, 1};
 
 `ifdef PMAP_ASAP7_MACROS
   localparam string IMPLEMENTATION = "macro";
@@ -56,9 +57,10 @@ module pmap_ram_1r1w_tb;
 
   for (genvar shape = 0; shape < SHAPES; shape++) begin : g_shape
     pmap_ram_1r1w_bench #(
-        .DEPTH (SHAPE_DEPTH[shape]),
-        .WIDTH (SHAPE_WIDTH[shape]),
+        .DEPTH(SHAPE_DEPTH[shape]),
+        .WIDTH(SHAPE_WIDTH[shape]),
         .COPIES(SHAPE_COPIES[shape]),
+        .DATA_COPIES(SHAPE_DATA_COPIES[shape]),
         .STREAM(shape),
         .CYCLES(CYCLES)
     ) u_bench (
