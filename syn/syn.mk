@@ -1,4 +1,5 @@
 YOSYS ?= yosys
+STA ?= $(shell command -v sta)
 ELAB_F ?= rtl/pmap_full.f
 ELAB_TOP ?= pmap_top
 ELAB_BUILD := build/elab
@@ -28,18 +29,93 @@ define FLOW_REPORT
 	  DESIGN_NAME=$(2) DESIGN_NICKNAME=$(2) PMAP_FILE_LIST=$(CURDIR)/$(3) \
 	  PMAP_PLACED=$(6) PMAP_REPORT_DIR=$(CURDIR)/$(1)/report RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 	  run > $(1)/report.log 2>&1
-	$(PYTHON) syn/synth_figures.py $(1)/report $(1)/results/asap7/$(2)/base/mem.json > $(1)/report.txt
+	$(PYTHON) syn/synth_figures.py $(1)/report $(1)/results/asap7/$(2)/base/mem.json \
+	  --logs $(1)/logs/asap7/$(2)/base/1_2_yosys.log > $(1)/report.txt
 	@cat $(1)/report.txt
 endef
 
-# full-size synthesis of the top
-.PHONY: synth
-synth:
-	$(call FLOW_REPORT,$(SYNTH_BUILD),pmap_top,rtl/pmap_full.f,full,synth,0)
-
-# one unit from its own file list
+# one unit's file list, by module name
+unit_file_list = $(firstword $(wildcard rtl/unit_$(patsubst pmap_%,%,$(1)).f \
+  rtl/unit_$(firstword $(subst _, ,$(patsubst pmap_%,%,$(1)))).f))
+file_list_sources = $(filter-out %_checker.sv,$(filter %.sv,$(shell sed -e 's://.*$$::' $(1))))
 UNIT_NAME = $(patsubst pmap_%,%,$(UNIT))
-UNIT_FILE_LIST = $(firstword $(wildcard rtl/unit_$(UNIT_NAME).f rtl/unit_$(firstword $(subst _, ,$(UNIT_NAME))).f))
+UNIT_FILE_LIST = $(call unit_file_list,$(UNIT))
+
+# The top is synthesized in partitions. Each partition is its own flow run at full
+# size with its child partitions as black boxes, and all netlists are then linked
+# into one design and timed whole. A child partition must take no parameter from its
+# parent, so each is synthesized once however often it is instantiated.
+SYNTH_TOP_UNITS := u_ctrl:pmap_ctrl u_timebase:pmap_timebase u_ingress:pmap_ingress \
+  u_parser:pmap_parser u_classifier:pmap_classifier \
+  u_decompress_unpack:pmap_decompress_unpack u_decompress_image:pmap_decompress_image \
+  u_lookup:pmap_lookup u_ctx_engine:pmap_ctx_engine u_compress:pmap_compress \
+  u_decompress_rebuild:pmap_decompress_rebuild u_crc:pmap_crc u_deparser:pmap_deparser \
+  u_realigner:pmap_realigner u_egress:pmap_egress
+SYNTH_TOP_INSTANCES := $(foreach unit,$(SYNTH_TOP_UNITS),$(firstword $(subst :, ,$(unit)))) u_action_select
+
+SYNTH_CHILDREN_pmap_top := $(foreach unit,$(SYNTH_TOP_UNITS),$(lastword $(subst :, ,$(unit))))
+SYNTH_CHILDREN_pmap_ctx_engine := pmap_ctx_engine_comp pmap_ctx_engine_comp_prep pmap_ctx_engine_decomp
+SYNTH_CHILDREN_pmap_ctx_engine_decomp := pmap_decompress_decode
+SYNTH_CHILDREN_pmap_crc := pmap_crc_lane
+
+# partitions kept hierarchical through mapping
+SYNTH_HIERARCHICAL_PARTITIONS ?=
+
+synth_descendants = $(foreach child,$(SYNTH_CHILDREN_$(1)),$(child) $(call synth_descendants,$(child)))
+SYNTH_PARTITIONS := pmap_top $(call synth_descendants,pmap_top)
+
+# a unit's own file list, or its parent's for a partition inside a unit
+SYNTH_LIST_pmap_top := rtl/pmap_full.f
+$(foreach unit,$(SYNTH_CHILDREN_pmap_top),$(eval SYNTH_LIST_$(unit) := $(call unit_file_list,$(unit))))
+synth_child_lists = $(foreach child,$(SYNTH_CHILDREN_$(1)),\
+  $(eval SYNTH_LIST_$(child) := $(SYNTH_LIST_$(1)))$(call synth_child_lists,$(child)))
+$(foreach unit,$(SYNTH_CHILDREN_pmap_top),$(call synth_child_lists,$(unit)))
+
+synth_work = $(SYNTH_BUILD)/$(1)/results/asap7/$(1)/base
+SYNTH_NETLISTS := $(foreach module,$(SYNTH_PARTITIONS),$(call synth_work,$(module))/1_2_yosys.v)
+SYNTH_LINKED := $(foreach module,$(SYNTH_PARTITIONS),$(SYNTH_BUILD)/$(module)/$(module).v)
+SYNTH_SETUP := syn/config.mk syn/constraint.sdc
+
+# A partition is synthesized again only when a file of its list changes.
+define SYNTH_PARTITION_RULE
+$(call synth_work,$(1))/1_2_yosys.v: $(call file_list_sources,$(SYNTH_LIST_$(1))) $(SYNTH_LIST_$(1)) \
+  $(SYNTH_SETUP)
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
+	@test -n "$(SYNTH_LIST_$(1))" || (echo "no file list for $(1)"; exit 1)
+	rm -rf $(SYNTH_BUILD)/$(1)
+	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(SYNTH_BUILD)/$(1) PMAP_BUILD=full NUM_CORES=3 \
+	  DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) PMAP_FILE_LIST=$(CURDIR)/$(SYNTH_LIST_$(1)) \
+	  SYNTH_HIERARCHICAL=$(if $(filter $(1),$(SYNTH_HIERARCHICAL_PARTITIONS)),1,0) \
+	  SYNTH_BLACKBOXES="$(SYNTH_CHILDREN_$(1))" $(CURDIR)/$$@
+
+# The STA reader takes no parameter list on an instance, and a child partition has
+# none to take, so the lists that yosys writes on the black boxes are dropped.
+$(SYNTH_BUILD)/$(1)/$(1).v: $(call synth_work,$(1))/1_2_yosys.v
+	perl -0pe 's/ #\(\n(?:\s*\.\w+\([^()]*\),?\n)+\s*\)//g' $$< > $$@
+	! grep -q '#(' $$@
+endef
+$(foreach module,$(SYNTH_PARTITIONS),$(eval $(call SYNTH_PARTITION_RULE,$(module))))
+
+.PHONY: synth-netlists
+synth-netlists: $(SYNTH_LINKED)
+
+# Full-size synthesis of the top, linked from the partition netlists and timed whole.
+# OpenSTA runs the link in place of OpenROAD, whose flat database of the three million
+# cells passed 15 GB before the link was done.
+.PHONY: synth
+synth: $(SYNTH_LINKED)
+	rm -rf $(SYNTH_BUILD)/report $(SYNTH_BUILD)/report.log $(SYNTH_BUILD)/report.txt
+	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(SYNTH_BUILD)/link PMAP_BUILD=full \
+	  OPENROAD_EXE=$(STA) DESIGN_NAME=pmap_top DESIGN_NICKNAME=pmap_top \
+	  PMAP_NETLISTS="$(addprefix $(CURDIR)/,$(SYNTH_LINKED))" PMAP_UNITS="$(SYNTH_TOP_INSTANCES)" \
+	  PMAP_REPORT_DIR=$(CURDIR)/$(SYNTH_BUILD)/report RUN_SCRIPT=$(CURDIR)/syn/link_timing.tcl \
+	  run > $(SYNTH_BUILD)/report.log 2>&1
+	$(PYTHON) syn/synth_figures.py $(SYNTH_BUILD)/report \
+	  $(patsubst %/1_2_yosys.v,%/mem.json,$(SYNTH_NETLISTS)) --units "$(SYNTH_TOP_INSTANCES)" \
+	  --logs "$(subst /results/,/logs/,$(SYNTH_NETLISTS:.v=.log))" \
+	  --hierarchical "$(filter $(SYNTH_HIERARCHICAL_PARTITIONS),$(SYNTH_PARTITIONS))" > $(SYNTH_BUILD)/report.new
+	mv $(SYNTH_BUILD)/report.new $(SYNTH_BUILD)/report.txt
+	@cat $(SYNTH_BUILD)/report.txt
 
 .PHONY: unit-check
 unit-check:

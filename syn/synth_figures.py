@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
-# usage: synth_figures.py REPORT_DIR MEMORY_JSON
+# usage: synth_figures.py REPORT_DIR MEMORY_JSON... [--units INSTANCES] [--logs SYNTHESIS_LOGS]
+#   [--hierarchical PARTITIONS]
 
+import argparse
 import json
 import pathlib
 import re
@@ -9,9 +11,9 @@ import sys
 TARGET_PERIOD_NS = 1.739
 MEMORY_LIMIT_BITS = 4096
 
-PATH_ROW = re.compile(
-    r"^\s+(\d+)\s+[0-9.]+\s+[0-9.]+\s+[0-9.]+\s+[0-9.]+\s+[v^]\s+(\S+)\s+\((\S+)\)", re.MULTILINE
-)
+NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
+PATH_ROW = re.compile(rf"^\s*((?:{NUMBER}\s+){{1,5}})([v^]\s+)?(\S.*)?$")
+DRIVEN_PIN = re.compile(r"^(\S+) \((\S+)\)$")
 
 
 def fail(message):
@@ -57,21 +59,42 @@ def match(pattern, text, what, path):
     return found.group(1)
 
 
-# times in the reports are in picoseconds
-def setup_path(path):
-    text = read_text(path)
+# Times in the reports are in picoseconds. Every line of a path must parse, and with
+# several path groups in one report the worst path is taken.
+def one_path(text, path):
     slack = match(r"^\s+(-?[0-9.]+)\s+slack \((?:MET|VIOLATED)\)", text, "slack", path)
-    rows = PATH_ROW.findall(text.split("data arrival time")[0])
-    if not rows:
+    lines = text.split("data arrival time")[0].splitlines()
+    rule = [index for index, line in enumerate(lines) if line.startswith("-----")]
+    if not rule:
+        fail(f"no path table in {path}")
+    driven = []
+    for line in lines[rule[0] + 1 : -1]:
+        row = PATH_ROW.match(line)
+        if not row:
+            fail(f"unparsed line in {path}: {line!r}")
+        values = row.group(1).split()
+        if len(values) == 5:
+            pin = DRIVEN_PIN.match(row.group(3) or "")
+            if not pin:
+                fail(f"unparsed pin in {path}: {line!r}")
+            driven.append((int(float(values[0])), pin.group(1)))
+    if not driven:
         fail(f"no driven pins on the path in {path}")
-    fanout, pin, _ = max(rows, key=lambda row: int(row[0]))
+    fanout, pin = max(driven, key=lambda row: row[0])
     return {
         "slack": number(slack, "slack", False),
         "startpoint": match(r"^Startpoint: (\S+)", text, "startpoint", path),
         "endpoint": match(r"^Endpoint: (\S+)", text, "endpoint", path),
-        "cells": len(rows) - 1,
+        "cells": len(driven) - 1,
         "fanout": f"{fanout} {pin}",
     }
+
+
+def setup_path(path):
+    parts = read_text(path).split("Startpoint: ")[1:]
+    if not parts:
+        fail(f"no path in {path}")
+    return min((one_path("Startpoint: " + part, path) for part in parts), key=lambda found: found["slack"])
 
 
 def flop_memories(path):
@@ -88,10 +111,56 @@ def flop_memories(path):
     return sizes
 
 
+def unit_paths(report_dir, units):
+    units_file = report_dir / "units.txt"
+    counts = {}
+    cells = {}
+    failing = {}
+    for name, value in fields(units_file):
+        if name == "unit" and len(value) == 4:
+            counts[value[0]] = int(number(value[1], f"endpoints of {value[0]}", False))
+            cells[value[0]] = int(number(value[2], f"cells of {value[0]}", False))
+            failing[value[0]] = int(number(value[3], f"failing endpoints of {value[0]}", False))
+        elif name == "other" and len(value) == 2:
+            failing[name] = int(number(value[1], "failing endpoints outside the units", False))
+        else:
+            fail(f"unparsed line in {units_file}: {name} {' '.join(value)}")
+    if "other" not in failing:
+        fail(f"no 'other' line in {units_file}")
+    if sorted(counts) != sorted(units):
+        fail(f"{units_file} names {sorted(counts)}, expected {sorted(units)}")
+    paths = {}
+    for unit in units:
+        if counts[unit] == 0:
+            fail(f"no timing endpoint inside {unit}")
+        paths[unit] = setup_path(report_dir / f"unit_{unit}.txt")
+        paths[unit]["unit_cells"] = cells[unit]
+        paths[unit]["failing"] = failing[unit]
+        if (paths[unit]["slack"] < 0) != (failing[unit] > 0):
+            fail(f"{unit}: worst slack {paths[unit]['slack']} and {failing[unit]} failing endpoints disagree")
+    return paths, sum(failing.values())
+
+
+def abc_scripts(logs):
+    scripts = []
+    for log in logs:
+        path = pathlib.Path(log)
+        found = re.findall(r"^Using ABC (\S+) script\.", read_text(path), re.MULTILINE)
+        if not found:
+            fail(f"no ABC script named in {path}")
+        scripts.append((path.parent.parent.name, found[-1]))
+    return scripts
+
+
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: synth_figures.py REPORT_DIR MEMORY_JSON")
-    report_dir = pathlib.Path(sys.argv[1])
+    parser = argparse.ArgumentParser()
+    parser.add_argument("report_dir", type=pathlib.Path)
+    parser.add_argument("memory_json", nargs="+", type=pathlib.Path)
+    parser.add_argument("--units", default="")
+    parser.add_argument("--logs", default="")
+    parser.add_argument("--hierarchical", default=None)
+    arguments = parser.parse_args()
+    report_dir = arguments.report_dir
 
     # cells and macros
     cells_file = report_dir / "cells.txt"
@@ -103,7 +172,7 @@ def main():
     macros = [(value[0], int(number(value[1], value[0]))) for name, value in cells if name == "macro"]
     errors = [" ".join(value) for name, value in cells if name == "library_error"]
 
-    memories = flop_memories(pathlib.Path(sys.argv[2]))
+    memories = [size for path in arguments.memory_json for size in flop_memories(path)]
     largest_memory = max(memories, default=0)
     if largest_memory > MEMORY_LIMIT_BITS:
         errors.append(f"a flop memory holds {largest_memory} bits")
@@ -113,6 +182,8 @@ def main():
 
     worst = setup_path(report_dir / "setup_path.txt")
     register = setup_path(report_dir / "register_path.txt")
+    units, failing = unit_paths(report_dir, arguments.units.split()) if arguments.units else ({}, None)
+    scripts = abc_scripts(arguments.logs.split())
 
     lines = [
         f"design {design}",
@@ -135,6 +206,22 @@ def main():
             f"{name}_endpoint {path['endpoint']}",
             f"{name}_path_cells {path['cells']}",
             f"{name}_worst_fanout {path['fanout']}",
+        ]
+    for module, script in scripts:
+        lines.append(f"abc_script {module} {script}")
+    if failing is not None:
+        lines.append(f"failing_endpoints {failing}")
+    if arguments.hierarchical is not None:
+        lines.append(f"hierarchical_partitions {arguments.hierarchical or 'none'}")
+    for unit, path in units.items():
+        lines += [
+            f"unit {unit} cells {path['unit_cells']}",
+            f"unit {unit} minimum_period_ns {(period - path['slack']) / 1000.0:.3f}",
+            f"unit {unit} failing_endpoints {path['failing']}",
+            f"unit {unit} startpoint {path['startpoint']}",
+            f"unit {unit} endpoint {path['endpoint']}",
+            f"unit {unit} path_cells {path['cells']}",
+            f"unit {unit} worst_fanout {path['fanout']}",
         ]
     print("\n".join(lines))
 

@@ -77,16 +77,29 @@ make lint test elab formal mutants coverage
 | `model` | the Murphi models of the lookup and context pipeline (outside CI, needs the `rumur` package) |
 | `synth`, `synth-unit UNIT=<module>`, `place-unit UNIT=<module>`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 
-`make synth` runs the flow's synthesis on the full 16,384-context build with the register-file
-macros, then times the netlist before placement at the slow corner and writes
-`build/synth/report.txt` (cells, macros by type, worst setup path). `make synth-unit` does the same
-for one unit from its own file list. Before placement only data pins are timed, and paths through
-the unbuffered reset net are left out. Ports carry 30% of the period as input and output delay, so a
-unit's worst path often starts at a port. `SYNTH_HIERARCHICAL=1` on either target keeps the module
-hierarchy through mapping, which took the context engine under an hour where its flat mapping ran
-for over three. `make pnr` runs at 1,024 contexts and a 4-entry stash (the `PMAP_LAYOUT` define)
-from the same `syn/config.mk` and `syn/constraint.sdc` as `make synth`, which takes the full
-16,384-context build.
+`make synth` synthesizes the full 16,384-context build and times it as one design. The flow's
+synthesis runs once per partition: each unit instance of `pmap_top`, the top's own logic, and inside
+the context engine and the CRC unit the compressor and decompressor halves, the compressor's
+preparation stage, the row decoder (`pmap_decompress_decode`, 27 instances) and the CRC lane (3
+instances). A partition's children are black boxes in its own run, so a partition that is
+instantiated several times is synthesized once. OpenSTA then links the netlists with the cell and
+register-file libraries, reads `syn/constraint.sdc` and times the design at the slow corner. Paths
+between units are therefore timed as they are, and only the ports of `pmap_top` carry the 30% input
+and output delays. Logic is not optimized across a partition boundary and constants do not
+propagate into a unit, so the cell count is somewhat above that of a flat run. A partition is
+synthesized again only when a file of its list changes, and the engine's five partitions share one
+list. `build/synth/report.txt` gives the cells, the macros by type, the worst setup path of the
+design, the ABC script of every partition, and for every unit instance its cells, its worst setup
+path (the worst path ending inside it) and its number of failing endpoints. Before placement only
+data pins are timed, and paths through the unbuffered reset net are left out. With three partitions
+at a time (`make -j3 synth`) the longest partition, the lookup, takes 23 minutes, and the link and
+timing take 7 minutes and 12.6 GB.
+
+`make synth-unit` runs one unit alone, with 30% of the period as input and output delay on its own
+ports, so a unit's worst path there often starts at a port. `SYNTH_HIERARCHICAL=1` on it keeps the
+module hierarchy through mapping. `make pnr` runs at 1,024 contexts and a 4-entry stash (the
+`PMAP_LAYOUT` define) from the same `syn/config.mk` and `syn/constraint.sdc` as `make synth`, which
+takes the full 16,384-context build.
 
 The register header for software is `sw/pmap_regs.h`; `test-regs` checks it against the RTL package.
 
@@ -115,27 +128,32 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Coverage | 90% of lines and branches | 99.2% of lines (892 of 899) and 99.8% of branches (1,096 of 1,098), every unit at or above 90%, 22 of 22 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 51 drawn (29 in control logic), 48 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 77,736 generic cells before mapping | `elab` |
-| Synthesis of the top before the context path was connected | 1.739 ns | 522,112 cells, 32 register-file macros, worst setup path 1.477 ns (an ingress port to `window_length_q`) | `synth` |
+| Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 3,065,258 cells (273,952 sequential), 1,536 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 29.271 ns, from `egress_pipe_en` through the lookup's key-table address net of 896 loads (known issue), and 114,133 failing endpoints in four units (table below) | `synth` |
 
-Per-unit synthesis before placement (`make synth-unit UNIT=<module>`, full build, slow corner) and
-placement with buffering at the layout size (`make place-unit UNIT=<module>`). Ports carry 30% of
-the period as input and output delay.
+Per unit, the worst setup path ending inside each instance of `pmap_top` comes from `make synth`
+(full build, the whole design timed before placement at the slow corner, with no delay budgets
+between units). The cells of the CRC unit include its three lanes and those of the context engine
+its 27 row decoders. The placed figure is from `make place-unit UNIT=<module>` (layout size, placed
+with buffering, 30% of the period on the unit's own ports).
 
-| Unit | Cells | Worst setup path (ns) | Path | Placed (ns) |
-|---|---|---|---|---|
-| `pmap_ingress` | 75,794 | 1.484 | port `s_axis_tkeep` to `window_length_q` (1.091 register to register) | not run |
-| `pmap_parser` | 203,795 | 1.275 | `ingress_parser_ctrl_s0` to the extract action | |
-| `pmap_classifier` | 23,756 | 1.067 | `parser_class_phv_s12` to the TCAM pick | |
-| `pmap_decompress_unpack` | 15,159 | 1.575 | `parser_class_phv_s12` to the S13 front fields | not run |
-| `pmap_lookup` | 216,590 (896 macros) | 28.8 | key-table write address to every macro address pin, one unbuffered net (known issue) | 2.965 port to port, 2.311 register to register (S18 overlay and match to `table_decide_context_s19`) |
-| `pmap_compress`, before the extension check | 75,074 | 1.520 | port to port (1.342 register to register, `slot_next_s16` to `product_s17`) | not run |
-| `pmap_decompress_rebuild` | 42,094 | 1.179 | loop result register to `addend_low_s27` | |
-| `pmap_deparser` | 66,000 | 1.369 | `pipe_en` to the header buffer read enable of 16 macros (0.793 register to register) | |
-| `pmap_realigner` | 90,648 | 1.366 | `pipe_en` to the counter event | |
-| `pmap_egress` | 29,810 | 1.096 | port to port | |
-| `pmap_timebase` | 13,786 | 1.613 | sweep pointer copy to the sweep-copy read address (1.412 register to register) | 1.364 |
-| `pmap_ctrl`, before `CTX_RESULT` | 231,542 | 1.314 | `pipe_en` to a global counter | |
-| `pmap_ctx_engine` (hierarchical synthesis) | 646,397 (512 macros) | 21.2 | a slot register through an unbuffered net of 513 loads back to itself, 7 cells (known issue) | not run |
+| Instance | Cells | Worst setup path (ns) | Failing endpoints | Start and end | Placed (ns) |
+|---|---|---|---|---|---|
+| `u_ctrl` | 236,686 | 1.379 | 0 | `u_egress/egress_pipe_en[0]` to `u_counters.global_count_q[63]` | |
+| `u_timebase` | 15,317 (128 macros) | 1.757 | 2,000 | `u_lookup/inflight_data[843]` through an epoch compare in the lookup to `invalidate_queue[2][100]`, 38 cells | 1.364 |
+| `u_ingress` | 75,794 | 1.484 | 0 | port `s0_axis_tkeep[25]` to `window_length_q[4]` | not run |
+| `u_parser` | 203,795 | 0.896 | 0 | `u_ingress/ingress_hdrbuf_wr_data[12]` to the layer 0 extract action | |
+| `u_classifier` | 23,756 | 0.647 | 0 | `u_parser` layer 5 PHV to `match_pick_vector_s13[1]` | |
+| `u_decompress_unpack` | 15,159 | 1.164 | 0 | `u_parser` layer 5 PHV to `front_s13[46]` | |
+| `u_decompress_image` | 9,282 | 1.835 | 487 | `u_timebase/timebase_epoch[8]` through the lookup's S18 and S19 decision to `decompress_crc_base_request_s20[464]`, 37 cells | |
+| `u_lookup` | 214,687 (896 macros) | 29.271 | 64,380 | `u_egress/egress_pipe_en[0]` to a key-table macro, one unbuffered net of 896 loads (known issue) | 2.965 port to port, 2.311 register to register |
+| `u_ctx_engine` | 646,843 (512 macros) | 21.178 | 47,266 | `slot[30]` through an unbuffered net of 513 loads back to itself, 7 cells (known issue) | not run |
+| `u_compress` | 75,328 | 1.504 | 0 | `u_ctx_engine/u_comp/u_effective_pick.select_copy_n[4]` to `u_pack.compress_crc_out_request_s26[220]` | not run |
+| `u_decompress_rebuild` | 42,094 | 1.290 | 0 | `u_ctx_engine/u_decomp/decoded_s25[1383]` to `u_result_register.out_data[1409]` | |
+| `u_crc` | 1,316,847 | 0.937 | 0 | `u_constgen` column register to `u_constgen.constgen_lane_constants` | |
+| `u_deparser` | 66,000 (16 macros) | 1.031 | 0 | `u_egress/egress_pipe_en[0]` to `u_hdrbuf.read_valid_s1` | |
+| `u_realigner` | 90,648 (16 macros) | 1.230 | 0 | `g_port[1].u_port.present_count_q[1]` to `next_byte_q[13]` | |
+| `u_egress` | 29,810 | 0.854 | 0 | port `m1_axis_tready` to a skid entry | |
+| `u_action_select` (pipe delay) | 18 | 0.379 | 0 | `u_egress/egress_pipe_en[0]` to `valid_q[1]` | |
 
 ## Known issues
 
@@ -158,13 +176,17 @@ the period as input and output delay.
 - `top_readout_race` fails only its stimulus requirement: no readout had packets of its context from
   both ports in the cycles right before and after it. Every readout it made returned the model's
   state.
-- The integrated top has not been synthesized to a timing report. Two flat `make synth` runs were
-  killed for lack of memory on the shared machine while mapping, and a hierarchical run
-  (`SYNTH_HIERARCHICAL=1`) has not completed its technology mapping. The figure in the
-  table is of the top before the context path was connected. `make pnr` and the netlist-level reset
-  test have not been run.
-- `make synth-unit UNIT=pmap_lookup` gives 28.8 ns because the key-table write address reaches the
-  address pins of all 896 key-table macros through one unbuffered net behind the clear select. A
+- The full design misses 1.739 ns before placement (`make synth`) in four units. The lookup
+  (29.271 ns) and the context engine (21.178 ns) are set by the unbuffered nets described below. Two
+  paths end outside the lookup but run mostly through its combinational outputs: from
+  `u_lookup/inflight_data` through a 14-stage epoch comparison to the time base's
+  `invalidate_queue` (1.757 ns, 38 cells, 2,000 failing endpoints), and from
+  `u_timebase/timebase_epoch` through the lookup's S18 and S19 decision to the decompressor image's
+  `decompress_crc_base_request_s20` (1.835 ns, 37 cells, 487 failing endpoints). Both need a
+  register at the lookup's output or less logic behind it. `make pnr` and the netlist-level reset test
+  have not been run.
+- The lookup gives 29.271 ns in `make synth` (28.8 ns alone in `make synth-unit UNIT=pmap_lookup`)
+  because the key-table write address reaches the address pins of all 896 key-table macros through one unbuffered net behind the clear select. A
   write address per way, registered a cycle earlier, is the fix. Placed with buffering at the layout
   size (`make place-unit UNIT=pmap_lookup`), the fan-out is gone but S18 misses the period: from
   `front_item_s18` through the newest-word overlay, the key match and the profile's context fields
@@ -173,15 +195,15 @@ the period as input and output delay.
   must move to S17 or S19.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is now picked by one-hot ends. The
-  flow's flat synthesis of the engine did not finish its mapping in over three hours, and
-  `make synth-unit UNIT=pmap_ctx_engine SYNTH_HIERARCHICAL=1` gives 21.2 ns before placement, set by
+  flow's flat synthesis of the engine alone did not finish its mapping in over three hours, and
+  `make synth` gives 21.178 ns before placement (47,266 failing endpoints), set by
   one slot register that reaches 513 loads (the stash state among them) through one unbuffered net
   and seven cells. Kept copies of that register per consumer group are the fix, and have not been
   made. The only other loop figures come from runs outside the make targets (decompressor
   recurrences 0.91 and 0.42 ns, and a compressor-loop path of 1.607 ns with 1.789 ns into the
   forwarded final state from a start point not yet identified).
-- `pmap_ingress` (1.484 ns) and `pmap_compress` (1.520 ns) are within 15% of the period before
-  placement and have not been placed. `pmap_crc` and `pmap_decompress_image` have no unit figure.
+- `pmap_ingress` (1.484 ns) and `pmap_compress` (1.504 ns) are within 15% of the period before
+  placement and have not been placed.
 - The compressor and decompressor packages still define their own enums for the header kind, the
   packet type and the CRC width index with the same codes, and each builds the sequence and dynamic
   tail of the CRC image with its own function. The format entry decode and the static part of the
