@@ -93,9 +93,11 @@
   longint        axil_sample_enabled;
   longint        axil_started;
 
-  // tag of the last packet at S0; a tag skipped since is a maintenance operation
+  // tag of the last packet at S0; a tag skipped since is a maintenance operation, unless it
+  // belongs to an operation already run when its done bit was read
   bit            admit_tag_known;
   tag_t          admit_tag_last;
+  int            operations_unadmitted;
 
   // sweep position in enabled cycle sweep_base_cycle, counted from epoch 0 and pointer 0
   localparam int unsigned LOOKUP_STAGE = 19;
@@ -226,6 +228,22 @@
     ingress_tuser[port] <= tx_frame[port].user();
   endtask
 
+  // +trace_keys: every admission with the model's prediction and its key table after it, and
+  // every read of GCNT_TIMEOUTS
+  bit trace_keys = 1'b0;
+
+  function automatic void trace_admission(pmap_frame frame, pmap_expect outcome);
+    string keys;
+    keys = "";
+    for (int i = 0; i < int'(CONTEXTS); i++)
+      keys = {keys, $sformatf(" %0d:%0b/%0d", i, model.key_table[i][pmap_model_fields_pkg::KEY_VALID],
+                              model.key_table[i][pmap_model_fields_pkg::KEY_EXPIRY+:
+                                                 pmap_model_fields_pkg::EPOCH_BITS])};
+    $display("TRACE S0 %0d S19 epoch %0d pointer %0d %s ctx %0h learned %0b %s keys%s",
+             enabled_cycle, model.sweep_epoch, model.sweep_pointer, frame.name(),
+             outcome.meta.ctx_id, outcome.learned, outcome.meta.reason.name(), keys);
+  endfunction
+
   // admission at S0
   task automatic observe_admission();
     int port;
@@ -275,11 +293,13 @@
     if (sweep_known) model.sweep_to(sweep_at(enabled_cycle + longint'(LOOKUP_STAGE)));
 
     // without timeouts the only maintenance entry is the control operation
-    if (admit_tag_known && probe_admit_tag != tag_t'(admit_tag_last + 1) &&
+    if (admit_tag_known &&
+        probe_admit_tag != tag_t'(admit_tag_last + 1 + tag_t'(operations_unadmitted)) &&
         model.operation_pending != 0)
       model.run_pending_operation();
     admit_tag_known = 1'b1;
     admit_tag_last  = probe_admit_tag;
+    operations_unadmitted = 0;
     if (commit_window) begin
       pmap_expect other;
       model.trial_begin();
@@ -294,6 +314,7 @@
       flight.candidates.push_back(model.predict(frame, model.bank_active));
     end
     model.count_admission(frame);
+    if (trace_keys) trace_admission(frame, flight.candidates[0]);
     frames_admitted[port]++;
     if (case_reason.exists(frame.case_name) && case_carrier_parses(frame.carrier))
       check(flight.candidates[0].meta.reason == case_reason[frame.case_name],
@@ -715,6 +736,7 @@
       sweep_known = 1'b0;
       release_edges = 0;
       admit_tag_known = 1'b0;
+      operations_unadmitted = 0;
     end else begin
       for (int p = 0; p < PORTS; p++)
         if (ingress_tready[p] && !probe_pipe_en)
@@ -796,6 +818,10 @@
     if (sweep_known && sweep_at(enabled_cycle) >= 0) model.sweep_to(sweep_at(enabled_cycle));
     want = model.read_register(address);
     axil_access(1'b0, address, '0, 4'h0, resp, data);
+    if (trace_keys && address == REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS))
+      $display("TRACE GCNT_TIMEOUTS sampled %0d block %0d model %0d pending %0d",
+               axil_sample_enabled, data, model.global_counter[GCNT_TIMEOUTS],
+               model.timeouts_pending());
     check(resp == want.resp, $sformatf("read %04h answered %02b, expected %02b", address, resp,
                                        want.resp));
     if (want.known)
@@ -836,7 +862,8 @@
   endtask
 
   // A context operation written through CTX_CMD runs in the model when the next packet at S0
-  // shows a skipped tag, or here once CTX_STATUS.done is read with no packet behind it.
+  // shows a skipped tag, or here once CTX_STATUS.done is read with no packet behind it. The tag
+  // of one run here is then skipped by the next packet and must not start another operation.
   task automatic wait_context_operation(int limit = 20000);
     logic [31:0] status;
     longint start;
@@ -848,6 +875,9 @@
         return;
       end
     end while (!status[CTX_STATUS_DONE_BIT] && !finished);
-    if (model.operation_pending != 0) model.run_pending_operation();
+    if (model.operation_pending != 0) begin
+      model.run_pending_operation();
+      operations_unadmitted++;
+    end
     model.operation_seen_done();
   endtask
