@@ -46,6 +46,7 @@ FORMAL_SVA_SOURCES := \
   rtl/pmap_ctx_engine_comp_prep.sv \
   rtl/pmap_ctx_engine_comp.sv \
   rtl/pmap_ctx_engine_decomp.sv \
+  rtl/pmap_ctx_engine_store.sv \
   rtl/pmap_ctx_engine.sv \
   rtl/pmap_ctx_engine_formal_checker.sv \
   $(FORMAL_DIR)/pmap_formal_sva_tb.sv
