@@ -124,7 +124,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Same, decompression traffic | 100 Gb/s | lowest 1.44 times the Ethernet packet rate (102 bytes: 196.3 against 136.0 Mpps) and 1.17 times the bare byte rate, judged on the compressed ingress frames, every frame rebuilt | `throughput` |
 | Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
-| Proofs | | 21 SymbiYosys tasks in 6 min 10 s at two at a time: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (65 s) and the decompressor loop against a sequential reference times out at 300 s (known issue) | `formal` |
+| Proofs | | 21 SymbiYosys tasks in 6 min 6 s at two at a time on a loaded machine: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (112 s) and the decompressor loop against a sequential reference times out at 300 s (known issue) | `formal` |
 | Coverage | 90% of lines and branches | 99.2% of lines (892 of 899) and 99.8% of branches (1,096 of 1,098), every unit at or above 90%, 22 of 22 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 51 drawn (29 in control logic), 48 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 77,736 generic cells before mapping | `elab` |
