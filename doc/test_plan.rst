@@ -320,10 +320,11 @@ Built tests
        ``ctx_engine_none`` (depth 13) shows that a compression packet leaves as an IR whenever
        its context was learned by it or has not been written by the compressor since it was
        learned or inserted. A copy of the compressor loop in which a learning packet also takes
-       the found row fails it at depth 13. ``ctx_engine_forward`` (depth 13) states that every decompression
-       verdict, drop, rebuilt field set and readout equals that of a sequential reference that
-       applies the operations one at a time, for any stream of packets, inserts and readouts on
-       the five contexts with stalls, and for any base term and column values from the CRC unit.
+       the found row fails it at depth 13. ``ctx_engine_forward`` (depth 13) states that every
+       decompression verdict, drop, rebuilt field set and readout equals that of a sequential
+       reference that applies the operations one at a time, for any stream of packets, inserts
+       and readouts on the five contexts with stalls, and for any base term and column values
+       from the CRC unit.
        It does not finish within its 300 s limit and is listed as a known failure. Both
        properties live in ``pmap_ctx_engine_formal_checker``, which the proofs instantiate and
        ``test-formal-sva`` binds under random stimulus. As the lookup guarantees, a compression
