@@ -457,7 +457,7 @@ engine behaves exactly as with one register.
      - One per 48 bits of the word
      - Forwarded word and final state
    * - Final-state select of the write data (S25)
-     - One per 4,096 locations (32 banks) of the memory, and one for the stash
+     - One per 1,024 locations (8 banks) of the memory, and one for the stash
      - Write data of those banks, and of the stash entries
    * - Decompressor choice and select registers (S24, S25)
      - One per 48 select inputs

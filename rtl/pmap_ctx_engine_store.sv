@@ -89,11 +89,11 @@ module pmap_ctx_engine_store
     end
   end
 
-  // Each 32 banks of the memory and the stash form their write data from the two loops'
+  // Each 8 banks of the memory and the stash form their write data from the two loops'
   // final states with kept selects of their own, so that no final-state net drives every
   // macro and the engine's forwarding registers sit on a short net. Like the engine's
   // final-state selects, they hold the complement.
-  localparam int unsigned DATA_COPY_LOCATIONS = 4096;
+  localparam int unsigned DATA_COPY_LOCATIONS = 1024;
   localparam int unsigned DATA_COPIES =
       (TABLE_LOCATIONS + DATA_COPY_LOCATIONS - 1) / DATA_COPY_LOCATIONS;
 
