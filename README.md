@@ -46,7 +46,7 @@ bucket hash, and the 24-bit epoch allows timeouts up to 8,388,607 sweeps (239 s)
 | `pmap_ingress` | yes | `test-ingress` | yes |
 | `pmap_parser` | yes | `test-parser` | yes |
 | `pmap_classifier` | yes | `test-classifier` | yes |
-| `pmap_lookup` | yes | `test-lookup` | yes |
+| `pmap_lookup` | 216,590 (896 macros), before the address registers | 28.8 | key-table write address to every macro address pin, one unbuffered net (not rerun since the fix) | 108,028 cells (56 macros): 2.825 port to port (`timebase_lookup_visit_location` to `lookup_timebase_invalidate`), 1.770 register to register (`inflight_data` to the sweep's sent-invalidate record) |
 | `pmap_ctx_engine` | yes | `test-ctx_engine` | yes |
 | `pmap_compress` | yes | `test-compress` | yes |
 | `pmap_decompress` (unpack, image, decode, rebuild) | yes | `test-decompress`, `test-decompress_image` | yes |
@@ -127,7 +127,7 @@ the period as input and output delay.
 | `pmap_parser` | 203,795 | 1.275 | `ingress_parser_ctrl_s0` to the extract action | |
 | `pmap_classifier` | 23,756 | 1.067 | `parser_class_phv_s12` to the TCAM pick | |
 | `pmap_decompress_unpack` | 15,159 | 1.575 | `parser_class_phv_s12` to the S13 front fields | not run |
-| `pmap_lookup` | 216,590 (896 macros) | 28.8 | key-table write address to every macro address pin, one unbuffered net (known issue) | 2.965 port to port, 2.311 register to register (S18 overlay and match to `table_decide_context_s19`) |
+| `pmap_lookup` | 216,590 (896 macros), before the address registers | 28.8 | key-table write address to every macro address pin, one unbuffered net (not rerun since the fix) | 2.043 register to register, S19 decision to the key-table write data (before the last two timing changes); S18 1.663 |
 | `pmap_compress`, before the extension check | 75,074 | 1.520 | port to port (1.342 register to register, `slot_next_s16` to `product_s17`) | not run |
 | `pmap_decompress_rebuild` | 42,094 | 1.179 | loop result register to `addend_low_s27` | |
 | `pmap_deparser` | 66,000 | 1.369 | `pipe_en` to the header buffer read enable of 16 macros (0.793 register to register) | |
@@ -158,14 +158,21 @@ the period as input and output delay.
   (`SYNTH_HIERARCHICAL=1`) has not completed its technology mapping. The figure in the
   table is of the top before the context path was connected. `make pnr` and the netlist-level reset
   test have not been run.
-- `make synth-unit UNIT=pmap_lookup` gives 28.8 ns because the key-table write address reaches the
-  address pins of all 896 key-table macros through one unbuffered net behind the clear select. A
-  write address per way, registered a cycle earlier, is the fix. Placed with buffering at the layout
-  size (`make place-unit UNIT=pmap_lookup`), the fan-out is gone but S18 misses the period: from
-  `front_item_s18` through the newest-word overlay, the key match and the profile's context fields
-  to `table_decide_context_s19` takes 2.311 ns over 32 cells, and the port-to-port path from
-  the `timebase_epoch` input to the `lookup_ctx_result_s19` output 2.965 ns. Part of the S18 work
-  must move to S17 or S19.
+- The lookup's key-table read and write addresses are registered a cycle ahead per way and per
+  group of at most 1,024 rows, so no address flop drives more than 56 macros, but
+  `make synth-unit UNIT=pmap_lookup` has not been rerun on the full build and its 28.8 ns figure
+  predates the change. Placed at the layout size (`make place-unit UNIT=pmap_lookup`), the S18
+  paths now meet the period with little margin (1.715 ns into `table_decide_word_s19` and 1.670 ns
+  into `table_decide_context_s19`), the S19 decision reaches `inflight_data` in 1.603 ns, and no
+  path is left from the `timebase_epoch` or `timebase_sweep_ptr` inputs to the
+  `lookup_ctx_result_s19` outputs. Four paths still miss. The sweep's record of sent invalidates
+  is loaded 31 ps late (1.770 ns from `inflight_data` through the visit overlay, the expiry compare
+  and the request select). The sweep visit input reaches the `lookup_timebase_invalidate` outputs
+  combinationally (2.825 ns against 1.217 ns with the 30% port budgets). The
+  `lookup_ctx_result_s19` outputs are not registered and arrive at 1.623 ns from the
+  `crc_lookup_ir_fail_s19` input, so the consumers at S19 get less than a full cycle. The
+  `timebase_epoch` input reaches the S18 stash candidates 22 ps late, a port path only in the unit
+  run.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is now picked by one-hot ends. The
   flow's flat synthesis of the engine did not finish its mapping in over three hours, and
