@@ -54,7 +54,10 @@ SYNTH_TOP_UNITS := u_ctrl:pmap_ctrl u_timebase:pmap_timebase u_ingress:pmap_ingr
 SYNTH_TOP_INSTANCES := $(foreach unit,$(SYNTH_TOP_UNITS),$(firstword $(subst :, ,$(unit)))) u_action_select
 
 SYNTH_CHILDREN_pmap_top := $(foreach unit,$(SYNTH_TOP_UNITS),$(lastword $(subst :, ,$(unit))))
-SYNTH_CHILDREN_pmap_ctx_engine := pmap_ctx_engine_comp pmap_ctx_engine_comp_prep pmap_ctx_engine_decomp
+SYNTH_CHILDREN_pmap_lookup := pmap_lookup_front pmap_lookup_table pmap_lookup_stash pmap_lookup_decide \
+  pmap_lookup_sweep
+SYNTH_CHILDREN_pmap_ctx_engine := pmap_ctx_engine_comp pmap_ctx_engine_comp_prep pmap_ctx_engine_decomp \
+  pmap_ctx_engine_store
 SYNTH_CHILDREN_pmap_ctx_engine_decomp := pmap_decompress_decode
 SYNTH_CHILDREN_pmap_crc := pmap_crc_lane
 

@@ -78,17 +78,17 @@ make lint test elab formal mutants coverage
 | `synth`, `synth-unit UNIT=<module>`, `place-unit UNIT=<module>`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 
 `make synth` synthesizes the full 16,384-context build and times it as one design. The flow's
-synthesis runs once per partition: each unit instance of `pmap_top`, the top's own logic, and inside
-the context engine and the CRC unit the compressor and decompressor halves, the compressor's
-preparation stage, the row decoder (`pmap_decompress_decode`, 27 instances) and the CRC lane (3
-instances). A partition's children are black boxes in its own run, so a partition that is
+synthesis runs once per partition: each unit instance of `pmap_top`, the top's own logic, the
+lookup's front, table, stash, decision and sweep, the context engine's state store, compressor,
+compressor preparation, decompressor and row decoder (`pmap_decompress_decode`, 27 instances), and
+the CRC lane (3 instances). A partition's children are black boxes in its own run, so a partition that is
 instantiated several times is synthesized once. OpenSTA then links the netlists with the cell and
 register-file libraries, reads `syn/constraint.sdc` and times the design at the slow corner. Paths
 between units are therefore timed as they are, and only the ports of `pmap_top` carry the 30% input
 and output delays. Logic is not optimized across a partition boundary and constants do not
 propagate into a unit, so the cell count is somewhat above that of a flat run. A partition is
-synthesized again only when a file of its list changes, and the engine's five partitions share one
-list. `build/synth/report.txt` gives the cells, the macros by type, the worst setup path of the
+synthesized again only when a file of its list changes, and the partitions inside a unit share the
+unit's list. `build/synth/report.txt` gives the cells, the macros by type, the worst setup path of the
 design, the ABC script of every partition, and for every unit instance its cells, its worst setup
 path (the worst path ending inside it) and its number of failing endpoints. Before placement only
 data pins are timed, and paths through the unbuffered reset net are left out. With three partitions
