@@ -92,8 +92,8 @@ unit's list. `build/synth/report.txt` gives the cells, the macros by type, the w
 design, the ABC script of every partition, and for every unit instance its cells, its worst setup
 path (the worst path ending inside it) and its number of failing endpoints. Before placement only
 data pins are timed, and paths through the unbuffered reset net are left out. With three partitions
-at a time (`make -j3 synth`) the longest partition, the lookup, takes 23 minutes, and the link and
-timing take 7 minutes and 12.6 GB.
+at a time (`make -j3 synth`) the longest partitions, the decompressor and the compressor of the
+engine, take about 10 minutes each, and the link and timing take 8 to 17 minutes and 12.8 GB.
 
 `make synth-unit` runs one unit alone, with 30% of the period as input and output delay on its own
 ports, so a unit's worst path there often starts at a port. `SYNTH_HIERARCHICAL=1` on it keeps the
@@ -128,7 +128,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Coverage | 90% of lines and branches | 99.2% of lines (892 of 899) and 99.8% of branches (1,096 of 1,098), every unit at or above 90%, 22 of 22 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 51 drawn (29 in control logic), 48 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 77,736 generic cells before mapping | `elab` |
-| Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 3,065,258 cells (273,952 sequential), 1,536 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 29.271 ns, from `egress_pipe_en` through the lookup's key-table address net of 896 loads (known issue), and 114,133 failing endpoints in four units (table below) | `synth` |
+| Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 3,110,122 cells (280,960 sequential), 1,536 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 6.810 ns, inside the lookup through a net of 139 loads, and 114,559 failing endpoints in four units (table below) | `synth` |
 
 Per unit, the worst setup path ending inside each instance of `pmap_top` comes from `make synth`
 (full build, the whole design timed before placement at the slow corner, with no delay budgets
@@ -138,22 +138,22 @@ with buffering, 30% of the period on the unit's own ports).
 
 | Instance | Cells | Worst setup path (ns) | Failing endpoints | Start and end | Placed (ns) |
 |---|---|---|---|---|---|
-| `u_ctrl` | 236,686 | 1.379 | 0 | `u_egress/egress_pipe_en[0]` to `u_counters.global_count_q[63]` | |
-| `u_timebase` | 15,317 (128 macros) | 1.757 | 2,000 | `u_lookup/inflight_data[843]` through an epoch compare in the lookup to `invalidate_queue[2][100]`, 38 cells | 1.364 |
+| `u_ctrl` | 236,686 | 1.445 | 0 | `u_egress/egress_pipe_en[0]` to `u_counters.global_count_q[63]` | |
+| `u_timebase` | 15,320 (128 macros) | 6.040 | 3,200 | `u_lookup/lookup_timebase_copy_wr_data[4]` to a sweep-copy macro, 3 cells behind a lookup net of 146 loads | 1.364 |
 | `u_ingress` | 75,794 | 1.484 | 0 | port `s0_axis_tkeep[25]` to `window_length_q[4]` | not run |
 | `u_parser` | 203,795 | 0.896 | 0 | `u_ingress/ingress_hdrbuf_wr_data[12]` to the layer 0 extract action | |
 | `u_classifier` | 23,756 | 0.647 | 0 | `u_parser` layer 5 PHV to `match_pick_vector_s13[1]` | |
 | `u_decompress_unpack` | 15,159 | 1.164 | 0 | `u_parser` layer 5 PHV to `front_s13[46]` | |
-| `u_decompress_image` | 9,282 | 1.835 | 487 | `u_timebase/timebase_epoch[8]` through the lookup's S18 and S19 decision to `decompress_crc_base_request_s20[464]`, 37 cells | |
-| `u_lookup` | 214,687 (896 macros) | 29.271 | 64,380 | `u_egress/egress_pipe_en[0]` to a key-table macro, one unbuffered net of 896 loads (known issue) | 2.965 port to port, 2.311 register to register |
-| `u_ctx_engine` | 646,843 (512 macros) | 21.178 | 47,266 | `slot[30]` through an unbuffered net of 513 loads back to itself, 7 cells (known issue) | not run |
-| `u_compress` | 75,328 | 1.504 | 0 | `u_ctx_engine/u_comp/u_effective_pick.select_copy_n[4]` to `u_pack.compress_crc_out_request_s26[220]` | not run |
-| `u_decompress_rebuild` | 42,094 | 1.290 | 0 | `u_ctx_engine/u_decomp/decoded_s25[1383]` to `u_result_register.out_data[1409]` | |
+| `u_decompress_image` | 9,282 | 5.990 | 562 | `u_lookup/inflight_data[373]` through a lookup net of 144 loads to `decompress_crc_base_request_s20[144]`, 12 cells | |
+| `u_lookup` | 266,645 (896 macros) | 6.810 | 78,260 | `lookup_timebase_copy_wr_data[24]` through a net of 139 loads to `u_stash/stash_decide_context_s19[23]`, 21 cells | 2.965 port to port, 2.311 register to register, before the S18 rework |
+| `u_ctx_engine` | 640,325 (512 macros) | 5.742 | 32,537 | `u_lookup/inflight_data[372]` through a lookup net of 139 loads to `key_kind_s20[0]`, 7 cells | not run |
+| `u_compress` | 75,328 | 1.457 | 0 | `u_ctx_engine/u_comp/u_effective_pick.select_copy_n[3]` to `u_pack.compress_crc_out_request_s26[220]` | not run |
+| `u_decompress_rebuild` | 42,094 | 1.322 | 0 | `u_ctx_engine/u_decomp/decoded_s25[981]` to `u_result_register.out_data[1409]` | |
 | `u_crc` | 1,316,847 | 0.937 | 0 | `u_constgen` column register to `u_constgen.constgen_lane_constants` | |
-| `u_deparser` | 66,000 (16 macros) | 1.031 | 0 | `u_egress/egress_pipe_en[0]` to `u_hdrbuf.read_valid_s1` | |
-| `u_realigner` | 90,648 (16 macros) | 1.230 | 0 | `g_port[1].u_port.present_count_q[1]` to `next_byte_q[13]` | |
+| `u_deparser` | 65,450 (16 macros) | 0.934 | 0 | `u_action_select.valid_q[8]` to `expected_base_s35[14]` | |
+| `u_realigner` | 90,619 (16 macros) | 1.114 | 0 | `g_port[1].u_port.present_count_q[2]` to `next_byte_q[7]` | |
 | `u_egress` | 29,810 | 0.854 | 0 | port `m1_axis_tready` to a skid entry | |
-| `u_action_select` (pipe delay) | 18 | 0.379 | 0 | `u_egress/egress_pipe_en[0]` to `valid_q[1]` | |
+| `u_action_select` (pipe delay) | 18 | 0.450 | 0 | `u_egress/egress_pipe_en[0]` to `valid_q[1]` | |
 
 ## Known issues
 
@@ -164,33 +164,31 @@ with buffering, 30% of the period on the unit's own ports).
   with a jump of a multiple of 2^16 and a format without the timestamp, rebuilds a wrong timestamp
   that passes the CRC. The rule needs a check of the whole 32-bit distance in the specification,
   the context engine and the model. `test-top-ts-wide-jump` shows it and fails today.
-- The full design misses 1.739 ns before placement (`make synth`) in four units. The lookup
-  (29.271 ns) and the context engine (21.178 ns) are set by the unbuffered nets described below. Two
-  paths end outside the lookup but run mostly through its combinational outputs: from
-  `u_lookup/inflight_data` through a 14-stage epoch comparison to the time base's
-  `invalidate_queue` (1.757 ns, 38 cells, 2,000 failing endpoints), and from
-  `u_timebase/timebase_epoch` through the lookup's S18 and S19 decision to the decompressor image's
-  `decompress_crc_base_request_s20` (1.835 ns, 37 cells, 487 failing endpoints). Both need a
-  register at the lookup's output or less logic behind it. `make pnr` and the netlist-level reset test
-  have not been run.
-- The lookup gives 29.271 ns in `make synth` (28.8 ns alone in `make synth-unit UNIT=pmap_lookup`)
-  because the key-table write address reaches the address pins of all 896 key-table macros through one unbuffered net behind the clear select. A
-  write address per way, registered a cycle earlier, is the fix. Placed with buffering at the layout
-  size (`make place-unit UNIT=pmap_lookup`), the fan-out is gone but S18 misses the period: from
-  `front_item_s18` through the newest-word overlay, the key match and the profile's context fields
-  to `table_decide_context_s19` takes 2.311 ns over 32 cells, and the port-to-port path from
-  the `timebase_epoch` input to the `lookup_ctx_result_s19` output 2.965 ns. Part of the S18 work
-  must move to S17 or S19.
+- The full design misses 1.739 ns before placement (`make synth`) in four units, and every worst
+  path among them runs through an unbuffered lookup net of 139 to 146 loads: inside the lookup from
+  `lookup_timebase_copy_wr_data` to `u_stash/stash_decide_context_s19` (6.810 ns, 21 cells), from
+  `lookup_timebase_copy_wr_data` to the time base's sweep-copy macros (6.040 ns, 3 cells), from
+  `u_lookup/inflight_data` to the image's `decompress_crc_base_request_s20` (5.990 ns, 12 cells) and
+  from `u_lookup/inflight_data` to the engine's `key_kind_s20` (5.742 ns, 7 cells). Placement buffers
+  such nets, so these figures say where the nets are and not what the placed paths take. The lookup
+  has not been placed since its S18 rework. `make pnr` and the netlist-level reset test have not
+  been run.
+- The lookup's key-table ports are now registered per way and group, so the write address no
+  longer reaches all 896 key-table macros through one net (29.271 ns in `make synth` before that
+  change). Placed with buffering at the layout size before the S18 rework
+  (`make place-unit UNIT=pmap_lookup`), S18 missed the period: from `front_item_s18` through the
+  newest-word overlay, the key match and the profile's context fields to `table_decide_context_s19`
+  took 2.311 ns over 32 cells, and the port-to-port path from the `timebase_epoch` input to the
+  `lookup_ctx_result_s19` output 2.965 ns. The reworked lookup has not been placed.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is now picked by one-hot ends. The
-  flow's flat synthesis of the engine alone did not finish its mapping in over three hours, and
-  `make synth` gives 21.178 ns before placement (47,266 failing endpoints), set by
-  one slot register that reaches 513 loads (the stash state among them) through one unbuffered net
-  and seven cells. Kept copies of that register per consumer group are the fix, and have not been
-  made. The only other loop figures come from runs outside the make targets (decompressor
+  flow's flat synthesis of the engine alone did not finish its mapping in over three hours. The
+  slot register that reached 513 loads through one unbuffered net (21.178 ns in `make synth`) now
+  has copies per consumer group, and the engine's worst path in `make synth` starts in the lookup
+  (above). The only other loop figures come from runs outside the make targets (decompressor
   recurrences 0.91 and 0.42 ns, and a compressor-loop path of 1.607 ns with 1.789 ns into the
   forwarded final state from a start point not yet identified).
-- `pmap_ingress` (1.484 ns) and `pmap_compress` (1.504 ns) are within 15% of the period before
+- `pmap_ingress` (1.484 ns) and `pmap_compress` (1.457 ns) are within 15% of the period before
   placement and have not been placed.
 - The compressor and decompressor packages still define their own enums for the header kind, the
   packet type and the CRC width index with the same codes, and each builds the sequence and dynamic
