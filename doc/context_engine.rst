@@ -472,11 +472,33 @@ the engine's final state, so that the final state of the compressor and decompre
 the forwarding register at S26 and a few select gates, and not the data pins of every macro and
 stash entry. The write stays at S25, four stages after the read.
 
-An unplaced synthesis of the reduced build of ``pmap_ctx_engine``, timed at the slow corner on data
-pins only, puts the longest compressor-loop path at 1.61 ns. It runs from the registered packet
-record at S24 through one candidate's row work and the applied-row pick to the S25 registers. The
-path from the row selects through the outcome to the final state takes 1.36 ns. No placed run of
-the engine has been made.
+Synthesis of the full build before placement, at the slow corner on data pins only, with 30% of
+the period as input and output delay on the ports, gives the figures below. The run with the
+decompressor as a black box cannot be reported by the flow, so its netlist was timed with OpenSTA
+and ``syn/constraint.sdc`` directly. No placed run of the engine has been made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 45 15
+
+   * - Run
+     - Worst path
+     - ns
+   * - ``make synth-unit UNIT=pmap_ctx_engine_store``
+     - Read address copy through its 16 macros and its own hold multiplexer
+     - 0.762
+   * - ``make synth-unit UNIT=pmap_ctx_engine_comp``
+     - Forwarding select copy through the forwarded row's work to the S25 registers
+     - 1.081
+   * - Same
+     - Packet record port (input delay 0.522) through a candidate's row work to the S25 registers
+     - 1.495
+   * - Engine with ``pmap_ctx_engine_decomp`` as a black box
+     - Row-select copy through the outcome and the final-state select to ``final_stage``
+     - 1.065
+   * - Same
+     - Row-select copy through the outcome to the write data of 8 macros
+     - 1.264
 
 Before placement, with Yosys and ABC mapping to the ASAP7 cells at the slow corner with
 buffering and sizing, and OpenSTA on data pins with ``syn/constraint.sdc``, the decompressor's

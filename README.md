@@ -135,7 +135,9 @@ the period as input and output delay.
 | `pmap_egress` | 29,810 | 1.096 | port to port | |
 | `pmap_timebase` | 13,786 | 1.613 | sweep pointer copy to the sweep-copy read address (1.412 register to register) | 1.364 |
 | `pmap_ctrl`, before `CTX_RESULT` | 231,542 | 1.314 | `pipe_en` to a global counter | |
-| `pmap_ctx_engine` (hierarchical synthesis) | 646,397 (512 macros) | 21.2 | a slot register through an unbuffered net of 513 loads back to itself, 7 cells (known issue) | not run |
+| `pmap_ctx_engine` (hierarchical synthesis), before the register copies | 646,397 (512 macros) | 21.2 | a slot register through an unbuffered net of 513 loads back to itself, 7 cells | not run |
+| `pmap_ctx_engine_store` | 71,271 (512 macros) | 0.981 | port `pipe_en` to a macro's write enable (0.762 register to register, a read address copy through its 17 loads) | not run |
+| `pmap_ctx_engine_comp` | 95,711 | 1.495 | port `prep_comp_packet_s24` to the S25 row registers (1.081 register to register, a forwarding select copy to `effective_ways_s25`) | not run |
 
 ## Known issues
 
@@ -172,14 +174,23 @@ the period as input and output delay.
   the `timebase_epoch` input to the `lookup_ctx_result_s19` output 2.965 ns. Part of the S18 work
   must move to S17 or S19.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
-  select driven by a registered outcome, and the window span is now picked by one-hot ends. The
-  flow's flat synthesis of the engine did not finish its mapping in over three hours, and
-  `make synth-unit UNIT=pmap_ctx_engine SYNTH_HIERARCHICAL=1` gives 21.2 ns before placement, set by
-  one slot register that reaches 513 loads (the stash state among them) through one unbuffered net
-  and seven cells. Kept copies of that register per consumer group are the fix, and have not been
-  made. The only other loop figures come from runs outside the make targets (decompressor
-  recurrences 0.91 and 0.42 ns, and a compressor-loop path of 1.607 ns with 1.789 ns into the
-  forwarded final state from a start point not yet identified).
+  select driven by a registered outcome, and the window span is now picked by one-hot ends. Every
+  register that drove the state memory, the stash, the readout, the table reads of S22 or the
+  loops' operation fields is now held in kept copies per consumer group, and the state memory and
+  the stash form their write data per 8 banks with selects of their own (`doc/context_engine.rst`).
+  `make synth-unit UNIT=pmap_ctx_engine_store` (512 macros) gives 0.762 ns register to register,
+  where the old engine gave 21.2 ns through one slot register of 513 loads. The compressor's path
+  into the forwarded final state ran through the net that also fed the data pins of all 128 banks
+  and the 32 stash entries. In a flat synthesis of the full engine with the decompressor as a black
+  box (`make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report
+  step cannot read the black box, so the netlist was timed with OpenSTA outside the make targets)
+  that path took 3.51 ns through a buffer of 137 loads. It now takes 1.065 ns, from a row-select
+  copy of `pmap_ctx_engine_comp` to `final_stage`, and the macro write data arrive at 1.264 ns
+  (the worst register-to-register path of that run, against 1.689 ns with the macro's setup). The
+  hierarchical synthesis of the whole engine, `pmap_ctx_engine_decomp` on its own and
+  `make place-unit UNIT=pmap_ctx_engine` have not been run on this RTL, because the shared machine
+  had too little free memory for them. The decompressor figures (recurrences 0.91 and 0.42 ns)
+  still come from runs outside the make targets.
 - `pmap_ingress` (1.484 ns) and `pmap_compress` (1.520 ns) are within 15% of the period before
   placement and have not been placed. `pmap_crc` and `pmap_decompress_image` have no unit figure.
 - The compressor and decompressor packages still define their own enums for the header kind, the
