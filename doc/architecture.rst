@@ -165,9 +165,9 @@ Every array over 4,096 bits goes through ``pmap_ram_1r1w``. Its simulation model
 read latency and returns old data on a read of the address written in the same cycle. With
 ``PMAP_ASAP7_MACROS`` defined it tiles the ASAP7 1R1W register-file macros (128 x 64, 64 x 64 and
 32 x 46), and smaller arrays stay in flops. A wide array can take several copies of its read and
-write enable and address (the ``COPIES`` parameter), each driving one group of consecutive macro
-banks, so that no single register drives the address pins of every macro. Every copy must carry
-the same value, which the wrapper's bound checker asserts.
+write enable and address (the ``COPIES`` parameter) and of its write data (``DATA_COPIES``), each
+driving one group of consecutive macro banks, so that no single net drives the pins of every
+macro. Every copy must carry the same value, which the wrapper's bound checker asserts.
 
 Build configurations
 --------------------
