@@ -145,7 +145,7 @@ with buffering, 30% of the period on the unit's own ports).
 | `u_classifier` | 23,756 | 0.647 | 0 | `u_parser` layer 5 PHV to `match_pick_vector_s13[1]` | |
 | `u_decompress_unpack` | 15,159 | 1.164 | 0 | `u_parser` layer 5 PHV to `front_s13[46]` | |
 | `u_decompress_image` | 9,282 | 5.990 | 562 | `u_lookup/inflight_data[373]` through a lookup net of 144 loads to `decompress_crc_base_request_s20[144]`, 12 cells | |
-| `u_lookup` | 266,645 (896 macros) | 6.810 | 78,260 | `lookup_timebase_copy_wr_data[24]` through a net of 139 loads to `u_stash/stash_decide_context_s19[23]`, 21 cells | 2.965 port to port, 2.311 register to register, before the S18 rework |
+| `u_lookup` | 266,645 (896 macros) | 6.810 | 78,260 | `lookup_timebase_copy_wr_data[24]` through a net of 139 loads to `u_stash/stash_decide_context_s19[23]`, 21 cells | 1.770 register to register (the sweep's record of sent invalidates), S18 1.715; 2.825 port to port (known issue) |
 | `u_ctx_engine` | 640,325 (512 macros) | 5.742 | 32,537 | `u_lookup/inflight_data[372]` through a lookup net of 139 loads to `key_kind_s20[0]`, 7 cells | not run |
 | `u_compress` | 75,328 | 1.457 | 0 | `u_ctx_engine/u_comp/u_effective_pick.select_copy_n[3]` to `u_pack.compress_crc_out_request_s26[220]` | not run |
 | `u_decompress_rebuild` | 42,094 | 1.322 | 0 | `u_ctx_engine/u_decomp/decoded_s25[981]` to `u_result_register.out_data[1409]` | |
@@ -198,13 +198,23 @@ with buffering, 30% of the period on the unit's own ports).
   `timebase_epoch` input reaches the S18 stash candidates 22 ps late, a port path only in the unit
   run.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
-  select driven by a registered outcome, and the window span is now picked by one-hot ends. The
-  flow's flat synthesis of the engine alone did not finish its mapping in over three hours. The
-  slot register that reached 513 loads through one unbuffered net (21.178 ns in `make synth`) now
-  has copies per consumer group, and the engine's worst path in `make synth` starts in the lookup
-  (above). The only other loop figures come from runs outside the make targets (decompressor
-  recurrences 0.91 and 0.42 ns, and a compressor-loop path of 1.607 ns with 1.789 ns into the
-  forwarded final state from a start point not yet identified).
+  select driven by a registered outcome, and the window span is now picked by one-hot ends. Every
+  register that drove the state memory, the stash, the readout, the table reads of S22 or the
+  loops' operation fields is now held in kept copies per consumer group, and the state memory and
+  the stash form their write data per 8 banks with selects of their own (`doc/context_engine.rst`).
+  `make synth-unit UNIT=pmap_ctx_engine_store` (512 macros) gives 0.762 ns register to register,
+  where the old engine gave 21.2 ns through one slot register of 513 loads. The compressor's path
+  into the forwarded final state ran through the net that also fed the data pins of all 128 banks
+  and the 32 stash entries. In a flat synthesis of the full engine with the decompressor as a black
+  box (`make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report
+  step cannot read the black box, so the netlist was timed with OpenSTA outside the make targets)
+  that path took 3.51 ns through a buffer of 137 loads. It now takes 1.065 ns, from a row-select
+  copy of `pmap_ctx_engine_comp` to `final_stage`, and the macro write data arrive at 1.264 ns
+  (the worst register-to-register path of that run, against 1.689 ns with the macro's setup). The
+  hierarchical synthesis of the whole engine, `pmap_ctx_engine_decomp` on its own and
+  `make place-unit UNIT=pmap_ctx_engine` have not been run on this RTL, because the shared machine
+  had too little free memory for them. The decompressor figures (recurrences 0.91 and 0.42 ns)
+  still come from runs outside the make targets.
 - `pmap_ingress` (1.484 ns) and `pmap_compress` (1.457 ns) are within 15% of the period before
   placement and have not been placed.
 - The compressor and decompressor packages still define their own enums for the header kind, the
