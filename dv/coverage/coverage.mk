@@ -60,7 +60,10 @@ $(foreach config,$(FORMAL_SVA_CONFIGS),\
 COVERAGE_TOP_top := tb_top
 COVERAGE_SOURCES_top := $(TOP_TB_INCDIRS) -f rtl/pmap_full.f -f rtl/pmap_checkers.f $(TOP_TB_SOURCES)
 
-COVERAGE_BUILDS := top $(COVERAGE_UNIT_BUILDS)
+COVERAGE_TOP_top-proof := tb_top
+COVERAGE_SOURCES_top-proof := +define+PMAP_PROOF $(COVERAGE_SOURCES_top)
+
+COVERAGE_BUILDS := top top-proof $(COVERAGE_UNIT_BUILDS)
 coverage_binary = $(COVERAGE_BUILD)/$(1)/V$(COVERAGE_TOP_$(1))
 COVERAGE_BINARIES := $(foreach build,$(COVERAGE_BUILDS),$(call coverage_binary,$(build)))
 
@@ -95,6 +98,7 @@ COVERAGE_UNIT_RUNS := \
   $(foreach config,$(FORMAL_SVA_CONFIGS),$(foreach seed,$(FORMAL_SVA_SEEDS),formal_sva-$(config).$(seed)))
 COVERAGE_TOP_RUNS := $(addprefix top.,$(subst :,.,$(filter-out $(TOP_TB_KNOWN),$(TOP_TB_RUNS) \
   $(TOP_REUSE_RUNS) $(TOP_TIMEOUT_RUNS))))
+COVERAGE_TOP_PROOF_RUNS := $(addprefix top-proof.,$(subst :,.,$(filter-out $(TOP_TB_KNOWN),$(TOP_PROOF_RUNS))))
 
 $(foreach seed,$(CRC_SEEDS),$(eval COVERAGE_ARGS_crc.$(seed) := +cases=$(CRC_CASES)))
 $(foreach run,$(LOOKUP_RUNS),$(eval COVERAGE_ARGS_lookup-$(subst -,.,$(run)) := $(LOOKUP_ARGS_$(run))))
@@ -102,7 +106,8 @@ COVERAGE_ARGS_decompress.1 := +exhaustive
 
 coverage_data = $(COVERAGE_BUILD)/data/$(1).dat
 coverage_seed = $(subst .,,$(suffix $(1)))
-COVERAGE_DATA := $(foreach run,$(COVERAGE_UNIT_RUNS) $(COVERAGE_TOP_RUNS),$(call coverage_data,$(run)))
+COVERAGE_DATA := $(foreach run,$(COVERAGE_UNIT_RUNS) $(COVERAGE_TOP_RUNS) $(COVERAGE_TOP_PROOF_RUNS),\
+  $(call coverage_data,$(run)))
 
 # a run counts only when it passes, so a failing one leaves no data file
 define COVERAGE_UNIT_RUN_RULE
@@ -117,20 +122,22 @@ $(call coverage_data,$(1)): $(call coverage_binary,$(basename $(1))) $(if $(filt
 endef
 $(foreach run,$(COVERAGE_UNIT_RUNS),$(eval $(call COVERAGE_UNIT_RUN_RULE,$(run))))
 
+# top-level runs are named build.test.seed
 define COVERAGE_TOP_RUN_RULE
-$(call coverage_data,$(1)): $(call coverage_binary,top)
+$(call coverage_data,$(1)): $(call coverage_binary,$(2))
 	@mkdir -p $$(@D) $(COVERAGE_BUILD)/logs
 	@rm -f $$@ $$@.part
 	@PYTHON=$$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $$< $(COVERAGE_BUILD)/logs \
-	  $(basename $(patsubst top.%,%,$(1))) $(call coverage_seed,$(1)) +verilator+coverage+file+$$@.part \
+	  $(basename $(patsubst $(2).%,%,$(1))) $(call coverage_seed,$(1)) +verilator+coverage+file+$$@.part \
 	  > $(COVERAGE_BUILD)/logs/$(1).result 2>&1 && mv $$@.part $$@ \
 	  || { cat $(COVERAGE_BUILD)/logs/$(1).result; echo "FAIL coverage run $(1)"; exit 1; }
 endef
-$(foreach run,$(COVERAGE_TOP_RUNS),$(eval $(call COVERAGE_TOP_RUN_RULE,$(run))))
+$(foreach run,$(COVERAGE_TOP_RUNS),$(eval $(call COVERAGE_TOP_RUN_RULE,$(run),top)))
+$(foreach run,$(COVERAGE_TOP_PROOF_RUNS),$(eval $(call COVERAGE_TOP_RUN_RULE,$(run),top-proof)))
 
 # test-regs checks the register header and test-model the transaction model, and neither holds
 # design logic
-COVERAGE_TESTS := test-top test-top-reuse test-top-timeouts test-regs test-model test-formal-sva \
+COVERAGE_TESTS := test-top test-top-reuse test-top-timeouts test-top-proof test-regs test-model test-formal-sva \
   $(sort $(foreach run,$(COVERAGE_UNIT_RUNS),test-$(firstword $(subst -, ,$(basename $(run))))))
 # a test target listed as a known failure leaves no data, because a failing run counts for nothing
 COVERAGE_KNOWN := $(filter $(TESTS),$(shell cat dv/known_failures.txt))
