@@ -125,9 +125,9 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
 | Proofs | | 21 SymbiYosys tasks in 6 min 6 s at two at a time on a loaded machine: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (112 s) and the decompressor loop against a sequential reference times out at 300 s (known issue) | `formal` |
-| Coverage | 90% of lines and branches | 99.2% of lines (892 of 899) and 99.8% of branches (1,096 of 1,098), every unit at or above 90%, 22 of 22 cover points hit, 48 points excluded with reasons | `coverage` |
+| Coverage | 90% of lines and branches | 99.3% of lines (980 of 987) and 99.8% of branches (1,154 of 1,156), every unit at or above 90%, 24 of 24 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 51 drawn (29 in control logic), 48 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
-| Elaboration | no latch, loop, undriven or multiply driven net | clean, 77,736 generic cells before mapping | `elab` |
+| Elaboration | no latch, loop, undriven or multiply driven net | clean, 86,797 generic cells before mapping | `elab` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 3,110,122 cells (280,960 sequential), 1,536 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 6.810 ns, inside the lookup through a net of 139 loads, and 114,559 failing endpoints in four units (table below) | `synth` |
 
 Per unit, the worst setup path ending inside each instance of `pmap_top` comes from `make synth`
@@ -174,49 +174,48 @@ with buffering, 30% of the period on the unit's own ports).
   with a jump of a multiple of 2^16 and a format without the timestamp, rebuilds a wrong timestamp
   that passes the CRC. The rule needs a check of the whole 32-bit distance in the specification,
   the context engine and the model. `test-top-ts-wide-jump` shows it and fails today.
-- The full design misses 1.739 ns before placement (`make synth`) in four units, and every worst
-  path among them runs through an unbuffered lookup net of 139 to 146 loads: inside the lookup from
-  `lookup_timebase_copy_wr_data` to `u_stash/stash_decide_context_s19` (6.810 ns, 21 cells), from
-  `lookup_timebase_copy_wr_data` to the time base's sweep-copy macros (6.040 ns, 3 cells), from
-  `u_lookup/inflight_data` to the image's `decompress_crc_base_request_s20` (5.990 ns, 12 cells) and
-  from `u_lookup/inflight_data` to the engine's `key_kind_s20` (5.742 ns, 7 cells). Placement buffers
-  such nets, so these figures say where the nets are and not what the placed paths take. The lookup's placed figures are below. `make pnr` and the netlist-level reset test have not
+- Timing is not closed at 575 MHz. `make synth` times the full design whole before placement at
+  6.810 ns, with 114,559 failing endpoints in four units, on the RTL before the context store split
+  its write data per 8 banks. Every worst path among them starts at the lookup's newest in-flight
+  word (`inflight_data`, also driven out as `lookup_timebase_copy_wr_data`), whose bits reach the
+  data pins of every key-table and sweep-copy macro and the S17 and S18 compares through nets of 139
+  to 146 loads: to `u_stash/stash_decide_context_s19` inside the lookup (6.810 ns, 21 cells), to the
+  time base's sweep-copy macros (6.040 ns, 3 cells), to the image's
+  `decompress_crc_base_request_s20` (5.990 ns, 12 cells) and to the engine's `key_kind_s20`
+  (5.742 ns, 7 cells). Placement buffers such nets, so these figures locate them and do not give
+  the placed paths. Kept copies of that word per way, as the key-table addresses already have, are
+  the fix in the RTL and have not been made. `make pnr` and the netlist-level reset test have not
   been run.
-- The lookup's key-table read and write addresses are registered a cycle ahead per way and per
-  group of at most 1,024 rows, so no address flop drives more than 56 macros, but
-  `make synth-unit UNIT=pmap_lookup` has not been rerun on the full build and its 28.8 ns figure
-  predates the change. Placed at the layout size (`make place-unit UNIT=pmap_lookup`), the S18
-  paths now meet the period with little margin (1.715 ns into `table_decide_word_s19` and 1.670 ns
-  into `table_decide_context_s19`), the S19 decision reaches `inflight_data` in 1.603 ns, and no
-  path is left from the `timebase_epoch` or `timebase_sweep_ptr` inputs to the
-  `lookup_ctx_result_s19` outputs. Four paths still miss. The sweep's record of sent invalidates
-  is loaded 31 ps late (1.770 ns from `inflight_data` through the visit overlay, the expiry compare
-  and the request select). The sweep visit input reaches the `lookup_timebase_invalidate` outputs
-  combinationally (2.825 ns against 1.217 ns with the 30% port budgets). The
-  `lookup_ctx_result_s19` outputs are not registered and arrive at 1.623 ns from the
-  `crc_lookup_ir_fail_s19` input, so the consumers at S19 get less than a full cycle. The
-  `timebase_epoch` input reaches the S18 stash candidates 22 ps late, a port path only in the unit
-  run.
+- Placed at the layout size (`make place-unit UNIT=pmap_lookup`, second attempt after the S18
+  rework), the lookup's S18 paths meet the period with little margin (1.715 ns into
+  `table_decide_word_s19`, 1.670 ns into `table_decide_context_s19`), the S19 decision reaches
+  `inflight_data` in 1.603 ns, and no path is left from `timebase_epoch` or `timebase_sweep_ptr` to
+  `lookup_ctx_result_s19`. Four paths still miss. The sweep's record of sent invalidates is loaded
+  31 ps late (1.770 ns from `inflight_data` through the visit overlay, the expiry compare and the
+  request select). The sweep visit input reaches the `lookup_timebase_invalidate` outputs
+  combinationally (2.825 ns against 1.217 ns with the 30% port budgets). The `lookup_ctx_result_s19`
+  outputs are not registered and arrive at 1.623 ns from the `crc_lookup_ir_fail_s19` input, so the
+  consumers at S19 get less than a full cycle. The `timebase_epoch` input reaches the S18 stash
+  candidates 22 ps late, a path of the unit run only. Registering the sweep's request, choosing the
+  invalidate record's ID in parallel with the request select, and an S18 epoch copy are the next
+  steps. `make synth-unit UNIT=pmap_lookup` has not been rerun alone, and the lookup's figures in the
+  full build are those of `make synth` above.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
-  select driven by a registered outcome, and the window span is now picked by one-hot ends. Every
+  select driven by a registered outcome, and the window span is picked by one-hot ends. Every
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
-  loops' operation fields is now held in kept copies per consumer group, and the state memory and
-  the stash form their write data per 8 banks with selects of their own (`doc/context_engine.rst`).
+  loops' operation fields is held in kept copies per consumer group, and the state memory and the
+  stash form their write data per 8 banks with selects of their own (`doc/context_engine.rst`).
   `make synth-unit UNIT=pmap_ctx_engine_store` (512 macros) gives 0.762 ns register to register,
-  where the old engine gave 21.2 ns through one slot register of 513 loads. The compressor's path
-  into the forwarded final state ran through the net that also fed the data pins of all 128 banks
-  and the 32 stash entries. In a flat synthesis of the full engine with the decompressor as a black
-  box (`make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report
-  step cannot read the black box, so the netlist was timed with OpenSTA outside the make targets)
-  that path took 3.51 ns through a buffer of 137 loads. It now takes 1.065 ns, from a row-select
-  copy of `pmap_ctx_engine_comp` to `final_stage`, and the macro write data arrive at 1.264 ns
-  (the worst register-to-register path of that run, against 1.689 ns with the macro's setup). The
-  hierarchical synthesis of the whole engine, `pmap_ctx_engine_decomp` on its own and
-  `make place-unit UNIT=pmap_ctx_engine` have not been run on this RTL, because the shared machine
-  had too little free memory for them. The decompressor figures (recurrences 0.91 and 0.42 ns)
-  still come from runs outside the make targets.
+  where the engine before the copies gave 21.2 ns through one slot register of 513 loads. In
+  `make synth` the worst path ending in the engine starts in the lookup (above), and the engine's
+  own paths behind it were not listed.
+  The compressor's path into the forwarded final state took 3.51 ns through a buffer of 137 loads
+  and now takes 1.065 ns, and the macro write data arrive at 1.264 ns. Those two figures come from
+  `make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report step
+  cannot read the black box, so its netlist was timed with OpenSTA outside the make targets. The
+  engine has not been placed.
 - `pmap_ingress` (1.484 ns) and `pmap_compress` (1.457 ns) are within 15% of the period before
-  placement and have not been placed.
+  placement in `make synth` and have not been placed.
 - The compressor and decompressor packages still define their own enums for the header kind, the
   packet type and the CRC width index with the same codes, and each builds the sequence and dynamic
   tail of the CRC image with its own function. The format entry decode and the static part of the
