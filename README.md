@@ -183,8 +183,9 @@ with buffering, 30% of the period on the unit's own ports).
   time base's sweep-copy macros (6.040 ns, 3 cells), to the image's
   `decompress_crc_base_request_s20` (5.990 ns, 12 cells) and to the engine's `key_kind_s20`
   (5.742 ns, 7 cells). Placement buffers such nets, so these figures locate them and do not give
-  the placed paths. Kept copies of that word per way, as the key-table addresses already have, are
-  the fix in the RTL and have not been made. `make pnr` and the netlist-level reset test have not
+  the placed paths. Kept copies of that word per macro group, as the key-table addresses already
+  have (or the `DATA_COPIES` parameter of `pmap_ram_1r1w`, which the context store uses), are the
+  fix in the RTL and have not been made. `make pnr` and the netlist-level reset test have not
   been run.
 - Placed at the layout size (`make place-unit UNIT=pmap_lookup`, second attempt after the S18
   rework), the lookup's S18 paths meet the period with little margin (1.715 ns into
@@ -216,6 +217,10 @@ with buffering, 30% of the period on the unit's own ports).
   engine has not been placed.
 - `pmap_ingress` (1.484 ns) and `pmap_compress` (1.457 ns) are within 15% of the period before
   placement in `make synth` and have not been placed.
+- The lookup splits each way of its key table into groups of separate `pmap_ram_1r1w` instances,
+  each with its own registered address, while the context store passes address and data copies to
+  one instance through the wrapper's `COPIES` and `DATA_COPIES` parameters. The two mechanisms cut
+  the same kind of fan-out, and the lookup could use the wrapper's parameters too.
 - The compressor and decompressor packages still define their own enums for the header kind, the
   packet type and the CRC width index with the same codes, and each builds the sequence and dynamic
   tail of the CRC image with its own function. The format entry decode and the static part of the
