@@ -46,7 +46,7 @@ bucket hash, and the 24-bit epoch allows timeouts up to 8,388,607 sweeps (239 s)
 | `pmap_ingress` | yes | `test-ingress` | yes |
 | `pmap_parser` | yes | `test-parser` | yes |
 | `pmap_classifier` | yes | `test-classifier` | yes |
-| `pmap_lookup` | 216,590 (896 macros), before the address registers | 28.8 | key-table write address to every macro address pin, one unbuffered net (not rerun since the fix) | 108,028 cells (56 macros): 2.825 port to port (`timebase_lookup_visit_location` to `lookup_timebase_invalidate`), 1.770 register to register (`inflight_data` to the sweep's sent-invalidate record) |
+| `pmap_lookup` | yes | `test-lookup` | yes |
 | `pmap_ctx_engine` | yes | `test-ctx_engine` | yes |
 | `pmap_compress` | yes | `test-compress` | yes |
 | `pmap_decompress` (unpack, image, decode, rebuild) | yes | `test-decompress`, `test-decompress_image` | yes |
