@@ -1213,18 +1213,19 @@ For each packet, in the order the packets were admitted and as if one at a time:
 #. A dynamic change is a difference between the packet's dynamic fields (residue included) and the
    context's. It sets the update repeat to ``L`` and moves a full context to static-only.
 #. An offset change is a difference in ``DTS`` or ``DID``. It sets the offset repeat to ``L``.
-#. A refresh is due when the refresh count is zero and the packet interval ``N`` is not zero, or when
-   the time interval ``T`` is not zero and ``(tod_sample[31:16] - last_refresh_time) mod 2^16 >= T``.
+#. A refresh is due when the packet interval ``N`` is not zero and the refresh count is zero or at
+   least ``N``, or when the time interval ``T`` is not zero and
+   ``(tod_sample[31:16] - last_refresh_time) mod 2^16 >= T``.
    Here ``tod_sample`` is the value of the ``tod`` input that the packet sampled at S0. The ``tuser``
    time-of-day stamp is never used. The first packet at or after the interval refreshes, and a
    packet one count of ``tod[31:16]`` short of it does not.
 #. The packet is an IR when the state is none or a refresh is due. Otherwise it is an IR-DYN when
    the state is static-only. Otherwise it takes the first compressed format that fits (below), or
    is an IR-DYN when none fits.
-#. The context is updated. The windows take the packet's ``SN`` and low 16 bits of ``TS_scaled``.
-   The dynamic fields and offsets take the packet's. The refresh count becomes ``count + 1``, or zero
-   when that reaches ``N`` (it stays zero when ``N`` is zero). An IR sets the last refresh time to
-   ``tod_sample[31:16]``. An IR or IR-DYN lowers a nonzero update repeat by one, and when it reaches
+#. The context is updated. The windows take the packet's ``SN`` and ``TS_scaled``. The dynamic
+   fields and offsets take the packet's. The refresh count becomes ``count + 1``, or zero when
+   ``count + 1`` is at least ``N`` (it stays zero when ``N`` is zero). An IR sets the last refresh
+   time to ``tod_sample[31:16]``. An IR or IR-DYN lowers a nonzero update repeat by one, and when it reaches
    zero the state becomes full. A packet that carries the offsets (IR, IR-DYN, or a compressed
    format that carries the timestamp for UDP-RTP and the IP ID for IPv4) lowers a nonzero offset
    repeat by one.
@@ -1233,37 +1234,62 @@ Packet ``j`` after learning (the learning packet is ``j = 0``) is therefore an I
 ``j`` is a multiple of ``N``, on exactly the configured packet. A new context sends ``L`` IRs and a
 dynamic change sends ``L`` IR-DYNs before compressed formats resume.
 
+The refresh count is 16 bits wide and is not cleared by a commit. After a commit that lowers ``N`` to
+or below a context's count, the next packet of that context is an IR refresh and leaves the count at
+zero, so the packet after it refreshes as well and the count then runs from one. After a commit that
+raises ``N`` above the count, the count runs on to the new ``N``.
+
 A packet passed with ``REASON_PASS_GROWTH`` leaves the compressor state as it found it, because the
 far end never sees its compressed form. A packet that learned its entry still writes the start state.
 
-Width choice and windows. For each of ``SN`` and the low 16 bits of ``TS_scaled`` the context keeps
-two blocks, each holding the lowest and highest value of up to ``L`` packets. Lowest and highest are
-taken in 16-bit serial arithmetic: ``b`` is above ``a`` when ``(b - a) mod 2^16`` is below 32,768.
-A packet joins the current block (starting it afresh when the block count is zero), the block count
-rises by one, and when it reaches ``L`` the current block becomes the previous block and the count
-returns to zero. The conservative range of a field is the lowest and highest value over the previous
-block and, when its count is not zero, the current block. It always covers at least the last ``L``
-packets. A width ``k`` with offset ``p`` fits a value ``v`` when, with ``a = (v - high + p) mod 2^16``
-and ``b = (v - low + p) mod 2^16``, ``a <= b <= 2^k - 1``. The whole width (16 for ``SN``, 32 for
-``TS_scaled``) always fits. Widths are never chosen from the previous packet alone, so a decompressor
-holding the reference of any of the last ``L`` packets decodes the value correctly. The compressor
-never sends a field outside the interval its loss window allows.
+Width choice and windows. Let ``W`` be 16 for ``SN`` and 32 for ``TS_scaled``. For each of the two
+fields the context keeps two blocks, each holding the lowest and highest whole ``W``-bit value of up
+to ``L`` packets. Lowest and highest are taken in ``W``-bit serial arithmetic: ``b`` is above ``a``
+when ``(b - a) mod 2^W`` is below ``2^(W-1)``. A packet joins the current block (starting it afresh
+when the block count is zero), the block count rises by one, and when it reaches ``L`` the current
+block becomes the previous block and the count returns to zero. The conservative range of a field is
+the lowest and highest value over the previous block and, when its count is not zero, the current
+block. It always covers at least the last ``L`` packets.
 
-A compressed format fits when all of these hold:
+A width ``k`` with offset ``p`` fits a value ``v`` of a field when, with
+``a = (v - high + p) mod 2^W`` and ``b = (v - low + p) mod 2^W``, ``a <= b <= 2^k - 1``. The whole
+width (``k = W``) always fits. Widths are never chosen from the previous packet alone, so a
+decompressor holding the reference of any of the last ``L`` packets decodes the value correctly.
+
+A compressed format fits only if every field it carries fits its width and every field it leaves
+implied is rebuilt exactly by the far end from any reference in the conservative range:
+
+* ``SN`` is always carried, and fits ``k_sn`` with the format's ``SN`` offset.
+* A ``TS_scaled`` carried in ``k_ts`` bits (``0 < k_ts < 32``) fits ``k_ts`` with the format's
+  timestamp offset, over 32 bits. ``k_ts = 32`` always fits.
+* A ``TS_scaled`` not carried (UDP-RTP, ``k_ts = 0``) is implied by the far end from
+  ``(SN + DTS) mod 2^16`` with ``p = 32,768`` against its 32-bit reference. Such a format fits only
+  if the packet's ``DTS`` equals the context's and ``TS_scaled`` fits width 16 with ``p = 32,768``,
+  over 32 bits.
+* An IP ID not carried (IPv4) is implied as ``(SN + DID) mod 2^16``, which is exact whenever ``DID``
+  is unchanged. The offset repeat already ensures that.
+
+A jump of ``TS_scaled`` by ``2^16`` or more is therefore never sent in a format that the far end
+would decode to another value, also when the jump is an exact multiple of ``2^16`` and leaves
+``(SN + DTS) mod 2^16`` unchanged. The compressor never sends a field outside the interval its loss
+window allows.
+
+A compressed format is chosen only when all of these hold:
 
 * it is valid (type 0, ``1 <= k_sn <= 16``, ``k_ts`` from 0 to 16 or 32) and its bit is set in the
   profile's compressed format mask,
 * it carries the timestamp or the marker only for UDP-RTP and the IP ID only for IPv4,
 * ``k_sn`` is at least the profile's minimum SN width, and a nonzero ``k_ts`` below 32 is at least
   the minimum timestamp width,
-* ``SN`` fits ``k_sn``, and a carried ``TS_scaled`` fits ``k_ts``, against the conservative ranges,
+* it fits, as above, against the conservative ranges,
 * while the offset repeat is not zero, it carries the timestamp (UDP-RTP) and the IP ID (IPv4),
 * when the marker is one, it carries the marker,
 * it carries the length unless the frame's last beat was inside the header window and the packet's
   IP length field and (UDP kinds) UDP length equal the values the far end will infer from the frame
   length (`Inferred lengths`_).
 
-Formats are tried in increasing index order among those the mask allows.
+Formats are tried in increasing index order among those the mask allows. When none is chosen the
+packet is an IR-DYN.
 
 Inferred lengths
 ~~~~~~~~~~~~~~~~
