@@ -62,7 +62,7 @@ module pmap_ctx_engine_comp
     logic [FORMATS-1:0] fit;
     logic               dynamic_change;
     logic               offset_change;
-    logic               count_zero;
+    logic               count_due;
     ctx_value_t         sn;
     ctx_value_t         did;
   } row_outcome_t;
@@ -284,7 +284,7 @@ module pmap_ctx_engine_comp
         .row_fit           (candidate_outcome_s24[candidate].fit),
         .row_dynamic_change(candidate_outcome_s24[candidate].dynamic_change),
         .row_offset_change (candidate_outcome_s24[candidate].offset_change),
-        .row_count_zero    (candidate_outcome_s24[candidate].count_zero),
+        .row_count_due     (candidate_outcome_s24[candidate].count_due),
         .row_sn            (candidate_outcome_s24[candidate].sn),
         .row_did           (candidate_outcome_s24[candidate].did)
     );
@@ -299,7 +299,7 @@ module pmap_ctx_engine_comp
       .row_fit           (start_outcome_s24.fit),
       .row_dynamic_change(start_outcome_s24.dynamic_change),
       .row_offset_change (start_outcome_s24.offset_change),
-      .row_count_zero    (start_outcome_s24.count_zero),
+      .row_count_due     (start_outcome_s24.count_due),
       .row_sn            (start_outcome_s24.sn),
       .row_did           (start_outcome_s24.did)
   );
@@ -617,7 +617,7 @@ module pmap_ctx_engine_comp
       step_typed.offset_repeat = packet_s25.loss_window;
     end
 
-    refresh_due = (effective_s25.outcome.count_zero && (packet_s25.refresh_packets != '0)) ||
+    refresh_due = (effective_s25.outcome.count_due && (packet_s25.refresh_packets != '0)) ||
         effective_s25.due;
 
     offsets_free = step_typed.offset_repeat == '0;

@@ -13,7 +13,7 @@ module pmap_ctx_engine_comp_row
     output logic             [FORMATS-1:0] row_fit,
     output logic                           row_dynamic_change,
     output logic                           row_offset_change,
-    output logic                           row_count_zero,
+    output logic                           row_count_due,
     output ctx_value_t                     row_sn,
     output ctx_value_t                     row_did
 );
@@ -65,7 +65,7 @@ module pmap_ctx_engine_comp_row
     row_next_body.checksum_present = packet.checksum_present;
     row_next_body.payload_type = packet.payload_type;
     row_next_body.refresh_count = ((packet.refresh_packets == '0) ||
-                                   (row_body.refresh_count == packet.refresh_last)) ? '0 :
+                                   (row_body.refresh_count >= packet.refresh_last)) ? '0 :
         row_body.refresh_count + 1'b1;
     row_next_body.sn = sn_track;
     row_next_body.ts = ts_track;
@@ -86,7 +86,9 @@ module pmap_ctx_engine_comp_row
       (!packet.ipv6 && (packet.ip_id != row_body.ip_id_next)) :
       ((packet.dts != row_body.dts) || (packet.did != row_body.did));
 
-  assign row_count_zero = row_body.refresh_count == '0;
+  // a commit can lower N below a live count, which then refreshes at once
+  assign row_count_due = (row_body.refresh_count == '0) ||
+      (row_body.refresh_count >= packet.refresh_packets);
 
   if (FIT) begin : g_fit
     logic [FORMATS-1:0] fit;

@@ -293,6 +293,7 @@ package pmap_ctx_engine_ref_pkg;
     int state;
     bit inverted_window;
     bit whole_inverted;
+    bit late_refresh;
   } comp_outcome_t;
 
   function automatic bit serial_above(int b, int a);
@@ -425,7 +426,11 @@ package pmap_ctx_engine_ref_pkg;
     offset_change = (dts != state.dts) || (did != state.did);
     if (offset_change) state.offset_repeat = profile.loss_window;
 
-    refresh = ((state.refresh_count == 0) && (profile.refresh_packets != 0)) ||
+    // a count at or past N is left by a commit that lowered N
+    outcome.late_refresh = (profile.refresh_packets != 0) &&
+        (state.refresh_count >= profile.refresh_packets);
+    refresh = ((profile.refresh_packets != 0) &&
+               ((state.refresh_count == 0) || (state.refresh_count >= profile.refresh_packets))) ||
         ((profile.refresh_time != 0) &&
          (((packet.now - state.refresh_time) & MASK16) >= profile.refresh_time));
 
@@ -534,8 +539,8 @@ package pmap_ctx_engine_ref_pkg;
     if (profile.refresh_packets == 0) begin
       state.refresh_count = 0;
     end else begin
-      state.refresh_count = (state.refresh_count + 1) & MASK16;
-      if (state.refresh_count == profile.refresh_packets) state.refresh_count = 0;
+      state.refresh_count = state.refresh_count + 1;
+      if (state.refresh_count >= profile.refresh_packets) state.refresh_count = 0;
     end
     if (outcome.packet_type == TYPE_IR) state.refresh_time = packet.now;
     if ((outcome.packet_type != TYPE_COMPRESSED) && (state.update_repeat != 0)) begin
