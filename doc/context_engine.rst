@@ -246,7 +246,8 @@ The fields a packet's type decides (state, update repeat, offset repeat, last re
 left out of the rows. They come at S25 from the registered final fields of the packet ahead (row
 A), from its found state (row U) or from the start state (row S). Everything else is formed at S24
 for each row, at most one add deep: the master sequence number, DID, the block count, the window
-join, the refresh count, the window fits of every format, and the dynamic and offset change tests.
+join, the refresh count and its due test (zero, or at least ``N``), the window fits of every
+format, and the dynamic and offset change tests.
 The time test is formed twice, against the found refresh time and against the time of the packet
 ahead, and S25 picks the second when that packet was an IR.
 
@@ -286,6 +287,19 @@ The specification's fit of width ``k`` and offset ``p`` for value ``v`` and cons
 ``a``, ``b`` and ``span`` all below ``2^k``, three zero tests on high bits. For ``k = 16`` (TS_scaled)
 only ``a <= b`` remains, which holds when ``b >= span`` and is read from the carry of the sum that
 forms ``b`` and the sign of a three-operand sum.
+
+A UDP-RTP format without the timestamp is given width 16 and offset 32,768 for ``TS_scaled`` at
+S23, because the far end rebuilds the timestamp from ``(SN + DTS) mod 2^16`` with that offset. Its
+timestamp fit is then the ``k = 16`` test above. A changed ``DTS`` needs no test of its own here,
+because an offset change reloads the offset repeat, and a format without the timestamp is never
+chosen while that repeat is not zero.
+
+The windows of ``TS_scaled`` hold its low 16 bits, and the serial compares of its joins and range
+are 16-bit ones. The specification judges ``TS_scaled`` over 32 bits, which needs the four window
+ends at 32 bits. That is 64 more bits than the state word holds, and the word has 5 spare bits
+(word 0 bits 3:2 and 21:19). A jump by a multiple of 2^16 that leaves the low bits in place can only
+be seen with the high 16 bits of at least one reference, so no layout of the present fields in 256
+bits detects it. The engine therefore does not meet the 32-bit rule for such jumps.
 
 To keep the tests one add deep every row carries, for each field, the gaps ``anchor - end`` of the
 four window ends, of the range's two ends, and the span. The anchor is the last SN for a master

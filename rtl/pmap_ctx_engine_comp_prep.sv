@@ -32,6 +32,8 @@ module pmap_ctx_engine_comp_prep
   localparam int unsigned PROFILE_COPIES = (PROFILE_W_BITS + 63) / 64;
   localparam int unsigned FORMAT_GROUP = 2;
   localparam int unsigned FORMAT_COPIES = FORMATS / FORMAT_GROUP;
+  localparam int unsigned TS_IMPLIED_WIDTH = 16;
+  localparam ctx_value_t TS_IMPLIED_OFFSET = 16'h8000;
 
   typedef logic [1:0][PROFILES-1:0] profile_select_t;
   typedef logic [1:0] bank_select_t;
@@ -161,7 +163,6 @@ module pmap_ctx_engine_comp_prep
     packet_s23.ir_dyn_format   = profile_s23.ir_dyn_format;
     packet_s23.carries_offsets = prep.format_offsets;
     packet_s23.sn_width        = sn_width_s23;
-    packet_s23.ts_width        = ts_width_s23;
     packet_s23.static_ok       = prep.format_eligible;
 
     // a master sequence moves its anchor with every packet, so its step is one
@@ -169,8 +170,14 @@ module pmap_ctx_engine_comp_prep
     packet_s23.ts              = master_s23 ? '0 : prep.ts_scaled[CTX_VALUE_W-1:0];
     sn_delta                   = master_s23 ? ctx_value_t'(1) : prep.sn;
     for (int unsigned format = 0; format < FORMATS; format++) begin
+      logic implied;
+      implied = !master_s23 && (ts_width_s23[format] == '0);
       packet_s23.sn_offset[format] = sn_delta + sn_p_s23[format];
-      packet_s23.ts_offset[format] = packet_s23.ts + ts_p_s23[format];
+
+      // a timestamp left out is decoded from SN + DTS with p = 32,768 and must fit there
+      packet_s23.ts_width[format] = implied ? 6'(TS_IMPLIED_WIDTH) : ts_width_s23[format];
+      packet_s23.ts_offset[format] = packet_s23.ts +
+          (implied ? TS_IMPLIED_OFFSET : ts_p_s23[format]);
     end
     packet_s23.sn_negated = master_s23 ? '1 : -prep.sn;
     packet_s23.ts_negated = -packet_s23.ts;

@@ -294,6 +294,7 @@ package pmap_ctx_engine_ref_pkg;
     bit inverted_window;
     bit whole_inverted;
     bit late_refresh;
+    bit implied_miss;
   } comp_outcome_t;
 
   function automatic bit serial_above(int b, int a);
@@ -440,6 +441,7 @@ package pmap_ctx_engine_ref_pkg;
     outcome.format = 0;
     outcome.inverted_window = 0;
     outcome.whole_inverted = 0;
+    outcome.implied_miss = 0;
     if ((state.state == STATE_NONE) || refresh) begin
       outcome.packet_type = TYPE_IR;
     end else if (state.state == STATE_STATIC) begin
@@ -468,6 +470,11 @@ package pmap_ctx_engine_ref_pkg;
                 ts, format.k_ts, sign8(format.p_ts), ts_low, ts_high
             ))
           fits = 0;
+        // a timestamp left out is rebuilt from SN + DTS with p = 32,768
+        if (rtp && !carries_ts && !window_fit(ts, 16, 32768, ts_low, ts_high)) begin
+          if (fits) outcome.implied_miss = 1;
+          fits = 0;
+        end
         if ((state.offset_repeat != 0) &&
             !((!rtp || carries_ts) && (!ipv4 || format.carries_ip_id)))
           fits = 0;

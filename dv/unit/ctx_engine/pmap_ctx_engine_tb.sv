@@ -344,6 +344,7 @@ module pmap_ctx_engine_tb;
   int       cover_inverted;
   int       cover_whole_inverted;
   int       cover_late_refresh;
+  int       cover_implied_miss;
   int       cover_restart;
   int       cover_learn_reuse;
   int       cover_readout;
@@ -598,6 +599,7 @@ module pmap_ctx_engine_tb;
     if (slot.comp.inverted_window) cover_inverted++;
     if (slot.comp.whole_inverted) cover_whole_inverted++;
     if (slot.comp.late_refresh && !slot.comp.growth) cover_late_refresh++;
+    if (slot.comp.implied_miss) cover_implied_miss++;
     cover_types[slot.comp.packet_type]++;
     contexts[pool].word  = slot.expect_word;
     contexts[pool].known = 1;
@@ -1272,7 +1274,7 @@ module pmap_ctx_engine_tb;
     if ((cover_types[TYPE_IR] == 0) || (cover_types[TYPE_IR_DYN] == 0) ||
         (cover_types[TYPE_COMPRESSED] == 0) || (cover_growth == 0) || (cover_restart == 0) ||
         (cover_learn_reuse == 0) || (cover_repair_then_next == 0) || (cover_inverted == 0) ||
-        (cover_late_refresh == 0)) begin
+        (cover_late_refresh == 0) || (cover_implied_miss == 0)) begin
       coverage_ok = 0;
     end
     if ((wide_count > 0) && (cover_whole_inverted < WIDE_GOAL)) coverage_ok = 0;
@@ -1292,9 +1294,9 @@ module pmap_ctx_engine_tb;
              cover_ahead[OUTCOME_STRIDE], cover_ahead[OUTCOME_FAIL],
              cover_ahead[OUTCOME_KEEP_INDEX], cover_ahead[OUTCOME_SENT_INDEX]);
     $display(
-        "types compressed/ir-dyn/ir: %0d %0d %0d; growth %0d inverted %0d whole-inverted %0d late-refresh %0d restart %0d relearn %0d repair-then-next %0d readouts %0d inserts %0d stash %0d",
+        "types compressed/ir-dyn/ir: %0d %0d %0d; growth %0d inverted %0d whole-inverted %0d late-refresh %0d implied-miss %0d restart %0d relearn %0d repair-then-next %0d readouts %0d inserts %0d stash %0d",
         cover_types[TYPE_COMPRESSED], cover_types[TYPE_IR_DYN], cover_types[TYPE_IR], cover_growth,
-        cover_inverted, cover_whole_inverted, cover_late_refresh, cover_restart, cover_learn_reuse,
+        cover_inverted, cover_whole_inverted, cover_late_refresh, cover_implied_miss, cover_restart, cover_learn_reuse,
         cover_repair_then_next, cover_readout, cover_insert, cover_stash);
     if (errors != 0) begin
       $display("FAIL ctx_engine seed=%0d errors=%0d", seed, errors);
