@@ -167,13 +167,16 @@ with buffering, 30% of the period on the unit's own ports).
   location 0 fails that simulation, and it also failed a depth-14 run of an earlier version of the
   proof harness.
 
-- The compressor's width rule judges `TS_scaled` on its low 16 bits, so a timestamp that moves by
-  2^16 scaled units or more (about 8 s of silence for an unscaled 8 kHz timestamp) can be sent as 16
-  bits outside its interval, and a format without the timestamp is not checked against `TS_scaled`
-  at all. The far end then fails the CRC of that packet and of every later one until a refresh, or,
-  with a jump of a multiple of 2^16 and a format without the timestamp, rebuilds a wrong timestamp
-  that passes the CRC. The rule needs a check of the whole 32-bit distance in the specification,
-  the context engine and the model. `test-top-ts-wide-jump` shows it and fails today.
+- The specification judges `TS_scaled` over its whole 32 bits, but the compressor's windows hold
+  its low 16 bits, because the four window ends at 32 bits need 64 more bits of the 256-bit context
+  state word and the word has 5 spare. A jump by a multiple of 2^16 that leaves the low bits in
+  place can only be seen with the high 16 bits of at least one reference. So a timestamp that moves
+  by 2^16 scaled units or more (about 8 s of silence for an unscaled 8 kHz timestamp) can still be
+  sent in 16 bits or fewer outside its interval, or, with a jump of a multiple of 2^16, in a format
+  without the timestamp that the far end rebuilds to a wrong value that passes the CRC. A wider
+  state word is the fix. A format without the timestamp is judged at width 16 with offset 32,768
+  against the low bits, so it is refused whenever the low bits alone show that the far end would
+  decode it wrongly. `test-top-ts-wide-jump` shows the gap and fails today.
 - Timing is not closed at 575 MHz. `make synth` times the full design whole before placement at
   6.810 ns, with 114,559 failing endpoints in four units, on the RTL before the context store split
   its write data per 8 banks. Every worst path among them starts at the lookup's newest in-flight
