@@ -549,6 +549,8 @@ forwarding both share. The checker reads a packet's unpacked fields from
 two in the stash, with random stalls, and compares every result, control field and state write with
 sequential models written from the specification, with the CRC computed bit by bit over the
 specification's image. The testbench forms the base term the same way and models the column helper
-from single-bit CRCs. A second phase of
+from single-bit CRCs. Each packet takes a random bank and the two banks give a profile different
+packet intervals, so a context often finds its refresh count at or past ``N``. The run fails unless
+such refreshes and UDP-RTP formats refused only by the implied timestamp test both occur. A second phase of
 4,000 operations then switches to formats that send SN whole and drives sequence jumps that invert
 the window ordering, so the whole-width rule is exercised on its own.
