@@ -293,6 +293,8 @@ package pmap_ctx_engine_ref_pkg;
     int state;
     bit inverted_window;
     bit whole_inverted;
+    bit late_refresh;
+    bit implied_miss;
   } comp_outcome_t;
 
   function automatic bit serial_above(int b, int a);
@@ -425,7 +427,11 @@ package pmap_ctx_engine_ref_pkg;
     offset_change = (dts != state.dts) || (did != state.did);
     if (offset_change) state.offset_repeat = profile.loss_window;
 
-    refresh = ((state.refresh_count == 0) && (profile.refresh_packets != 0)) ||
+    // a count at or past N is left by a commit that lowered N
+    outcome.late_refresh = (profile.refresh_packets != 0) &&
+        (state.refresh_count >= profile.refresh_packets);
+    refresh = ((profile.refresh_packets != 0) &&
+               ((state.refresh_count == 0) || (state.refresh_count >= profile.refresh_packets))) ||
         ((profile.refresh_time != 0) &&
          (((packet.now - state.refresh_time) & MASK16) >= profile.refresh_time));
 
@@ -435,6 +441,7 @@ package pmap_ctx_engine_ref_pkg;
     outcome.format = 0;
     outcome.inverted_window = 0;
     outcome.whole_inverted = 0;
+    outcome.implied_miss = 0;
     if ((state.state == STATE_NONE) || refresh) begin
       outcome.packet_type = TYPE_IR;
     end else if (state.state == STATE_STATIC) begin
@@ -463,6 +470,11 @@ package pmap_ctx_engine_ref_pkg;
                 ts, format.k_ts, sign8(format.p_ts), ts_low, ts_high
             ))
           fits = 0;
+        // a timestamp left out is rebuilt from SN + DTS with p = 32,768
+        if (rtp && !carries_ts && !window_fit(ts, 16, 32768, ts_low, ts_high)) begin
+          if (fits) outcome.implied_miss = 1;
+          fits = 0;
+        end
         if ((state.offset_repeat != 0) &&
             !((!rtp || carries_ts) && (!ipv4 || format.carries_ip_id)))
           fits = 0;
@@ -534,8 +546,8 @@ package pmap_ctx_engine_ref_pkg;
     if (profile.refresh_packets == 0) begin
       state.refresh_count = 0;
     end else begin
-      state.refresh_count = (state.refresh_count + 1) & MASK16;
-      if (state.refresh_count == profile.refresh_packets) state.refresh_count = 0;
+      state.refresh_count = state.refresh_count + 1;
+      if (state.refresh_count >= profile.refresh_packets) state.refresh_count = 0;
     end
     if (outcome.packet_type == TYPE_IR) state.refresh_time = packet.now;
     if ((outcome.packet_type != TYPE_COMPRESSED) && (state.update_repeat != 0)) begin
