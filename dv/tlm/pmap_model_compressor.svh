@@ -12,10 +12,10 @@
       s.sn_high = f.sn;
       s.sn_low_previous = f.sn;
       s.sn_high_previous = f.sn;
-      s.ts_low = f.ts_scaled[15:0];
-      s.ts_high = f.ts_scaled[15:0];
-      s.ts_low_previous = f.ts_scaled[15:0];
-      s.ts_high_previous = f.ts_scaled[15:0];
+      s.ts_low = f.ts_scaled;
+      s.ts_high = f.ts_scaled;
+      s.ts_low_previous = f.ts_scaled;
+      s.ts_high_previous = f.ts_scaled;
       s.df = f.df;
       s.padding = f.padding;
       s.checksum_present = f.checksum_present;
@@ -28,35 +28,54 @@
       return s;
     endfunction
 
+    // state word with the whole TS_scaled windows
+    function compressor_state_t load_compressor(int index);
+      compressor_state_t s;
+      s = unpack_compressor(state_table[index]);
+      {s.ts_high_previous, s.ts_low_previous, s.ts_high, s.ts_low} = ts_window_table[index];
+      return s;
+    endfunction
+
+    function void store_compressor(int index, compressor_state_t s);
+      write_state(index, pack_compressor(s));
+      write_ts_windows(index, {s.ts_high_previous, s.ts_low_previous, s.ts_high, s.ts_low});
+    endfunction
+
     static function bit dynamic_change(compressor_state_t s, fields_t f);
       return s.df != f.df || s.padding != f.padding || s.checksum_present != f.checksum_present ||
           s.payload_type != f.payload_type || s.tos != f.tos || s.ttl != f.ttl ||
           (f.kind == KIND_RTP && s.residue_or_sn != f.residue[15:0]);
     endfunction
 
-    // lowest and highest over the previous block and a started current block
-    static function void conservative_range(compressor_state_t s, bit timestamp,
-                                            output bit [15:0] low, output bit [15:0] high);
-      bit [15:0] current_low;
-      bit [15:0] current_high;
-      low = timestamp ? s.ts_low_previous : s.sn_low_previous;
-      high = timestamp ? s.ts_high_previous : s.sn_high_previous;
-      current_low = timestamp ? s.ts_low : s.sn_low;
-      current_high = timestamp ? s.ts_high : s.sn_high;
-      if (s.block_count == 0) return;
-      if (serial_above(low, current_low)) low = current_low;
-      if (serial_above(current_high, high)) high = current_high;
+    // serial order over 16 bits for SN and 32 bits for TS_scaled
+    static function bit field_above(bit [31:0] b, bit [31:0] a, bit timestamp);
+      return timestamp ? serial_above_long(b, a) : serial_above(b[15:0], a[15:0]);
     endfunction
 
-    static function void join_block(ref bit [15:0] low, ref bit [15:0] high, input bit [15:0] value,
-                                    input bit fresh);
+    // lowest and highest over the previous block and a started current block
+    static function void conservative_range(compressor_state_t s, bit timestamp,
+                                            output bit [31:0] low, output bit [31:0] high);
+      bit [31:0] current_low;
+      bit [31:0] current_high;
+      low = timestamp ? s.ts_low_previous : 32'(s.sn_low_previous);
+      high = timestamp ? s.ts_high_previous : 32'(s.sn_high_previous);
+      current_low = timestamp ? s.ts_low : 32'(s.sn_low);
+      current_high = timestamp ? s.ts_high : 32'(s.sn_high);
+      if (s.block_count == 0) return;
+      if (field_above(low, current_low, timestamp)) low = current_low;
+      if (field_above(current_high, high, timestamp)) high = current_high;
+    endfunction
+
+    static function void join_block(ref bit [31:0] low, ref bit [31:0] high,
+                                    input bit [31:0] value, input bit fresh,
+                                    input bit timestamp);
       if (fresh) begin
         low  = value;
         high = value;
         return;
       end
-      if (serial_above(value, high)) high = value;
-      if (serial_above(low, value)) low = value;
+      if (field_above(value, high, timestamp)) high = value;
+      if (field_above(low, value, timestamp)) low = value;
     endfunction
 
     // the lengths the far end infers from a frame that ends inside the window
@@ -73,10 +92,10 @@
     // first fitting compressed format in index order, or -1
     function int choose_format(pmap_expect outcome, profile_t profile, compressor_state_t s,
                                fields_t f, bit inferable);
-      bit [15:0] sn_low;
-      bit [15:0] sn_high;
-      bit [15:0] ts_low;
-      bit [15:0] ts_high;
+      bit [31:0] sn_low;
+      bit [31:0] sn_high;
+      bit [31:0] ts_low;
+      bit [31:0] ts_high;
       conservative_range(s, 1'b0, sn_low, sn_high);
       conservative_range(s, 1'b1, ts_low, ts_high);
       for (int index = 0; index < int'(FORMATS); index++) begin
@@ -90,11 +109,20 @@
         if (format.carries_ip_id && f.ipv6) continue;
         if (format.k_sn < profile.min_sn_width) continue;
         if (carries_ts && format.k_ts < 32 && format.k_ts < profile.min_ts_width) continue;
-        if (format.k_sn < 16 && !width_fits(f.sn, sn_low, sn_high, format.k_sn, format.p_sn))
+        if (format.k_sn < 16 &&
+            !width_fits(f.sn, sn_low[15:0], sn_high[15:0], format.k_sn, format.p_sn))
           continue;
         if (carries_ts && format.k_ts < 32 &&
-            !width_fits(f.ts_scaled[15:0], ts_low, ts_high, format.k_ts, format.p_ts))
+            !width_fits_long(f.ts_scaled, ts_low, ts_high, format.k_ts,
+                             sign_extend(format.p_ts)))
           continue;
+
+        // The far end rebuilds an implied TS_scaled from (SN + DTS) in 16 bits around its own
+        // reference, so a jump by a multiple of 2^16 would pass the CRC with the wrong value.
+        if (f.kind == KIND_RTP && !carries_ts &&
+            (f.dts != s.dts || !width_fits_long(f.ts_scaled, ts_low, ts_high, 16, 32'd32768)))
+          continue;
+
         if (s.offset_repeat != 0 &&
             ((f.kind == KIND_RTP && !carries_ts) || (!f.ipv6 && !format.carries_ip_id)))
           continue;
@@ -263,7 +291,7 @@
       outcome.learned = learned;
 
       // sequence fields and offsets
-      found = unpack_compressor(state_table[index]);
+      found = load_compressor(index);
       start = learned || (found.state == CONTEXT_NONE && found.update_repeat == 0);
       if (profile.kind != KIND_RTP) f.sn = start ? 16'h0 : 16'(found.residue_or_sn + 1);
       f.dts = profile.kind == KIND_RTP ? 16'(f.ts_scaled[15:0] - f.sn) : 16'h0;
@@ -277,7 +305,8 @@
         if (s.state == CONTEXT_FULL) s.state = CONTEXT_STATIC;
       end
       if (s.dts != f.dts || s.did != f.did) s.offset_repeat = profile.loss_window;
-      refresh_due = (s.refresh_count == 0 && profile.refresh_packets != 0) ||
+      refresh_due = (profile.refresh_packets != 0 &&
+                     (s.refresh_count == 0 || int'(s.refresh_count) >= profile.refresh_packets)) ||
           (profile.refresh_time != 0 &&
            int'(16'(outcome.frame.tod_sample[31:16] - s.last_refresh)) >= profile.refresh_time);
 
@@ -304,8 +333,16 @@
       endcase
 
       // context update
-      join_block(s.sn_low, s.sn_high, f.sn, s.block_count == 0);
-      join_block(s.ts_low, s.ts_high, f.ts_scaled[15:0], s.block_count == 0);
+      begin
+        bit [31:0] sn_low;
+        bit [31:0] sn_high;
+        sn_low = 32'(s.sn_low);
+        sn_high = 32'(s.sn_high);
+        join_block(sn_low, sn_high, 32'(f.sn), s.block_count == 0, 1'b0);
+        s.sn_low = sn_low[15:0];
+        s.sn_high = sn_high[15:0];
+      end
+      join_block(s.ts_low, s.ts_high, f.ts_scaled, s.block_count == 0, 1'b1);
       s.block_count++;
       if (s.block_count >= profile.loss_window) begin
         s.sn_low_previous = s.sn_low;
@@ -346,13 +383,13 @@
           reserved_beats(outcome)) begin
         pass_with(outcome, REASON_PASS_GROWTH, index);
         if (learned) begin
-          write_state(index, pack_compressor(found));
+          store_compressor(index, found);
           outcome.state_written = 1'b1;
         end
         return;
       end
 
-      write_state(index, pack_compressor(s));
+      store_compressor(index, s);
       outcome.state_written = 1'b1;
       outcome.meta = '0;
       outcome.meta.mode = MODE_COMPRESS;

@@ -138,10 +138,10 @@ package pmap_model_fields_pkg;
     bit [15:0] sn_high;
     bit [15:0] sn_low_previous;
     bit [15:0] sn_high_previous;
-    bit [15:0] ts_low;
-    bit [15:0] ts_high;
-    bit [15:0] ts_low_previous;
-    bit [15:0] ts_high_previous;
+    bit [31:0] ts_low;
+    bit [31:0] ts_high;
+    bit [31:0] ts_low_previous;
+    bit [31:0] ts_high_previous;
     bit [15:0] dts;
     bit [15:0] did;
     bit [15:0] residue_or_sn;
@@ -271,6 +271,19 @@ package pmap_model_fields_pkg;
     a = 16'(value - high + 16'(sign_extend(p)));
     b = 16'(value - low + 16'(sign_extend(p)));
     return a <= b && 32'(b) <= (32'h1 << k) - 1;
+  endfunction
+
+  function automatic bit serial_above_long(bit [31:0] b, bit [31:0] a);
+    return 32'(b - a) < 32'h8000_0000;
+  endfunction
+
+  function automatic bit width_fits_long(bit [31:0] value, bit [31:0] low, bit [31:0] high, int k,
+                                         bit [31:0] p);
+    bit [31:0] a;
+    bit [31:0] b;
+    a = value - high + p;
+    b = value - low + p;
+    return a <= b && 64'(b) <= (64'h1 << k) - 1;
   endfunction
 
   // byte helpers
@@ -502,8 +515,8 @@ package pmap_model_fields_pkg;
     word[32+:32] = {s.last_refresh, s.refresh_count};
     word[64+:32] = {s.sn_high, s.sn_low};
     word[96+:32] = {s.sn_high_previous, s.sn_low_previous};
-    word[128+:32] = {s.ts_high, s.ts_low};
-    word[160+:32] = {s.ts_high_previous, s.ts_low_previous};
+    word[128+:32] = {s.ts_high[15:0], s.ts_low[15:0]};
+    word[160+:32] = {s.ts_high_previous[15:0], s.ts_low_previous[15:0]};
     word[192+:32] = {s.did, s.dts};
     word[224+:32] = {s.ttl, s.tos, s.residue_or_sn};
     return word;
@@ -522,8 +535,10 @@ package pmap_model_fields_pkg;
     {s.last_refresh, s.refresh_count} = word[32+:32];
     {s.sn_high, s.sn_low} = word[64+:32];
     {s.sn_high_previous, s.sn_low_previous} = word[96+:32];
-    {s.ts_high, s.ts_low} = word[128+:32];
-    {s.ts_high_previous, s.ts_low_previous} = word[160+:32];
+    s.ts_low = 32'(word[128+:16]);
+    s.ts_high = 32'(word[144+:16]);
+    s.ts_low_previous = 32'(word[160+:16]);
+    s.ts_high_previous = 32'(word[176+:16]);
     {s.did, s.dts} = word[192+:32];
     {s.ttl, s.tos, s.residue_or_sn} = word[224+:32];
     return s;
