@@ -167,52 +167,62 @@ LSB_PROFILES = {
 
 class WidthRule:
     """The compressor's packet type and width choice for one regular UDP/RTP flow with no
-    dynamic change, as the interface specification states them."""
+    dynamic change, as the interface specification states them. SN is judged over 16 bits and
+    TS_scaled over 32."""
+
+    BITS = {"sn": 16, "ts": 32}
 
     def __init__(self, window, min_sn, min_ts, mask):
         self.window, self.min_sn, self.min_ts, self.mask = window, min_sn, min_ts, mask
         self.count = None
 
     @staticmethod
-    def fits(k, p, value, low, high):
-        a = (value - high + p) & 0xFFFF
-        b = (value - low + p) & 0xFFFF
+    def above(b, a, bits):
+        return (b - a) % (1 << bits) < 1 << (bits - 1)
+
+    @staticmethod
+    def fits(k, p, value, low, high, bits):
+        a = (value - high + p) % (1 << bits)
+        b = (value - low + p) % (1 << bits)
         return a <= b <= (1 << k) - 1
 
     def blocks(self, field):
+        bits = self.BITS[field]
         current, previous = self.current[field], self.previous[field]
         spans = [previous] + ([current] if self.count else [])
         low = spans[0][0]
         high = spans[0][1]
         for span in spans[1:]:
-            if (low - span[0]) & 0xFFFF < 0x8000 and low != span[0]:
+            if self.above(low, span[0], bits):
                 low = span[0]
-            if (span[1] - high) & 0xFFFF < 0x8000:
+            if self.above(span[1], high, bits):
                 high = span[1]
         return low, high
 
     def join(self, field, value):
+        bits = self.BITS[field]
         if self.count == 0:
             self.current[field] = [value, value]
         else:
             low, high = self.current[field]
-            if (low - value) & 0xFFFF < 0x8000 and low != value:
+            if self.above(low, value, bits):
                 low = value
-            if (value - high) & 0xFFFF < 0x8000:
+            if self.above(value, high, bits):
                 high = value
             self.current[field] = [low, high]
 
     def packet(self, sn, scaled, ip_id):
         offsets = ((scaled - sn) & 0xFFFF, (ip_id - sn) & 0xFFFF)
-        ts_low = scaled & 0xFFFF
+        scaled &= 0xFFFFFFFF
         if self.count is None:
-            self.current = {"sn": [sn, sn], "ts": [ts_low, ts_low]}
-            self.previous = {"sn": [sn, sn], "ts": [ts_low, ts_low]}
+            self.current = {"sn": [sn, sn], "ts": [scaled, scaled]}
+            self.previous = {"sn": [sn, sn], "ts": [scaled, scaled]}
             self.count = 0
             self.update_repeat = self.window
             self.offset_repeat = 0
             self.offsets = offsets
             self.full = False
+        dts_same = offsets[0] == self.offsets[0]
         if offsets != self.offsets:
             self.offset_repeat = self.window
         result = None
@@ -226,19 +236,21 @@ class WidthRule:
                 if self.offset_repeat and not k_ts:
                     continue
                 low, high = self.blocks("sn")
-                if k_sn != 16 and not self.fits(k_sn, -1, sn, low, high):
+                if k_sn != 16 and not self.fits(k_sn, -1, sn, low, high, 16):
                     continue
-                if k_ts and k_ts != 32:
-                    low, high = self.blocks("ts")
-                    if not self.fits(k_ts, 0, ts_low, low, high):
-                        continue
+                low, high = self.blocks("ts")
+                if k_ts and k_ts != 32 and not self.fits(k_ts, 0, scaled, low, high, 32):
+                    continue
+                # an implied TS_scaled is rebuilt from SN + DTS in 16 bits around the reference
+                if not k_ts and not (dts_same and self.fits(16, 0x8000, scaled, low, high, 32)):
+                    continue
                 result = ("compressed", index)
                 break
             if result is None:
                 result = ("ir_dyn", None)
         carries = result[0] != "compressed" or LSB_FORMATS[result[1]][1] != 0
         self.join("sn", sn)
-        self.join("ts", ts_low)
+        self.join("ts", scaled)
         self.count += 1
         if self.count == self.window:
             self.previous = {field: list(span) for field, span in self.current.items()}
@@ -263,7 +275,7 @@ def ctx_lsb_widths():
     used = {}
     jumps = (3, 4, 5, 8, 9, 16, 17, 32, 33, 64, 65, 100, 128, 129, 256, 257, 700, 1024, 1025, 3000,
              4096, 4097, 30000)
-    silences = (2, 3, 14, 15, 16, 100, 254, 255, 256, 1000, 5000, 40000)
+    silences = (2, 3, 14, 15, 16, 100, 254, 255, 256, 5000, 40000, 70000)
     flows = []
     for carrier, (window, min_sn, min_ts, mask) in LSB_PROFILES.items():
         flow = RtpFlow(rng, carrier, 0, 24, LSB_STRIDE)
