@@ -488,6 +488,7 @@
   `include "tb_top_back_to_back.svh"
   `include "tb_top_ctxops.svh"
   `include "tb_top_timeouts.svh"
+  `include "tb_top_rules.svh"
 
   // test selection
   initial begin : main
@@ -581,7 +582,8 @@
       "top_ctx_no_room", "top_ctx_refresh_count", "top_ctx_loss_bursts", "top_ctx_repair_last",
       "top_ctx_kinds", "top_ctx_decomp_errors", "top_mixed", "top_mixed_loss",
       "top_profiles", "top_modes", "top_refresh_time", "top_lsb_widths", "top_length_formats",
-      "top_crc_widths", "top_crc_commit", "top_offset_change", "top_ts_wide_jump":
+      "top_crc_widths", "top_crc_commit", "top_offset_change", "top_ts_wide_jump",
+      "top_ts_jumps", "top_refresh_commit", "top_decomp_length":
       return 1'b1;
       "top_reset_ctx", "top_learn_reuse", "top_cid_reuse", "top_decomp_back_to_back",
       "top_timeout_bounds", "top_timeout_race", "top_two_timeouts", "top_stash_timeout",
@@ -644,6 +646,9 @@
   `PMAP_TOP_TEST("top_counters", test_counters)
   `PMAP_TOP_TEST("top_fill", test_fill)
   `PMAP_TOP_TEST("top_ts_wide_jump", test_ts_wide_jump)
+  `PMAP_TOP_TEST("top_ts_jumps", test_ts_jumps)
+  `PMAP_TOP_TEST("top_refresh_commit", test_refresh_commit)
+  `PMAP_TOP_TEST("top_decomp_length", test_decomp_length)
   `PMAP_TOP_TEST("top_timeout_bounds", test_timeout_bounds)
   `PMAP_TOP_TEST("top_timeout_race", test_timeout_race)
   `PMAP_TOP_TEST("top_two_timeouts", test_two_timeouts)

@@ -107,11 +107,20 @@ test-top-reuse: $(TOP_TB_BINARY)
 	  $(TOP_TB_BUILD)
 
 # A run that fails today has a target of its own, so dv/known_failures.txt can name it alone.
-TESTS += test-top-ts-wide-jump
+TESTS += test-top-ts-wide-jump test-top-ts-jumps test-top-refresh-commit test-top-decomp-length
 
-.PHONY: test-top-ts-wide-jump
+.PHONY: test-top-ts-wide-jump test-top-ts-jumps test-top-refresh-commit test-top-decomp-length
 test-top-ts-wide-jump: $(TOP_TB_BINARY)
 	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_ts_wide_jump 1
+
+test-top-ts-jumps: $(TOP_TB_BINARY)
+	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_ts_jumps 1
+
+test-top-refresh-commit: $(TOP_TB_BINARY)
+	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_refresh_commit 1
+
+test-top-decomp-length: $(TOP_TB_BINARY)
+	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_decomp_length 1
 
 test-top-timeouts: $(TOP_TB_BINARY)
 	@printf '%s\n' $(TOP_TIMEOUT_RUNS) | tr ':' ' ' | \
