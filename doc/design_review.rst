@@ -124,7 +124,8 @@ specification and the test or run that covers it.
        two
        alternating blocks of loss-window length in the context.
      - ``top_ctx_loss_bursts`` (bursts of 1 to 15 packets, every following packet rebuilt),
-       ``top_lsb_widths`` (every width chosen by the rule over loss windows of 1 and 3)
+       ``top_lsb_widths`` (every width chosen by the rule over loss windows of 1 and 3),
+       ``top_ts_jumps`` (``TS_scaled`` jumps of 2^16 and more, carried or implied)
    * - 13
      - A short frame whose IP or UDP length does not match its frame (trailing bytes, or a truncated
        packet) is sent without a length field. The far end infers the lengths from the frame and

@@ -29,6 +29,10 @@ and state words and the response to a further command write are predicted only a
 ``CTX_STATUS.done`` has been read, because an insert or delete finishes at its S19 cycle and a
 readout later still.
 
+The model keeps each compressor context's ``TS_scaled`` windows over all 32 bits beside its state
+word and judges every width against them. A readout of the state word is predicted from the
+layout of the interface specification, which holds the low 16 bits of those windows.
+
 Built tests
 -----------
 
@@ -162,7 +166,9 @@ Built tests
        ``k_sn`` from 2 to 16 and ``k_ts`` of 4, 8, 16 and 32. Sequence jumps and silences make the
        compressor choose every width its profile allows and none below its smallest. The packet
        type and format of every packet are checked against an implementation of the width rule
-       in the traffic generator, and the loopback rebuilds every packet.
+       in the traffic generator, which judges ``TS_scaled`` over 32 bits, and the loopback rebuilds
+       every packet. A silence of 70,000 strides needs ``k_ts`` of 32 and one of 40,000 strides
+       fits 16.
    * - ``top_length_formats``
      - Compress then decompress at every size from 150 to 260 bytes, sizes up to 1,518 bytes and
        padded 64-byte frames, with ingress gaps and backpressure. A format without a length is
@@ -259,6 +265,35 @@ Built tests
        lies outside their interval, and the far end fails the CRC of that packet and of every
        packet after it. The test requires every packet to be rebuilt, as the requirements do, and
        fails today (known issue).
+   * - ``top_ts_jumps`` (``test-top-ts-jumps``)
+     - Four voice flows with a stride of one, on profiles whose masks offer ``k_ts`` of 0 alone,
+       then 4 and 8 as well, then 16 (with a loss window of 1), then 32. Each flow's ``TS_scaled``
+       jumps beyond its regular step by 2^16 - 1, 2^16, 2^16 + 1, 2 x 2^16, 3 x 2^16, 2^20,
+       0x7FFF0000, 0x12345678, 40,000 and 70,000 strides, each followed by regular packets. A jump
+       by a multiple of 2^16 leaves ``DTS`` unchanged, so a format without the timestamp would be
+       rebuilt with a wrong ``TS_scaled`` that passes the CRC. The packet type and format of every
+       packet are checked against the width rule of the traffic generator (the jump goes out whole
+       or as an IR-DYN where no offered width covers it), and the loopback rebuilds every packet
+       byte for byte. It fails today (known issue).
+   * - ``top_refresh_commit`` (``test-top-refresh-commit``)
+     - Three voice flows on the refreshing carrier, in five phases separated by commits of ``N``
+       with no packet in flight: 16, then 6, 40, 0 and 5. The first phase leaves the flows at
+       counts 3, 6 and 9, so the commit of 6 lands above, at and below them. Every packet must be
+       an IR exactly when the count rule of the specification, run in the test from the phase's
+       ``N``, says so (the model predicts the same bytes). A count at or above a lowered ``N``
+       gives an IR refresh and restarts at zero, which is due again, so such a context sends two
+       IRs in a row. Every packet is rebuilt at the far end. It fails today (known issue).
+   * - ``top_decomp_length`` (``test-top-decomp-length``)
+     - Voice flows with and without the UDP checksum loop from two compressing carriers into
+       decompressing carriers whose profiles hold the limits: 150 bytes for short frames, whose
+       length the far end infers, and 300 bytes for long frames, which carry it. After two IRs
+       within the limit every flow cycles through IP packets of limit - 1, limit, limit + 1 and
+       limit + 2 bytes. Commits move the header limit from 41 to 40, 39, 38 and back to 40 against
+       the rebuilt header of 40 bytes. Every packet within both limits is rebuilt byte for byte,
+       every other one is dropped at the far end, and ``CNT_DROP_LENGTH`` on port 1 must equal
+       their number with no CRC or context drop. Each context is read out, a sweep later one
+       packet of one byte over the limit is dropped, and the readout must be unchanged (the touch
+       included), after which the next packet is rebuilt. It fails today (known issue).
    * - ``top_timeout_bounds``
      - Flows of profiles with timeouts of 1, 2 and 3 epochs are touched 40 cycles before and 12
        cycles after the sweep passes their entry, so their timing-out visits fall just over ``T``

@@ -34,7 +34,8 @@
   endtask
 
   function automatic string signed_text(int value);
-    return value < 0 ? $sformatf("-%0d", -value) : $sformatf("+%0d", value);
+    if (value < 0) return $sformatf("-%0d", -value);
+    return $sformatf("+%0d", value);
   endfunction
 
   // jump carriers 36 to 39 on profiles 4 to 7 over the LSB window formats; the masks offer k_ts 0
@@ -119,7 +120,6 @@
   // N per phase of the refresh commit case; the first phase leaves the three flows at counts 3, 6
   // and 9, so the commit of N = 6 lands above, at and below them
   localparam int unsigned REFRESH_PHASES = 5;
-  localparam int unsigned REFRESH_FLOWS = 3;
   localparam int unsigned REFRESH_PHASE_N[REFRESH_PHASES] = '{16, 6, 40, 0, 5};
   localparam int unsigned REFRESH_PHASE_FRAMES[REFRESH_PHASES] = '{18, 36, 135, 15, 24};
 
@@ -205,6 +205,16 @@
   localparam int unsigned LENGTH_PHASE_HEADER[LENGTH_PHASES] = '{41, 40, 39, 38, 40, 40, 40};
   localparam int unsigned LENGTH_PROBE_PHASE = 5;
   localparam int unsigned LENGTH_SWEEP_WAIT = 20000;
+
+  // Built with if and else, because Verilator pads the shorter string of a conditional.
+  function automatic string length_flow_name(bit checksum, bit inferred);
+    string name;
+    if (checksum) name = "checksum";
+    else name = "no checksum";
+    if (inferred) name = {name, " inferred"};
+    else name = {name, " carried"};
+    return name;
+  endfunction
 
   function automatic pmap_profile_t length_profile(int unsigned max_packet,
                                                    int unsigned max_header);
@@ -341,10 +351,10 @@
       header_limit = int'(LENGTH_PHASE_HEADER[phase_of[i]]);
       length = int'(frame_word(packet.original, 2));
       drop = int'(LENGTH_REGION) > header_limit || length > limit;
-      name = $sformatf("%s %s packet %s header %s", frame_word(packet.original, 26) != 0 ?
-                       "checksum" : "no checksum", packet.frame.carrier == CARRIER_LENGTH_SHORT ?
-                       "inferred" : "carried", signed_text(length - limit),
-                       signed_text(int'(LENGTH_REGION) - header_limit));
+      name = {length_flow_name(frame_word(packet.original, 26) != 0,
+                               packet.frame.carrier == CARRIER_LENGTH_SHORT),
+              " packet ", signed_text(length - limit), " header ",
+              signed_text(int'(LENGTH_REGION) - header_limit)};
       cases[name] = cases.exists(name) ? cases[name] + 1 : 1;
       if (drop) begin
         dropped++;
@@ -364,19 +374,18 @@
     $display("INFO decompression length: %0d dropped, %0d rebuilt", dropped, rebuilt);
 
     // every offset from the limit, both ways of giving the length, with and without checksum
-    for (int offset = -1; offset <= 2; offset++) begin
-      string suffix;
-      suffix = $sformatf("packet -1 header %s", signed_text(offset));
-      check(cases.exists({"checksum inferred ", suffix}) &&
-            cases.exists({"no checksum carried ", suffix}),
-            $sformatf("no case at %s", suffix));
-      suffix = $sformatf("packet %s header +0", signed_text(offset));
-      check(cases.exists({"checksum inferred ", suffix}) &&
-            cases.exists({"no checksum inferred ", suffix}) &&
-            cases.exists({"checksum carried ", suffix}) &&
-            cases.exists({"no checksum carried ", suffix}),
-            $sformatf("a case at %s is missing", suffix));
-    end
+    for (int offset = -1; offset <= 2; offset++)
+      for (int flow = 0; flow < 4; flow++) begin
+        string kind;
+        string header;
+        string packet;
+        kind = length_flow_name(flow[0], flow[1]);
+        header = {" header ", signed_text(offset)};
+        packet = {" packet ", signed_text(offset)};
+        check(cases.exists({kind, " packet -1", header}) || cases.exists({kind, " packet +0", header}),
+              {"no packet within the packet limit for ", kind, header});
+        check(cases.exists({kind, packet, " header +0"}), {"no case for ", kind, packet, " header +0"});
+      end
 
     // counted once under the length reason on the far port, and nothing else dropped there
     read_port_counter(1, CNT_DROP_LENGTH, value);

@@ -50,7 +50,6 @@ TOP_TB_RUNS := \
   top_profiles:2 \
   top_modes:1 \
   top_refresh_time:1 \
-  top_lsb_widths:1 \
   top_length_formats:1 \
   top_crc_widths:1 \
   top_crc_commit:1 \
@@ -107,11 +106,16 @@ test-top-reuse: $(TOP_TB_BINARY)
 	  $(TOP_TB_BUILD)
 
 # A run that fails today has a target of its own, so dv/known_failures.txt can name it alone.
-TESTS += test-top-ts-wide-jump test-top-ts-jumps test-top-refresh-commit test-top-decomp-length
+TESTS += test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-refresh-commit \
+  test-top-decomp-length
 
-.PHONY: test-top-ts-wide-jump test-top-ts-jumps test-top-refresh-commit test-top-decomp-length
+.PHONY: test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-refresh-commit \
+  test-top-decomp-length
 test-top-ts-wide-jump: $(TOP_TB_BINARY)
 	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_ts_wide_jump 1
+
+test-top-lsb-widths: $(TOP_TB_BINARY)
+	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_lsb_widths 1
 
 test-top-ts-jumps: $(TOP_TB_BINARY)
 	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_ts_jumps 1

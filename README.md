@@ -114,7 +114,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Packets after random loss bursts of 1 to 15 packets | at least 99% reconstructed | 965 of 965 and 1,001 of 1,001 (UDP-RTP over IPv4); over the mix of every profile 643 of 643, 591 of 591 and 588 of 588 (100%). With a loss window of 4 the mix gives 95.0% and the test fails, so the check can fail | `test` (`top_ctx_loss_bursts`, `top_mixed_loss`) |
 | Count-based refresh | on exactly the configured packet | every packet `j` after learning with `j` a multiple of `N` is an IR, and no other after the first `L`, in all six profiles | `test` (`top_ctx_refresh_count`) |
 | Time-based refresh | first packet at or after `T` | 12 packets at the interval refreshed and 12 one tick of `tod[31:16]` before it not, across its wrap | `test` (`top_refresh_time`) |
-| LSB widths and loss window | every width a format offers | the compressor chose every width its profile allows and none below the smallest, checked against an independent implementation of the width rule | `test` (`top_lsb_widths`) |
+| LSB widths and loss window | every width a format offers | fails today: after a silence of 70,000 strides the compressor sends 16 bits of `TS_scaled` where the width rule over 32 bits needs the whole value (known issue) | `test` (`test-top-lsb-widths`) |
 | CRC-32 setting against `zlib.crc32` | equal | 730 images of every length from 0 to 72 bytes at the unit; 52 compressed packets at the top recomputed with zlib, with CRC-3, 7 and 8 recomputed independently | `test` (`test-crc`, `top_crc_widths`) |
 | CRC commit under compressed traffic | no false pass or fail | 131 packets on the old and 149 on the new constants, all passing on the primary decode, none lost | `test` (`top_crc_commit`) |
 | Timeout after the last touch | between `T` and `T + 1` sweeps | worst 65,524 cycles (3.9993 sweeps) at `T` = 3, every probe within its bound for `T` = 1, 2 and 3; a 60 s timeout stores its expiry as specified and still hits 4 epochs later | `test` (`top_timeout_bounds`) |
@@ -172,8 +172,13 @@ with buffering, 30% of the period on the unit's own ports).
   bits outside its interval, and a format without the timestamp is not checked against `TS_scaled`
   at all. The far end then fails the CRC of that packet and of every later one until a refresh, or,
   with a jump of a multiple of 2^16 and a format without the timestamp, rebuilds a wrong timestamp
-  that passes the CRC. The rule needs a check of the whole 32-bit distance in the specification,
-  the context engine and the model. `test-top-ts-wide-jump` shows it and fails today.
+  that passes the CRC. The rule needs a check of the whole 32-bit distance in the context engine.
+  The model judges `TS_scaled` over 32 bits, and `test-top-ts-wide-jump`, `test-top-lsb-widths` and
+  `test-top-ts-jumps` fail today. In `top_ts_jumps` a jump of 2 x 2^16 or 3 x 2^16 strides leaves
+  in format 2, which carries no timestamp, where the model sends an IR-DYN (profiles without
+  `k_ts` 32) or format 15 (`k_ts` 32). The far end then rebuilds an RTP timestamp that differs from
+  the original in its second byte, and the CRC passes. Jumps of 2^16 - 1 and 0x12345678 strides
+  leave with 16 bits or fewer and are dropped at the far end.
 - Timing is not closed at 575 MHz. `make synth` times the full design whole before placement at
   6.810 ns, with 114,559 failing endpoints in four units, on the RTL before the context store split
   its write data per 8 banks. Every worst path among them starts at the lookup's newest in-flight
@@ -230,9 +235,15 @@ with buffering, 30% of the period on the unit's own ports).
   limit. They meet the Ethernet packet rate. (`make throughput`)
 - The count-based refresh fires when the packet count reaches `N`, so after a commit that lowers
   `N` below a context's count that context is refreshed by count only after the 16-bit count wraps.
+  `test-top-refresh-commit` fails today: after the commit of `N` = 6, the flows at counts 6 and 9
+  send compressed packets where the model sends two IR refreshes, and their later refreshes then
+  fall on other packets.
 - Whether a compressed header carries the UDP checksum is known only from the context, so the
   decompressor's maximum-length check, made before the context is read, can be off by those two
-  bytes, and the header length is settled inside the update loop.
+  bytes, and the header length is settled inside the update loop. `test-top-decomp-length` fails
+  today: with the checksum carried and the length inferred from the frame, IP packets of 149 and
+  150 bytes against a packet limit of 150 are dropped at the far end, where the model rebuilds
+  them. Packets without the checksum, and packets that carry the length, are judged exactly.
 - The specification does not say how long a timing-out visit waits for the maintenance slot of its
   invalidate, so the transaction model accepts a read of `GCNT_TIMEOUTS` or `IRQ_STATUS` with or
   without the timeouts whose visit lies within about 128 enabled cycles (more where invalidates
