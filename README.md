@@ -179,8 +179,8 @@ with buffering, 30% of the period on the unit's own ports).
   `k_ts` 32) or format 15 (`k_ts` 32). The far end then rebuilds an RTP timestamp that differs from
   the original in its second byte, and the CRC passes. Jumps of 2^16 - 1 and 0x12345678 strides
   leave with 16 bits or fewer and are dropped at the far end. The runs `top_ctx_loopback:1`,
-  `top_ctx_loopback:2` and `top_ctx_decomp_errors:1` fail for the same reason on one packet of the
-  voice case (`ctx_voice[251]`). Its flow's RTP timestamp wrapped 17 packets earlier, so
+  `top_ctx_loopback:2`, `top_ctx_decomp_errors:1` and `top_counters:1` fail for the same reason on
+  one packet of the voice case (`ctx_voice[251]`). Its flow's RTP timestamp wrapped 17 packets earlier, so
   `TS_scaled` fell from 26,843,529 to 28, and the conservative range still holds values from
   before the wrap. The compressor sends format 9 without the timestamp where the model sends
   format 14 with `TS_scaled` whole.
