@@ -365,6 +365,107 @@ module pmap_formal_sva_tb;
 
   endtask
 
+  // LSB round trip: windows, a value near them and a reference inside the range
+  logic                                          lsb_master;
+  logic                                          lsb_block_used;
+  logic        [                           15:0] lsb_sn_current_low;
+  logic        [                           15:0] lsb_sn_current_high;
+  logic        [                           15:0] lsb_sn_previous_low;
+  logic        [                           15:0] lsb_sn_previous_high;
+  logic        [                           31:0] lsb_ts_current_low;
+  logic        [                           31:0] lsb_ts_current_high;
+  logic        [                           31:0] lsb_ts_previous_low;
+  logic        [                           31:0] lsb_ts_previous_high;
+  logic        [                           15:0] lsb_sn_value;
+  logic        [                           31:0] lsb_ts_value;
+  logic        [                           15:0] lsb_ip_id;
+  logic        [                           15:0] lsb_sn_reference;
+  logic        [                           31:0] lsb_ts_reference;
+  logic        [    pmap_format_pkg::K_SN_W-1:0] lsb_k_sn;
+  logic        [pmap_format_pkg::OFFSET_P_W-1:0] lsb_p_sn;
+  logic        [    pmap_format_pkg::K_TS_W-1:0] lsb_k_ts;
+  logic        [pmap_format_pkg::OFFSET_P_W-1:0] lsb_p_ts;
+  logic                                          lsb_carries_ip_id;
+  int unsigned                                   lsb_checked;
+  int unsigned                                   lsb_wide_jumps;
+
+  pmap_lsb_roundtrip_checker u_lsb (
+      .clk             (clk),
+      .master          (lsb_master),
+      .block_used      (lsb_block_used),
+      .sn_current_low  (lsb_sn_current_low),
+      .sn_current_high (lsb_sn_current_high),
+      .sn_previous_low (lsb_sn_previous_low),
+      .sn_previous_high(lsb_sn_previous_high),
+      .ts_current_low  (lsb_ts_current_low),
+      .ts_current_high (lsb_ts_current_high),
+      .ts_previous_low (lsb_ts_previous_low),
+      .ts_previous_high(lsb_ts_previous_high),
+      .sn_value        (lsb_sn_value),
+      .ts_value        (lsb_ts_value),
+      .ip_id           (lsb_ip_id),
+      .sn_reference    (lsb_sn_reference),
+      .ts_reference    (lsb_ts_reference),
+      .k_sn            (lsb_k_sn),
+      .p_sn            (lsb_p_sn),
+      .k_ts            (lsb_k_ts),
+      .p_ts            (lsb_p_ts),
+      .carries_ip_id   (lsb_carries_ip_id)
+  );
+
+  // A stream moves in small steps, so the two blocks of a field hold nearby values. A jump
+  // of the timestamp by a multiple of 2^16 keeps its low half and must never fit a narrow
+  // width.
+  function automatic logic [31:0] near(input logic [31:0] base, input int unsigned spread);
+    return base + 32'(random_below(2 * spread + 1)) - 32'(spread);
+  endfunction
+
+  task automatic drive_lsb();
+    logic [31:0] sn_base;
+    logic [31:0] ts_base;
+    int unsigned spread;
+
+    spread = chance(50) ? 8 : chance(80) ? 200 : 20_000;
+    lsb_master = chance(30);
+    lsb_block_used = chance(70);
+    sn_base = chance(30) ? 32'h0000_fff0 + 32'(random_below(32)) : 32'(next_random());
+    ts_base = chance(30) ? 32'hffff_fff0 + 32'(random_below(32)) : 32'(next_random());
+    lsb_sn_previous_low = 16'(near(sn_base, spread));
+    lsb_sn_previous_high = lsb_sn_previous_low + 16'(random_below(spread + 1));
+    lsb_sn_current_low = 16'(near(sn_base, spread));
+    lsb_sn_current_high = lsb_sn_current_low + 16'(random_below(spread + 1));
+    lsb_ts_previous_low = near(ts_base, spread);
+    lsb_ts_previous_high = lsb_ts_previous_low + 32'(random_below(spread + 1));
+    lsb_ts_current_low = near(ts_base, spread);
+    lsb_ts_current_high = lsb_ts_current_low + 32'(random_below(spread + 1));
+
+    lsb_sn_value = 16'(near(sn_base, 2 * spread));
+    lsb_ts_value = near(ts_base, 2 * spread);
+    if (chance(10)) begin
+      lsb_ts_value += {16'(1 + random_below(chance(50) ? 1 : 65_535)), 16'd0};
+    end
+    lsb_ip_id = 16'(next_random());
+
+    // the reference of a packet in one of the blocks
+    if (lsb_block_used && chance(50)) begin
+      lsb_sn_reference = lsb_sn_current_low +
+          16'(random_below(32'(lsb_sn_current_high - lsb_sn_current_low) + 1));
+      lsb_ts_reference = lsb_ts_current_low +
+          32'(random_below(lsb_ts_current_high - lsb_ts_current_low + 1));
+    end else begin
+      lsb_sn_reference = lsb_sn_previous_low +
+          16'(random_below(32'(lsb_sn_previous_high - lsb_sn_previous_low) + 1));
+      lsb_ts_reference = lsb_ts_previous_low +
+          32'(random_below(lsb_ts_previous_high - lsb_ts_previous_low + 1));
+    end
+
+    lsb_k_sn = 5'(1 + random_below(16));
+    lsb_k_ts = lsb_master ? '0 : chance(30) ? '0 : chance(80) ? 6'(1 + random_below(16)) : 6'd32;
+    lsb_p_sn = chance(50) ? '1 : 8'(next_random());
+    lsb_p_ts = chance(50) ? '0 : 8'(next_random());
+    lsb_carries_ip_id = chance(50);
+  endtask
+
   // ingress sources: frames of 1 to MAX_FRAME_BEATS beats, held until taken
   int unsigned             frame_beats_left[PORTS];
   logic        [PORTS-1:0] ingress_taken_q;
@@ -423,6 +524,10 @@ module pmap_formal_sva_tb;
     ctx_rebuilds <= ctx_rebuilds + 32'(pipe_en && ctx_decomp_result_s25.rebuild &&
                                        (ctx_decomp_ctrl_s25.crc_outcome != CRC_PASS));
     ctx_readouts <= ctx_readouts + 32'(ctx_readout_valid && !ctx_readout_error);
+    lsb_checked <= lsb_checked + 32'(u_lsb.checked);
+    lsb_wide_jumps <= lsb_wide_jumps + 32'(u_lsb.format_valid && !lsb_master &&
+                                           (lsb_ts_value[31:16] != lsb_ts_reference[31:16]) &&
+                                           (lsb_k_ts != 6'd32));
   end
 
   // drive everything away from the rising edge
@@ -490,6 +595,7 @@ module pmap_formal_sva_tb;
     end
 
     drive_context();
+    drive_lsb();
   endtask
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -522,6 +628,8 @@ module pmap_formal_sva_tb;
     ctx_compressed = 0;
     ctx_rebuilds = 0;
     ctx_readouts = 0;
+    lsb_checked = 0;
+    lsb_wide_jumps = 0;
     resets = 0;
     for (int unsigned port = 0; port < PORTS; port++) begin
       frame_beats_left[port] = 0;
@@ -597,19 +705,19 @@ module pmap_formal_sva_tb;
     if ((delay_releases == 0) || (egress_handshakes == 0) || (egress_frozen == 0) ||
         (ingress_admissions == 0) || (ingress_maint_entries == 0) || (timebase_passes == 0) ||
         (invalidates_taken == 0) || (ctx_compressed == 0) || (ctx_rebuilds == 0) ||
-        (ctx_readouts == 0) || (resets == 0)) begin
+        (ctx_readouts == 0) || (lsb_checked == 0) || (lsb_wide_jumps == 0) || (resets == 0)) begin
       $display(
-          "FAIL formal-sva stash=%0d seed=%0d stimulus did not reach every property: releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d resets=%0d",
+          "FAIL formal-sva stash=%0d seed=%0d stimulus did not reach every property: releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d lsb=%0d lsb_jumps=%0d resets=%0d",
           STASH_DEPTH, seed_value, delay_releases, egress_handshakes, egress_frozen,
           ingress_admissions, ingress_maint_entries, timebase_passes, invalidates_taken,
-          ctx_compressed, ctx_rebuilds, ctx_readouts, resets);
+          ctx_compressed, ctx_rebuilds, ctx_readouts, lsb_checked, lsb_wide_jumps, resets);
       $fatal(1, "formal-sva stimulus incomplete");
     end
     $display(
-        "PASS formal-sva stash=%0d seed=%0d cycles=%0d releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d resets=%0d",
+        "PASS formal-sva stash=%0d seed=%0d cycles=%0d releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d lsb=%0d lsb_jumps=%0d resets=%0d",
         STASH_DEPTH, seed_value, CYCLES, delay_releases, egress_handshakes, egress_frozen,
         ingress_admissions, ingress_maint_entries, timebase_passes, invalidates_taken,
-        ctx_compressed, ctx_rebuilds, ctx_readouts, resets);
+        ctx_compressed, ctx_rebuilds, ctx_readouts, lsb_checked, lsb_wide_jumps, resets);
     $finish;
   end
 

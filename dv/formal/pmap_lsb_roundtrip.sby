@@ -1,0 +1,34 @@
+[tasks]
+prove
+cover
+
+[options]
+# the width rule and the decode hold no state; a clocked assertion is judged one step late,
+# so induction of depth 2 is complete
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 2
+timeout 600
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang pmap_pkg.sv pmap_crc_pkg.sv pmap_format_pkg.sv pmap_lookup_pkg.sv pmap_decompress_pkg.sv pmap_compress_pkg.sv pmap_ctx_pkg.sv pmap_ctx_engine_fit.sv pmap_decompress_prepare.sv pmap_decompress_decode.sv pmap_lsb_roundtrip_checker.sv pmap_lsb_roundtrip_formal.sv --top pmap_lsb_roundtrip_formal
+prep -top pmap_lsb_roundtrip_formal
+
+[files]
+rtl/pmap_pkg.sv
+rtl/pmap_crc_pkg.sv
+rtl/pmap_format_pkg.sv
+rtl/pmap_lookup_pkg.sv
+rtl/pmap_decompress_pkg.sv
+rtl/pmap_compress_pkg.sv
+rtl/pmap_ctx_pkg.sv
+rtl/pmap_ctx_engine_fit.sv
+rtl/pmap_decompress_prepare.sv
+rtl/pmap_decompress_decode.sv
+rtl/pmap_lsb_roundtrip_checker.sv
+dv/formal/pmap_lsb_roundtrip_formal.sv
