@@ -6,8 +6,12 @@ module pmap_lsb_roundtrip_checker
   import pmap_decompress_pkg::*;
   import pmap_ctx_pkg::*;
   import pmap_compress_pkg::low_mask;
+  import pmap_compress_pkg::ctx_comp_prep_t;
+  import pmap_compress_pkg::COMP_KIND_IP;
+  import pmap_compress_pkg::COMP_KIND_RTP;
 (
     input logic                  clk,
+    input logic                  rst_n,
     input logic                  master,
     input logic                  block_used,
     input logic [          15:0] sn_current_low,
@@ -34,6 +38,12 @@ module pmap_lsb_roundtrip_checker
   localparam int unsigned TS_WHOLE = 32;
   localparam int unsigned TS_IMPLIED_WIDTH = 16;
   localparam logic [31:0] TS_IMPLIED_OFFSET = 32'd32768;
+  localparam int unsigned PROFILE_LOSS_LSB = 8;
+  localparam int unsigned FORMAT_IP_ID_BIT = 6;
+  localparam int unsigned FORMAT_K_SN_LSB = 8;
+  localparam int unsigned FORMAT_K_TS_LSB = 16;
+  localparam int unsigned FORMAT_P_SN_LSB = 32;
+  localparam int unsigned FORMAT_P_TS_LSB = 40;
 
   function automatic logic [31:0] field_mask(input int unsigned width);
     return (width >= 32) ? 32'hffff_ffff : ((32'd1 << width) - 32'd1);
@@ -62,6 +72,171 @@ module pmap_lsb_roundtrip_checker
     return (k >= width) || ((a <= b) && (b <= field_mask(k)));
   endfunction
 
+  // The engine's preparation takes the format table two cycles and the packet and state
+  // word one cycle before its output, so every case is held in two stages and checked when
+  // it comes out.
+  typedef struct packed {
+    logic                  master;
+    logic                  block_used;
+    logic [15:0]           sn_current_low;
+    logic [15:0]           sn_current_high;
+    logic [15:0]           sn_previous_low;
+    logic [15:0]           sn_previous_high;
+    logic [31:0]           ts_current_low;
+    logic [31:0]           ts_current_high;
+    logic [31:0]           ts_previous_low;
+    logic [31:0]           ts_previous_high;
+    logic [15:0]           sn_value;
+    logic [31:0]           ts_value;
+    logic [15:0]           ip_id;
+    logic [15:0]           sn_reference;
+    logic [31:0]           ts_reference;
+    logic [K_SN_W-1:0]     k_sn;
+    logic [OFFSET_P_W-1:0] p_sn;
+    logic [K_TS_W-1:0]     k_ts;
+    logic [OFFSET_P_W-1:0] p_ts;
+    logic                  carries_ip_id;
+  } case_t;
+
+  localparam int unsigned PRIMED = 3;
+
+  case_t       case_in;
+  case_t       case_s23;
+  case_t       case_s24;
+  logic  [1:0] primed_q;
+
+  assign case_in = '{
+          master: master,
+          block_used: block_used,
+          sn_current_low: sn_current_low,
+          sn_current_high: sn_current_high,
+          sn_previous_low: sn_previous_low,
+          sn_previous_high: sn_previous_high,
+          ts_current_low: ts_current_low,
+          ts_current_high: ts_current_high,
+          ts_previous_low: ts_previous_low,
+          ts_previous_high: ts_previous_high,
+          sn_value: sn_value,
+          ts_value: ts_value,
+          ip_id: ip_id,
+          sn_reference: sn_reference,
+          ts_reference: ts_reference,
+          k_sn: k_sn,
+          p_sn: p_sn,
+          k_ts: k_ts,
+          p_ts: p_ts,
+          carries_ip_id: carries_ip_id
+      };
+
+  always_ff @(posedge clk) begin
+    case_s23 <= case_in;
+    case_s24 <= case_s23;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      primed_q <= '0;
+    end else if (32'(primed_q) != PRIMED) begin
+      primed_q <= primed_q + 1'b1;
+    end
+  end
+
+  // compressor: every format entry of both banks holds the case's widths and offsets, and the
+  // state word holds its windows in the layout of the specification
+  profile_raw_t     [        1:0][PROFILES-1:0] profile_table;
+  format_raw_t      [        1:0][ FORMATS-1:0] format_table;
+  ctx_slots_t                                   slots;
+  ctx_comp_prep_t                               prep;
+  ctx_word_t                                    word;
+  ctx_comp_packet_t                             packet_s24;
+  ctx_comp_typed_t                              typed_s24;
+  ctx_comp_body_t                               body_s24;
+  ctx_comp_body_t                               next_body;
+  logic             [FORMATS-1:0]               fit;
+  logic                                         row_dynamic_change;
+  logic                                         row_offset_change;
+  logic                                         row_count_zero;
+  ctx_value_t                                   row_sn;
+  ctx_value_t                                   row_did;
+
+  always_comb begin
+    format_raw_t entry;
+    entry = '0;
+    entry[FORMAT_K_SN_LSB+:K_SN_W] = case_in.k_sn;
+    entry[FORMAT_K_TS_LSB+:K_TS_W] = case_in.k_ts;
+    entry[FORMAT_P_SN_LSB+:OFFSET_P_W] = case_in.p_sn;
+    entry[FORMAT_P_TS_LSB+:OFFSET_P_W] = case_in.p_ts;
+    entry[FORMAT_IP_ID_BIT] = case_in.carries_ip_id;
+    profile_table = '0;
+    format_table = '0;
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      for (int unsigned profile = 0; profile < PROFILES; profile++) begin
+        profile_table[bank][profile][PROFILE_LOSS_LSB+:5] = 5'd1;
+      end
+      for (int unsigned format = 0; format < FORMATS; format++) begin
+        format_table[bank][format] = entry;
+      end
+    end
+    slots = '0;
+  end
+
+  always_comb begin
+    prep                 = '0;
+    prep.valid           = 1'b1;
+    prep.kind            = case_s23.master ? COMP_KIND_IP : COMP_KIND_RTP;
+    prep.sn              = case_s23.sn_value;
+    prep.ts_scaled       = case_s23.master ? '0 : case_s23.ts_value;
+    prep.dts             = case_s23.master ? '0 : case_s23.ts_value[15:0] - case_s23.sn_value;
+    prep.did             = case_s23.ip_id - case_s23.sn_value;
+    prep.ip_id           = case_s23.ip_id;
+    prep.format_eligible = '1;
+    prep.format_offsets  = '1;
+
+    word                 = '0;
+    word[1:0]            = MACHINE_FULL;
+    word[18:14]          = case_s23.block_used ? 5'd1 : 5'd0;
+    word[64+:16]         = case_s23.sn_current_low;
+    word[80+:16]         = case_s23.sn_current_high;
+    word[96+:16]         = case_s23.sn_previous_low;
+    word[112+:16]        = case_s23.sn_previous_high;
+    word[128+:16]        = case_s23.ts_current_low[15:0];
+    word[144+:16]        = case_s23.ts_current_high[15:0];
+    word[160+:16]        = case_s23.ts_previous_low[15:0];
+    word[176+:16]        = case_s23.ts_previous_high[15:0];
+    word[192+:16]        = prep.dts;
+    word[208+:16]        = prep.did;
+    word[224+:16]        = case_s23.master ? case_s23.sn_value - 1'b1 : '0;
+  end
+
+  pmap_ctx_engine_comp_prep u_prep (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pipe_en              (1'b1),
+      .engine_comp_slot     (slots),
+      .ctrl_profile_table   (profile_table),
+      .ctrl_format_table    (format_table),
+      .compress_ctx_prep_s23(prep),
+      .engine_comp_time_s23 ('0),
+      .engine_comp_word_s23 (word),
+      .prep_comp_packet_s24 (packet_s24),
+      .prep_comp_typed_s24  (typed_s24),
+      .prep_comp_body_s24   (body_s24)
+  );
+
+  pmap_ctx_engine_comp_row #(
+      .FIT(1'b1)
+  ) u_row (
+      .packet            (packet_s24),
+      .row_body          (body_s24),
+      .row_next_body     (next_body),
+      .row_fit           (fit),
+      .row_dynamic_change(row_dynamic_change),
+      .row_offset_change (row_offset_change),
+      .row_count_zero    (row_count_zero),
+      .row_sn            (row_sn),
+      .row_did           (row_did)
+  );
+
   // conservative range of a field
   logic [15:0] sn_low;
   logic [15:0] sn_high;
@@ -69,22 +244,26 @@ module pmap_lsb_roundtrip_checker
   logic [31:0] ts_high;
 
   always_comb begin
-    sn_low  = sn_previous_low;
-    sn_high = sn_previous_high;
-    ts_low  = ts_previous_low;
-    ts_high = ts_previous_high;
-    if (block_used) begin
-      if (!above({16'd0, sn_current_low}, {16'd0, sn_previous_low}, SN_WHOLE)) begin
-        sn_low = sn_current_low;
+    sn_low  = case_s24.sn_previous_low;
+    sn_high = case_s24.sn_previous_high;
+    ts_low  = case_s24.ts_previous_low;
+    ts_high = case_s24.ts_previous_high;
+    if (case_s24.block_used) begin
+      if (!above(
+              {16'd0, case_s24.sn_current_low}, {16'd0, case_s24.sn_previous_low}, SN_WHOLE
+          )) begin
+        sn_low = case_s24.sn_current_low;
       end
-      if (above({16'd0, sn_current_high}, {16'd0, sn_previous_high}, SN_WHOLE)) begin
-        sn_high = sn_current_high;
+      if (above(
+              {16'd0, case_s24.sn_current_high}, {16'd0, case_s24.sn_previous_high}, SN_WHOLE
+          )) begin
+        sn_high = case_s24.sn_current_high;
       end
-      if (!above(ts_current_low, ts_previous_low, TS_WHOLE)) begin
-        ts_low = ts_current_low;
+      if (!above(case_s24.ts_current_low, case_s24.ts_previous_low, TS_WHOLE)) begin
+        ts_low = case_s24.ts_current_low;
       end
-      if (above(ts_current_high, ts_previous_high, TS_WHOLE)) begin
-        ts_high = ts_current_high;
+      if (above(case_s24.ts_current_high, case_s24.ts_previous_high, TS_WHOLE)) begin
+        ts_high = case_s24.ts_current_high;
       end
     end
   end
@@ -95,72 +274,51 @@ module pmap_lsb_roundtrip_checker
   logic format_valid;
   logic carries_ts;
 
-  assign sn_in_range = (sn_reference - sn_low) <= (sn_high - sn_low);
-  assign ts_in_range = master || ((ts_reference - ts_low) <= (ts_high - ts_low));
-  assign carries_ts = k_ts != '0;
-  assign format_valid = (k_sn != '0) && (32'(k_sn) <= SN_WHOLE) &&
-      ((32'(k_ts) <= 16) || (32'(k_ts) == TS_WHOLE)) && !(master && carries_ts);
+  assign sn_in_range = (case_s24.sn_reference - sn_low) <= (sn_high - sn_low);
+  assign ts_in_range = case_s24.master || ((case_s24.ts_reference - ts_low) <= (ts_high - ts_low));
+  assign carries_ts = case_s24.k_ts != '0;
+  assign format_valid = (case_s24.k_sn != '0) && (32'(case_s24.k_sn) <= SN_WHOLE) &&
+      ((32'(case_s24.k_ts) <= 16) || (32'(case_s24.k_ts) == TS_WHOLE)) &&
+      !(case_s24.master && carries_ts);
 
   // expected verdict of the width rule
   logic expect_fit;
 
   always_comb begin
-    expect_fit = fits({16'd0, sn_value}, {16'd0, sn_low}, {16'd0, sn_high}, offset_of(p_sn),
-                      32'(k_sn), SN_WHOLE);
-    if (!master) begin
+    expect_fit = fits(
+      {
+        16'd0, case_s24.sn_value
+      },
+      {
+        16'd0, sn_low
+      },
+      {
+        16'd0, sn_high
+      },
+      offset_of(
+        case_s24.p_sn
+      ),
+      32'(case_s24.k_sn),
+      SN_WHOLE
+    );
+    if (!case_s24.master) begin
       if (carries_ts) begin
-        expect_fit &= fits(ts_value, ts_low, ts_high, offset_of(p_ts), 32'(k_ts), TS_WHOLE);
+        expect_fit &= fits(
+            case_s24.ts_value,
+            ts_low,
+            ts_high,
+            offset_of(
+                case_s24.p_ts
+            ),
+            32'(case_s24.k_ts),
+            TS_WHOLE
+        );
       end else begin
         expect_fit &=
-            fits(ts_value, ts_low, ts_high, TS_IMPLIED_OFFSET, TS_IMPLIED_WIDTH, TS_WHOLE);
+            fits(case_s24.ts_value, ts_low, ts_high, TS_IMPLIED_OFFSET, TS_IMPLIED_WIDTH, TS_WHOLE);
       end
     end
   end
-
-  // compressor: the windows and packet terms as the engine forms them; a master sequence
-  // is anchored on the last SN and steps by one, and has no timestamp
-  ctx_window_t                    sn_current;
-  ctx_window_t                    sn_previous;
-  ctx_window_t                    ts_current;
-  ctx_window_t                    ts_previous;
-  ctx_gaps_t                      sn_gaps;
-  ctx_gaps_t                      ts_gaps;
-  ctx_value_t                     sn_anchor;
-  ctx_value_t                     sn_delta;
-  ctx_value_t                     ts_packet;
-  ctx_value_t  [FORMATS-1:0]      sn_offset;
-  ctx_value_t  [FORMATS-1:0]      ts_offset;
-  logic        [FORMATS-1:0][4:0] sn_width;
-  logic        [FORMATS-1:0][5:0] ts_width;
-  logic        [FORMATS-1:0]      fit;
-
-  always_comb begin
-    sn_current  = '{high: sn_current_high, low: sn_current_low};
-    sn_previous = '{high: sn_previous_high, low: sn_previous_low};
-    ts_current  = master ? '0 : '{high: ts_current_high[15:0], low: ts_current_low[15:0]};
-    ts_previous = master ? '0 : '{high: ts_previous_high[15:0], low: ts_previous_low[15:0]};
-    sn_anchor   = master ? sn_value - 1'b1 : '0;
-    sn_delta    = master ? ctx_value_t'(1) : sn_value;
-    ts_packet   = master ? '0 : ts_value[15:0];
-    sn_gaps     = window_gaps(sn_current, sn_previous, sn_anchor, block_used);
-    ts_gaps     = window_gaps(ts_current, ts_previous, '0, block_used);
-    for (int unsigned format = 0; format < FORMATS; format++) begin
-      sn_offset[format] = sn_delta + ctx_value_t'(offset_of(p_sn));
-      ts_offset[format] = ts_packet + ctx_value_t'(offset_of(p_ts));
-      sn_width[format]  = k_sn;
-      ts_width[format]  = k_ts;
-    end
-  end
-
-  pmap_ctx_engine_fit u_fit (
-      .sn_gaps  (sn_gaps),
-      .ts_gaps  (ts_gaps),
-      .sn_offset(sn_offset),
-      .ts_offset(ts_offset),
-      .sn_width (sn_width),
-      .ts_width (ts_width),
-      .fit      (fit)
-  );
 
   // decompressor: the compressor's low bits of each field, decoded against the references
   // of a context whose offsets equal the packet's
@@ -172,26 +330,26 @@ module pmap_lsb_roundtrip_checker
   logic               [          15:0] dts;
   logic               [          15:0] did;
 
-  assign dts = master ? '0 : ts_value[15:0] - sn_value;
-  assign did = ip_id - sn_value;
+  assign dts = case_s24.master ? '0 : case_s24.ts_value[15:0] - case_s24.sn_value;
+  assign did = case_s24.ip_id - case_s24.sn_value;
 
   always_comb begin
     fields               = '0;
     fields.packet_type   = PACKET_COMPRESSED;
-    fields.k_sn          = k_sn;
-    fields.p_sn          = p_sn;
-    fields.k_ts          = k_ts;
-    fields.p_ts          = p_ts;
+    fields.k_sn          = case_s24.k_sn;
+    fields.p_sn          = case_s24.p_sn;
+    fields.k_ts          = case_s24.k_ts;
+    fields.p_ts          = case_s24.p_ts;
     fields.carries_ts    = carries_ts;
-    fields.carries_ip_id = carries_ip_id;
-    fields.sn            = 16'(32'(sn_value) & low_mask(K_TS_W'(k_sn)));
-    fields.ts_scaled     = carries_ts ? (ts_value & low_mask(k_ts)) : '0;
-    fields.ip_id         = carries_ip_id ? ip_id : '0;
+    fields.carries_ip_id = case_s24.carries_ip_id;
+    fields.sn            = 16'(32'(case_s24.sn_value) & low_mask(K_TS_W'(case_s24.k_sn)));
+    fields.ts_scaled     = carries_ts ? (case_s24.ts_value & low_mask(case_s24.k_ts)) : '0;
+    fields.ip_id         = case_s24.carries_ip_id ? case_s24.ip_id : '0;
 
     refs                 = '0;
-    refs.sn_ref          = sn_reference;
-    refs.sn_ref_prev     = sn_reference;
-    refs.ts_ref          = master ? '0 : ts_reference;
+    refs.sn_ref          = case_s24.sn_reference;
+    refs.sn_ref_prev     = case_s24.sn_reference;
+    refs.ts_ref          = case_s24.master ? '0 : case_s24.ts_reference;
     refs.ts_ref_prev     = refs.ts_ref;
     refs.dts             = dts;
     refs.did             = did;
@@ -217,20 +375,25 @@ module pmap_lsb_roundtrip_checker
   logic returned;
   logic rule_agrees;
 
-  assign checked = format_valid && sn_in_range && ts_in_range && fit[0];
-  assign returned = (primary.sn == sn_value) && (primary.sn + primary.did == ip_id) &&
-      (!carries_ip_id || (primary.did == did)) &&
-      (master || ((primary.ts_scaled == ts_value) && (primary.dts == dts)));
-  assign rule_agrees = !format_valid || (fit[0] == expect_fit);
+  logic check;
+
+  assign check = rst_n && (32'(primed_q) == PRIMED);
+  assign checked = check && format_valid && sn_in_range && ts_in_range && fit[0];
+  assign returned = (primary.sn == case_s24.sn_value) &&
+      (primary.sn + primary.did == case_s24.ip_id) &&
+      (!case_s24.carries_ip_id || (primary.did == did)) && (case_s24.master ||
+      ((primary.ts_scaled == case_s24.ts_value) && (primary.dts == dts)));
+  assign rule_agrees = !check || !format_valid || (fit[0] == expect_fit);
 
   // edges of the interval and the timestamp's high half, for reach
   logic [15:0] sn_top;
   logic [15:0] sn_bottom;
   logic        sn_wrapped;
 
-  assign sn_bottom  = sn_reference - 16'(offset_of(p_sn));
-  assign sn_top     = sn_bottom + 16'(field_mask(32'(k_sn)));
-  assign sn_wrapped = !master && (32'(k_sn) < SN_WHOLE) && (sn_value < sn_reference);
+  assign sn_bottom = case_s24.sn_reference - 16'(offset_of(case_s24.p_sn));
+  assign sn_top = sn_bottom + 16'(field_mask(32'(case_s24.k_sn)));
+  assign sn_wrapped = !case_s24.master && (32'(case_s24.k_sn) < SN_WHOLE) &&
+      (case_s24.sn_value < case_s24.sn_reference);
 
   // Each property is one expression, so the formal harness proves this same text.
   lsb_roundtrip :
@@ -238,10 +401,10 @@ module pmap_lsb_roundtrip_checker
   else
     $error(
         "pmap_lsb_roundtrip: SN %h TS %h sent in k_sn %0d k_ts %0d decoded as SN %h TS %h",
-        sn_value,
-        ts_value,
-        k_sn,
-        k_ts,
+        case_s24.sn_value,
+        case_s24.ts_value,
+        case_s24.k_sn,
+        case_s24.k_ts,
         primary.sn,
         primary.ts_scaled
     );
@@ -252,31 +415,32 @@ module pmap_lsb_roundtrip_checker
     $error(
         "pmap_lsb_roundtrip: width rule gave %0d for SN %h TS %h k_sn %0d k_ts %0d, expected %0d",
         fit[0],
-        sn_value,
-        ts_value,
-        k_sn,
-        k_ts,
+        case_s24.sn_value,
+        case_s24.ts_value,
+        case_s24.k_sn,
+        case_s24.k_ts,
         expect_fit
     );
 
   sn_wrap_at_top :
-  cover property (@(posedge clk) checked && sn_wrapped && (sn_value == sn_top));
+  cover property (@(posedge clk) checked && sn_wrapped && (case_s24.sn_value == sn_top));
 
   sn_wrap_at_bottom :
-  cover property (@(posedge clk) checked && (32'(k_sn) < SN_WHOLE) && (sn_value == sn_bottom) &&
-                  (sn_value > sn_reference));
+  cover property (@(posedge clk) checked && (32'(case_s24.k_sn) < SN_WHOLE) &&
+                  (case_s24.sn_value == sn_bottom) && (case_s24.sn_value > case_s24.sn_reference));
 
   ts_high_half_moves :
-  cover property (@(posedge clk) checked && !master && carries_ts && (32'(k_ts) <= 16) &&
-                  (ts_value[31:16] != ts_reference[31:16]));
+  cover property (@(posedge clk) checked && !case_s24.master && carries_ts &&
+                  (32'(case_s24.k_ts) <= 16) &&
+                  (case_s24.ts_value[31:16] != case_s24.ts_reference[31:16]));
 
   ts_implied_high_half_moves :
-  cover property (@(posedge clk) checked && !master && !carries_ts &&
-                  (ts_value[31:16] != ts_reference[31:16]));
+  cover property (@(posedge clk) checked && !case_s24.master && !carries_ts &&
+                  (case_s24.ts_value[31:16] != case_s24.ts_reference[31:16]));
 
   ip_id_implied :
-  cover property (@(posedge clk) checked && !carries_ip_id && (32'(k_sn) < SN_WHOLE) &&
-                  (sn_value != sn_reference));
+  cover property (@(posedge clk) checked && !case_s24.carries_ip_id &&
+                  (32'(case_s24.k_sn) < SN_WHOLE) && (case_s24.sn_value != case_s24.sn_reference));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -3,12 +3,13 @@ prove
 cover
 
 [options]
-# the width rule and the decode hold no state; a clocked assertion is judged one step late,
-# so induction of depth 2 is complete
+# a case is checked four steps after reset at the earliest and its assertion is judged one
+# step later; nothing but the two stages of the engine's preparation holds state, so induction
+# of depth 6 is complete
 prove: mode prove
-prove: depth 2
+prove: depth 6
 cover: mode cover
-cover: depth 2
+cover: depth 7
 timeout 600
 
 [engines]
@@ -16,7 +17,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang pmap_pkg.sv pmap_crc_pkg.sv pmap_format_pkg.sv pmap_lookup_pkg.sv pmap_decompress_pkg.sv pmap_compress_pkg.sv pmap_ctx_pkg.sv pmap_ctx_engine_fit.sv pmap_decompress_prepare.sv pmap_decompress_decode.sv pmap_lsb_roundtrip_checker.sv pmap_lsb_roundtrip_formal.sv --top pmap_lsb_roundtrip_formal
+read_slang pmap_pkg.sv pmap_crc_pkg.sv pmap_format_pkg.sv pmap_lookup_pkg.sv pmap_decompress_pkg.sv pmap_compress_pkg.sv pmap_ctx_pkg.sv pmap_ctx_engine_track.sv pmap_ctx_engine_fit.sv pmap_ctx_engine_comp_row.sv pmap_ctx_engine_comp_prep.sv pmap_decompress_prepare.sv pmap_decompress_decode.sv pmap_lsb_roundtrip_checker.sv pmap_lsb_roundtrip_formal.sv --top pmap_lsb_roundtrip_formal
 prep -top pmap_lsb_roundtrip_formal
 
 [files]
@@ -27,7 +28,10 @@ rtl/pmap_lookup_pkg.sv
 rtl/pmap_decompress_pkg.sv
 rtl/pmap_compress_pkg.sv
 rtl/pmap_ctx_pkg.sv
+rtl/pmap_ctx_engine_track.sv
 rtl/pmap_ctx_engine_fit.sv
+rtl/pmap_ctx_engine_comp_row.sv
+rtl/pmap_ctx_engine_comp_prep.sv
 rtl/pmap_decompress_prepare.sv
 rtl/pmap_decompress_decode.sv
 rtl/pmap_lsb_roundtrip_checker.sv

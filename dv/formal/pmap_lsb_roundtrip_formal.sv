@@ -2,6 +2,7 @@ module pmap_lsb_roundtrip_formal
   import pmap_format_pkg::*;
 (
     input logic                  clk,
+    input logic                  rst_n,
     input logic                  master,
     input logic                  block_used,
     input logic [          15:0] sn_current_low,
@@ -24,9 +25,23 @@ module pmap_lsb_roundtrip_formal
     input logic                  carries_ip_id
 );
 
-  // every input is free in every step, so each step checks every case
+  // start in reset
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+  end
+
+  // every input is free in every step, so each step starts a new case
   pmap_lsb_roundtrip_checker u_checker (
       .clk             (clk),
+      .rst_n           (rst_n),
       .master          (master),
       .block_used      (block_used),
       .sn_current_low  (sn_current_low),
