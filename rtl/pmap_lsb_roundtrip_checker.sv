@@ -141,8 +141,8 @@ module pmap_lsb_roundtrip_checker
     end
   end
 
-  // compressor: every format entry of both banks holds the case's widths and offsets, and the
-  // state word holds its windows in the layout of the specification
+  // compressor: every format entry of both banks holds the case's widths and offsets, the state
+  // word holds its windows in the layout of the specification, and the fit is wired as in a row
   profile_raw_t     [        1:0][PROFILES-1:0] profile_table;
   format_raw_t      [        1:0][ FORMATS-1:0] format_table;
   ctx_slots_t                                   slots;
@@ -151,13 +151,7 @@ module pmap_lsb_roundtrip_checker
   ctx_comp_packet_t                             packet_s24;
   ctx_comp_typed_t                              typed_s24;
   ctx_comp_body_t                               body_s24;
-  ctx_comp_body_t                               next_body;
   logic             [FORMATS-1:0]               fit;
-  logic                                         row_dynamic_change;
-  logic                                         row_offset_change;
-  logic                                         row_count_zero;
-  ctx_value_t                                   row_sn;
-  ctx_value_t                                   row_did;
 
   always_comb begin
     format_raw_t entry;
@@ -223,18 +217,14 @@ module pmap_lsb_roundtrip_checker
       .prep_comp_body_s24   (body_s24)
   );
 
-  pmap_ctx_engine_comp_row #(
-      .FIT(1'b1)
-  ) u_row (
-      .packet            (packet_s24),
-      .row_body          (body_s24),
-      .row_next_body     (next_body),
-      .row_fit           (fit),
-      .row_dynamic_change(row_dynamic_change),
-      .row_offset_change (row_offset_change),
-      .row_count_zero    (row_count_zero),
-      .row_sn            (row_sn),
-      .row_did           (row_did)
+  pmap_ctx_engine_fit u_fit (
+      .sn_gaps  (body_s24.sn.gaps),
+      .ts_gaps  (body_s24.ts.gaps),
+      .sn_offset(packet_s24.sn_offset),
+      .ts_offset(packet_s24.ts_offset),
+      .sn_width (packet_s24.sn_width),
+      .ts_width (packet_s24.ts_width),
+      .fit      (fit)
   );
 
   // conservative range of a field
