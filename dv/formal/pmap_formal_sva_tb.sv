@@ -245,6 +245,7 @@ module pmap_formal_sva_tb;
   int unsigned ctx_compressed;
   int unsigned ctx_rebuilds;
   int unsigned ctx_readouts;
+  int unsigned ctx_comp_readouts;
 
   pmap_ctx_engine u_ctx_engine (
       .clk                           (clk),
@@ -391,6 +392,7 @@ module pmap_formal_sva_tb;
 
   pmap_lsb_roundtrip_checker u_lsb (
       .clk             (clk),
+      .rst_n           (rst_n),
       .master          (lsb_master),
       .block_used      (lsb_block_used),
       .sn_current_low  (lsb_sn_current_low),
@@ -524,10 +526,12 @@ module pmap_formal_sva_tb;
     ctx_rebuilds <= ctx_rebuilds + 32'(pipe_en && ctx_decomp_result_s25.rebuild &&
                                        (ctx_decomp_ctrl_s25.crc_outcome != CRC_PASS));
     ctx_readouts <= ctx_readouts + 32'(ctx_readout_valid && !ctx_readout_error);
+    ctx_comp_readouts <= ctx_comp_readouts + 32'(ctx_readout_valid && !ctx_readout_error &&
+        u_ctx_engine.u_pmap_ctx_engine_comp_formal_checker.found_known);
     lsb_checked <= lsb_checked + 32'(u_lsb.checked);
-    lsb_wide_jumps <= lsb_wide_jumps + 32'(u_lsb.format_valid && !lsb_master &&
-                                           (lsb_ts_value[31:16] != lsb_ts_reference[31:16]) &&
-                                           (lsb_k_ts != 6'd32));
+    lsb_wide_jumps <= lsb_wide_jumps + 32'(u_lsb.check && u_lsb.format_valid &&
+        !u_lsb.case_s24.master && (u_lsb.case_s24.k_ts != 6'd32) &&
+        (u_lsb.case_s24.ts_value[31:16] != u_lsb.case_s24.ts_reference[31:16]));
   end
 
   // drive everything away from the rising edge
@@ -628,6 +632,7 @@ module pmap_formal_sva_tb;
     ctx_compressed = 0;
     ctx_rebuilds = 0;
     ctx_readouts = 0;
+    ctx_comp_readouts = 0;
     lsb_checked = 0;
     lsb_wide_jumps = 0;
     resets = 0;
@@ -649,7 +654,12 @@ module pmap_formal_sva_tb;
       for (int unsigned profile = 0; profile < PROFILES; profile++) begin
         ctx_profile_table[table_bank][profile] = pmap_pkg::profile_raw_t'({4{next_random()}});
         ctx_profile_table[table_bank][profile][12:8] = 5'(1 + random_below(4));
-        ctx_profile_table[table_bank][profile][63:32] = '0;
+        ctx_profile_table[table_bank][profile][47:32] = 16'(random_below(6));
+        ctx_profile_table[table_bank][profile][63:48] = (profile == PROFILES - 1) ? 16'h4000 : '0;
+        // both banks refresh alike, so no commit changes a live context's interval
+        if (table_bank == 1) begin
+          ctx_profile_table[1][profile][63:32] = ctx_profile_table[0][profile][63:32];
+        end
         ctx_profile_table[table_bank][profile][159:144] = '1;
         ctx_profile_table[table_bank][profile][164:160] = '0;
       end
@@ -705,19 +715,22 @@ module pmap_formal_sva_tb;
     if ((delay_releases == 0) || (egress_handshakes == 0) || (egress_frozen == 0) ||
         (ingress_admissions == 0) || (ingress_maint_entries == 0) || (timebase_passes == 0) ||
         (invalidates_taken == 0) || (ctx_compressed == 0) || (ctx_rebuilds == 0) ||
-        (ctx_readouts == 0) || (lsb_checked == 0) || (lsb_wide_jumps == 0) || (resets == 0)) begin
+        (ctx_readouts == 0) || (ctx_comp_readouts == 0) || (lsb_checked == 0) ||
+        (lsb_wide_jumps == 0) || (resets == 0)) begin
       $display(
-          "FAIL formal-sva stash=%0d seed=%0d stimulus did not reach every property: releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d lsb=%0d lsb_jumps=%0d resets=%0d",
+          "FAIL formal-sva stash=%0d seed=%0d stimulus did not reach every property: releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d comp_readouts=%0d lsb=%0d lsb_jumps=%0d resets=%0d",
           STASH_DEPTH, seed_value, delay_releases, egress_handshakes, egress_frozen,
           ingress_admissions, ingress_maint_entries, timebase_passes, invalidates_taken,
-          ctx_compressed, ctx_rebuilds, ctx_readouts, lsb_checked, lsb_wide_jumps, resets);
+          ctx_compressed, ctx_rebuilds, ctx_readouts, ctx_comp_readouts, lsb_checked,
+          lsb_wide_jumps, resets);
       $fatal(1, "formal-sva stimulus incomplete");
     end
     $display(
-        "PASS formal-sva stash=%0d seed=%0d cycles=%0d releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d lsb=%0d lsb_jumps=%0d resets=%0d",
+        "PASS formal-sva stash=%0d seed=%0d cycles=%0d releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d comp_readouts=%0d lsb=%0d lsb_jumps=%0d resets=%0d",
         STASH_DEPTH, seed_value, CYCLES, delay_releases, egress_handshakes, egress_frozen,
         ingress_admissions, ingress_maint_entries, timebase_passes, invalidates_taken,
-        ctx_compressed, ctx_rebuilds, ctx_readouts, lsb_checked, lsb_wide_jumps, resets);
+        ctx_compressed, ctx_rebuilds, ctx_readouts, ctx_comp_readouts, lsb_checked, lsb_wide_jumps,
+        resets);
     $finish;
   end
 

@@ -49,6 +49,7 @@ FORMAL_SVA_SOURCES := \
   rtl/pmap_ctx_engine_store.sv \
   rtl/pmap_ctx_engine.sv \
   rtl/pmap_ctx_engine_formal_checker.sv \
+  rtl/pmap_ctx_engine_comp_formal_checker.sv \
   rtl/pmap_lsb_roundtrip_checker.sv \
   $(FORMAL_DIR)/pmap_formal_sva_tb.sv
 

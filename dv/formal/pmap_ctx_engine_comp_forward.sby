@@ -1,0 +1,47 @@
+[tasks]
+bmc_ip ip bmc
+bmc_rtp rtp bmc
+cover rtp
+
+[options]
+# clocked assertions are checked one step late, so depth 11 judges S25 up to step 9, three
+# operations issued back to back after reset; depth 13 did not finish within 15 minutes
+bmc: mode bmc
+bmc: depth 11
+cover: mode cover
+cover: depth 11
+vcd off
+timeout 1800
+
+[engines]
+bmc: smtbmc yices
+cover: smtbmc yices
+
+[script]
+ip: read_slang -D PMAP_PROOF -G RTP_FLOWS=0 --blackboxed-module pmap_ctx_engine_decomp pmap_pkg.sv pmap_crc_pkg.sv pmap_format_pkg.sv pmap_lookup_pkg.sv pmap_decompress_pkg.sv pmap_compress_pkg.sv pmap_ctx_pkg.sv pmap_ram_1r1w.sv pmap_decompress_prepare.sv pmap_decompress_decode.sv pmap_ctx_engine_track.sv pmap_ctx_engine_fit.sv pmap_ctx_engine_comp_row.sv pmap_ctx_engine_comp_pick.sv pmap_ctx_engine_comp_prep.sv pmap_ctx_engine_comp.sv pmap_ctx_engine_decomp.sv pmap_ctx_engine_store.sv pmap_ctx_engine.sv pmap_ctx_engine_comp_formal_checker.sv pmap_ctx_engine_comp_forward_formal.sv --top pmap_ctx_engine_comp_forward_formal
+rtp: read_slang -D PMAP_PROOF --blackboxed-module pmap_ctx_engine_decomp pmap_pkg.sv pmap_crc_pkg.sv pmap_format_pkg.sv pmap_lookup_pkg.sv pmap_decompress_pkg.sv pmap_compress_pkg.sv pmap_ctx_pkg.sv pmap_ram_1r1w.sv pmap_decompress_prepare.sv pmap_decompress_decode.sv pmap_ctx_engine_track.sv pmap_ctx_engine_fit.sv pmap_ctx_engine_comp_row.sv pmap_ctx_engine_comp_pick.sv pmap_ctx_engine_comp_prep.sv pmap_ctx_engine_comp.sv pmap_ctx_engine_decomp.sv pmap_ctx_engine_store.sv pmap_ctx_engine.sv pmap_ctx_engine_comp_formal_checker.sv pmap_ctx_engine_comp_forward_formal.sv --top pmap_ctx_engine_comp_forward_formal
+cutpoint -blackbox
+prep -top pmap_ctx_engine_comp_forward_formal
+
+[files]
+rtl/pmap_pkg.sv
+rtl/pmap_crc_pkg.sv
+rtl/pmap_format_pkg.sv
+rtl/pmap_lookup_pkg.sv
+rtl/pmap_decompress_pkg.sv
+rtl/pmap_compress_pkg.sv
+rtl/pmap_ctx_pkg.sv
+rtl/pmap_ram_1r1w.sv
+rtl/pmap_decompress_prepare.sv
+rtl/pmap_decompress_decode.sv
+rtl/pmap_ctx_engine_track.sv
+rtl/pmap_ctx_engine_fit.sv
+rtl/pmap_ctx_engine_comp_row.sv
+rtl/pmap_ctx_engine_comp_pick.sv
+rtl/pmap_ctx_engine_comp_prep.sv
+rtl/pmap_ctx_engine_comp.sv
+rtl/pmap_ctx_engine_decomp.sv
+rtl/pmap_ctx_engine_store.sv
+rtl/pmap_ctx_engine.sv
+rtl/pmap_ctx_engine_comp_formal_checker.sv
+dv/formal/pmap_ctx_engine_comp_forward_formal.sv
