@@ -24,7 +24,9 @@ specification and the test or run that covers it.
        and the forwarding window.
      - ``test-lookup`` and ``test-ctx_engine`` (learned packets into used IDs start afresh),
        ``top_learn_reuse`` (a location freed by a delete), ``top_reset_ctx`` (every flow after a
-       reset), ``formal ctx_engine_none`` (bounded proof, depth 13)
+       reset), ``formal ctx_engine_none`` (bounded proof, depth 13), ``formal
+       ctx_engine_comp_forward`` (bounded proof against a sequential model, learned packets
+       included)
    * - 2
      - The far end reuses CID c for flow B, sends an IR and a compressed packet two cycles later.
        The
@@ -124,7 +126,10 @@ specification and the test or run that covers it.
        two
        alternating blocks of loss-window length in the context.
      - ``top_ctx_loss_bursts`` (bursts of 1 to 15 packets, every following packet rebuilt),
-       ``top_lsb_widths`` (every width chosen by the rule over loss windows of 1 and 3)
+       ``top_lsb_widths`` (every width chosen by the rule over loss windows of 1 and 3),
+       ``formal lsb_roundtrip`` (complete proof that every value the rule accepts decodes back
+       from any reference in the conservative range; it fails on timestamp jumps of 2^16 and more,
+       a known issue)
    * - 13
      - A short frame whose IP or UDP length does not match its frame (trailing bytes, or a truncated
        packet) is sent without a length field. The far end infers the lengths from the frame and

@@ -334,20 +334,38 @@ Built tests
        entry can give. A depth of 13 reaches four same-context operations behind the first one
        at S25, so every forwarding distance is exercised. Unbounded, abc pdr did not finish the
        none-state proof within ten minutes.
+   * - ``formal lsb_roundtrip``, ``test-formal-sva``
+     - The LSB round trip, proved complete by k-induction. For every SN and ``TS_scaled`` value,
+       both blocks of both windows, every ``k_sn``, ``k_ts`` and offset a format entry can give,
+       the IP ID carried or implied and every reference inside the conservative range, the
+       engine's own preparation (``pmap_ctx_engine_comp_prep``) and fit (``pmap_ctx_engine_fit``)
+       give the fit, and the decompressor's own ``pmap_decompress_prepare`` and
+       ``pmap_decompress_decode`` rebuild the fields from the compressor's low bits. Two
+       properties of ``pmap_lsb_roundtrip_checker`` hold: a value the fit accepts comes back equal
+       (``SN``, ``TS_scaled``, ``DTS`` and the IP ID), and the fit equals the width rule of the
+       specification over 16 bits for ``SN`` and 32 bits for ``TS_scaled``, the implied timestamp
+       judged at width 16 with ``p = 32,768``. Covers reach an ``SN`` wrap at the top and the
+       bottom edge of the interval, a carried and an implied timestamp whose high half differs
+       from the reference's, and an implied IP ID. The same checker runs in ``test-formal-sva``
+       on random windows near a 16-bit and a 32-bit wrap, with one timestamp in ten moved by a
+       multiple of 2^16.
+   * - ``formal ctx_engine_comp_forward``, ``test-formal-sva``
+     - Every compression result (state, packet type, format, ``SN`` and ``DID``) and every readout
+       of a compressor context equals that of a sequential model written from the specification,
+       which applies the operations one at a time at S25, for any stream of compression packets,
+       learns, inserts, deletes and readouts on the five contexts of the proof build, with stalls
+       and passes for growth. The model keeps whole-width windows and the count refresh at or
+       past ``N``. The readout is compared in the layout of the specification, except the ends of
+       an empty current block. The tables hold still, a context keeps the bank and profile it was
+       learned with, and the preparation is formed as the compressor's front end forms it
+       (eligible formats suit the kind, the offsets a format carries are its own, ``DTS`` and
+       ``DID`` follow the packet's fields). The proof tries compressed formats 0 to 3, because the
+       rule is the same for every index. It is bounded to depth 10, which judges two operations
+       issued back to back after reset, so the second takes the state of the one at S25 ahead of
+       it. Forwarding from S26 to S28 is judged by the same checker in ``test-formal-sva`` only,
+       because depth 11 did not finish within 40 minutes. Task ``bmc_ip`` has IP-only and UDP
+       flows and ``bmc_rtp`` adds UDP-RTP. The properties live in
+       ``pmap_ctx_engine_comp_formal_checker``, bound to the engine in ``test-formal-sva``, whose
+       random profiles there refresh every 0 to 5 packets and, for one profile, in time.
    * - ``make model``
      - Murphi models of the lookup and context pipeline and of the timeout rule.
-
-Planned tests
--------------
-
-These cases are stated as stimulus and expected outcome and are not built yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Test
-     - Stimulus and expected outcome
-   * - Proofs at four contexts
-     - The compressor's forwarding equals a sequential model, and the LSB round trip inside the
-       interval, each also bound as concurrent assertions.

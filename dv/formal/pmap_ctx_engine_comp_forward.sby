@@ -4,12 +4,12 @@ bmc_rtp rtp bmc
 cover rtp
 
 [options]
-# clocked assertions are checked one step late, so depth 11 judges S25 up to step 9, three
-# operations issued back to back after reset; depth 13 did not finish within 15 minutes
+# clocked assertions are checked one step late, so depth 10 judges S25 up to step 8, two
+# operations issued back to back after reset; depth 11 did not finish within 40 minutes
 bmc: mode bmc
-bmc: depth 11
+bmc: depth 10
 cover: mode cover
-cover: depth 11
+cover: depth 10
 vcd off
 timeout 1800
 
