@@ -125,8 +125,8 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
 | Proofs | | 21 SymbiYosys tasks in 6 min 6 s at two at a time on a loaded machine: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (112 s) and the decompressor loop against a sequential reference times out at 300 s (known issue) | `formal` |
-| LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | fails at depth 6 of k-induction (complete) in 32 s on a timestamp jump of 2^16 (known issue), 5 of 5 covers in 11 s; restricted to IP-only and UDP flows it passes in 9 min 32 s | `formal` (`lsb_roundtrip`, run alone) |
-| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 4 min 11 s. With UDP-RTP flows it fails in 4 min 12 s, where `TS_scaled` drops from 0x97B7 to 0 and is sent in 16 bits (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
+| LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | fails at depth 6 of k-induction (complete) in 9 s on a timestamp jump of 2^16 (known issue), 5 of 5 covers reached in 9 s | `formal` (`lsb_roundtrip`, run alone) |
+| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 117 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 70 s. With UDP-RTP flows it fails in 97 s, where `TS_scaled` drops from 0x97B7 to 0 and is sent in 16 bits (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
 | Coverage | 90% of lines and branches | 99.3% of lines (980 of 987) and 99.8% of branches (1,154 of 1,156), every unit at or above 90%, 24 of 24 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 51 drawn (29 in control logic), 48 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 86,797 generic cells before mapping | `elab` |
@@ -251,10 +251,9 @@ with buffering, 30% of the period on the unit's own ports).
   windows hold only the low 16 bits of `TS_scaled` and the specification judges it over 32 bits.
   A timestamp that moves from 0x7FFF7FFF to 0x80008000 (SN 0x07DF to 0x07E0, `k_sn` 8) is sent
   in a format without the timestamp, and the far end rebuilds 0x7FFF8000. With `k_ts` 16 and an
-  offset of -1, 0x00010000 against a reference of 0xFFFFFFFF comes back as 0x00000000. Restricted
-  to IP-only and UDP flows, which carry no timestamp, the same proof passes. The compressor
-  forwarding proof with UDP-RTP flows (`formal ctx_engine_comp_forward:bmc_rtp`) keeps whole-width
-  windows in its model and is listed for the same reason. `test-formal-sva` stops at the first
+  offset of -1, 0x00010000 against a reference of 0xFFFFFFFF comes back as 0x00000000. The
+  compressor forwarding proof with UDP-RTP flows (`formal ctx_engine_comp_forward:bmc_rtp`) keeps
+  whole-width windows in its model and is listed for the same reason. `test-formal-sva` stops at the first
   timestamp jump of 2^16 or more that its random stimulus draws, so it is listed as well, and its
   other properties are judged only up to that cycle. Until the count refresh at or past `N` is in
   the context engine, its compressor checker also fails when a packet's profile has a lower `N`
