@@ -4,7 +4,7 @@ set -u
 
 build_dir=$1
 shift
-jobs=${FORMAL_JOBS:-4}
+jobs=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=/tmp
 
 mkdir -p "$build_dir"
@@ -27,6 +27,18 @@ for sby_file in "$@"; do
   fi
 done
 
+# files with the longest time limit start first, so that a long proof does not finish alone at
+# the end
+limit_of() {
+  awk '$1 == "timeout" { print $2; found = 1; exit } END { if (!found) print 0 }' "$1"
+}
+start_order=()
+while IFS= read -r entry; do
+  start_order+=("${entry#*|}")
+done < <(for entry in "${runs[@]}"; do
+  echo "$(limit_of "${entry%%|*}")|$entry"
+done | sort -t '|' -k 1,1 -n -r -s)
+
 # every task of every file, at most FORMAL_JOBS at a time
 if [ ${#runs[@]} -eq 0 ]; then
   echo "FAIL formal no proofs found"
@@ -43,7 +55,7 @@ run_one() {
   echo $((end - start)) > "$build_dir/$name.seconds"
 }
 
-for entry in "${runs[@]}"; do
+for entry in "${start_order[@]}"; do
   IFS='|' read -r sby_file base task <<< "$entry"
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
