@@ -3,9 +3,31 @@ SLANG ?= slang
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
+# compile jobs of one testbench build, which runs beside others in make test
+BUILD_JOBS ?= 2
+VERILATOR_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 VFLAGS_COMMON = -Wall -Wno-fatal --timescale 1ns/1ps
-VFLAGS_TEST = $(VFLAGS_COMMON) --binary --timing --assert --x-assign unique --x-initial unique -j 4 -O2
+VFLAGS_BUILD = $(VFLAGS_COMMON) --binary --timing --assert --x-assign unique --x-initial unique -O2 \
+  --build-jobs $(BUILD_JOBS) --verilate-jobs $(BUILD_JOBS) -MAKEFLAGS "$(VERILATOR_OPT)"
 VFLAGS_LINT = -Wall --lint-only --timing
+
+# Every testbench is built once, with coverage of the RTL, so the test runs give the data that
+# make coverage merges. A run writes its data under a temporary name, kept only when it passes.
+VFLAGS_COVERAGE = --coverage-line --coverage-user dv/coverage/rtl_only.vlt
+VFLAGS_TEST = $(VFLAGS_BUILD) $(VFLAGS_COVERAGE)
+COVERAGE_DATA_DIR := build/coverage/data
+coverage_file = $(COVERAGE_DATA_DIR)/$(1).dat
+coverage_run = +verilator+coverage+file+$(call coverage_file,$(1)).part
+coverage_keep = bash dv/coverage/keep.sh $(call coverage_file,$(1)) $(2) $(3)
+
+# the mutant copies share this cache, so each build compiles only what its fault changed
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+endif
 
 TESTS :=
 
@@ -22,7 +44,7 @@ include syn/syn.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 
-TEST_JOBS ?= 4
+TEST_JOBS ?= $(JOBS)
 
 # each test runs in its own make, so one failure does not stop the others
 run-%:
@@ -40,7 +62,8 @@ run-%:
 test:
 	@mkdir -p build/logs
 	@rm -f build/logs/*.result
-	@$(MAKE) --no-print-directory -j 2 $(TEST_BINARIES) > build/logs/binaries.log 2>&1 || \
+	@mkdir -p $(COVERAGE_DATA_DIR)
+	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(TEST_BINARIES) > build/logs/binaries.log 2>&1 || \
 	  echo "a shared test binary did not build, see build/logs/binaries.log"
 	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(addprefix run-,$(TESTS))
 	@pass=$$(cat build/logs/*.result 2>/dev/null | grep -c '^PASS' || true); \
@@ -65,3 +88,8 @@ lint:
 
 clean:
 	rm -rf build
+
+# the test runs write their coverage here
+$(TESTS) $(addprefix lookup-run-,$(LOOKUP_RUNS)): | $(COVERAGE_DATA_DIR)
+$(COVERAGE_DATA_DIR):
+	@mkdir -p $@

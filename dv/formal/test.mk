@@ -1,7 +1,7 @@
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := build/formal
 FORMAL_PROOFS := $(sort $(wildcard $(FORMAL_DIR)/*.sby))
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= $(JOBS)
 
 .PHONY: formal
 formal:
@@ -64,7 +64,10 @@ test-formal-sva: $(foreach config,$(FORMAL_SVA_CONFIGS),$(FORMAL_SVA_BUILD)/$(co
 	  for seed in $(FORMAL_SVA_SEEDS); do \
 	    log=$(FORMAL_SVA_BUILD)/$$config/seed$$seed.log; \
 	    $(FORMAL_SVA_BUILD)/$$config/Vpmap_formal_sva_tb +verilator+rand+reset+2 \
-	      +verilator+seed+$$seed +seed=$$seed > $$log 2>&1 || status=1; \
+	      +verilator+seed+$$seed +seed=$$seed $(call coverage_run,formal_sva-$$config.$$seed) > $$log 2>&1; \
+	    result=$$?; \
+	    $(call coverage_keep,formal_sva-$$config.$$seed,$$log,$$result); \
+	    [ $$result -eq 0 ] || status=1; \
 	    grep -q '^PASS formal-sva' $$log || status=1; \
 	    grep -E '^(PASS|FAIL) formal-sva' $$log \
 	      || (tail -n 20 $$log; echo "FAIL formal-sva build=$$config seed=$$seed no result line"); \

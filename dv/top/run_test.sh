@@ -11,11 +11,12 @@ python=${PYTHON:-python3}
 
 log=$folder/$test.seed$seed.log
 egress=$folder/$test.seed$seed.egress.txt
+coverage=${COVERAGE_PREFIX:-$folder/coverage}.$test.$seed.dat
 status=PASS
 
-rm -f "$egress"
+rm -f "$egress" "$coverage"
 timeout "${RUN_TIMEOUT:-900}" "$binary" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
-  +test="$test" +egress="$egress" "$@" > "$log" 2>&1 || status=FAIL
+  +test="$test" +egress="$egress" +verilator+coverage+file+"$coverage.part" "$@" > "$log" 2>&1 || status=FAIL
 grep -q "^PASS $test " "$log" || status=FAIL
 
 # a run that wrote no egress file has already failed above
@@ -24,6 +25,13 @@ if [ -f "$egress" ]; then
 else
   echo "FAIL check_headers: no egress file $egress" >> "$log"
   status=FAIL
+fi
+
+# coverage counts only from a passing run
+if [ "$status" = PASS ] && [ -f "$coverage.part" ]; then
+  mv -f "$coverage.part" "$coverage"
+else
+  rm -f "$coverage.part"
 fi
 
 grep -E "^(PASS|FAIL) " "$log"

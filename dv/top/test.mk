@@ -8,7 +8,7 @@ TOP_TB_SOURCES := dv/tlm/pmap_model_pkg.sv dv/tlm/pmap_model_crc_pkg.sv dv/tlm/p
   dv/tlm/pmap_model_context_pkg.sv $(TOP_TB_DIR)/pmap_top_tb_pkg.sv $(TOP_TB_DIR)/tb_top.sv
 TOP_TB_INCLUDES := $(wildcard $(TOP_TB_DIR)/*.svh dv/tlm/*.svh)
 TOP_TB_INCDIRS := -I$(TOP_TB_DIR) -Idv/tlm
-TOP_TB_JOBS ?= 4
+TOP_TB_JOBS ?= $(JOBS)
 
 # test and seed pairs
 TOP_TB_RUNS := \
@@ -77,10 +77,11 @@ TOP_TB_KNOWN := $(filter $(TOP_TB_RUNS),$(shell cat dv/known_failures.txt))
 .PHONY: test-top
 test-top: $(TOP_TB_BINARY)
 	@printf '%s\n' $(filter-out $(TOP_TB_KNOWN),$(TOP_TB_RUNS)) | tr ':' ' ' | \
-	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) \
-	  $(TOP_TB_BUILD)
+	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
+	  bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD)
 	@for run in $(TOP_TB_KNOWN); do \
-	  PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) $${run%:*} \
+	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh \
+	    $(TOP_TB_BINARY) $(TOP_TB_BUILD) $${run%:*} \
 	    $${run#*:} || echo "KNOWN-FAIL $$run (listed in dv/known_failures.txt)"; \
 	done
 
@@ -103,20 +104,21 @@ TOP_TIMEOUT_RUNS := \
 .PHONY: test-top-reuse test-top-timeouts
 test-top-reuse: $(TOP_TB_BINARY)
 	@printf '%s\n' $(TOP_REUSE_RUNS) | tr ':' ' ' | \
-	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) \
-	  $(TOP_TB_BUILD)
+	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
+	  bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD)
 
 # A run that fails today has a target of its own, so dv/known_failures.txt can name it alone.
 TESTS += test-top-ts-wide-jump
 
 .PHONY: test-top-ts-wide-jump
 test-top-ts-wide-jump: $(TOP_TB_BINARY)
-	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_ts_wide_jump 1
+	@COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh \
+	  $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_ts_wide_jump 1
 
 test-top-timeouts: $(TOP_TB_BINARY)
 	@printf '%s\n' $(TOP_TIMEOUT_RUNS) | tr ':' ' ' | \
-	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) \
-	  $(TOP_TB_BUILD)
+	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
+	  bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD)
 
 # the proof build, whose epoch wraps every 1,024 cycles, in a binary of its own
 TESTS += test-top-proof
@@ -136,8 +138,8 @@ $(TOP_PROOF_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(
 .PHONY: test-top-proof
 test-top-proof: $(TOP_PROOF_BINARY)
 	@printf '%s\n' $(TOP_PROOF_RUNS) | tr ':' ' ' | \
-	  PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 bash $(TOP_TB_DIR)/run_test.sh $(TOP_PROOF_BINARY) \
-	  $(TOP_PROOF_BUILD)
+	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top-proof PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
+	  bash $(TOP_TB_DIR)/run_test.sh $(TOP_PROOF_BINARY) $(TOP_PROOF_BUILD)
 
 # the transaction model alone: CRC check values and a compress then decompress round trip
 TESTS += test-model
@@ -150,7 +152,7 @@ MODEL_INCLUDES := $(wildcard dv/tlm/*.svh)
 $(MODEL_TB_BINARY): rtl/pmap_pkg.sv $(MODEL_SOURCES) $(MODEL_INCLUDES) $(TOP_TB_DIR)/pmap_top_tb_pkg.sv \
   dv/tlm/tb_model.sv $(TOP_TB_DIR)/test.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_TEST) --top-module tb_model --Mdir $(@D) -Idv/tlm rtl/pmap_pkg.sv \
+	$(VERILATOR) $(VFLAGS_BUILD) --top-module tb_model --Mdir $(@D) -Idv/tlm rtl/pmap_pkg.sv \
 	  $(MODEL_SOURCES) $(TOP_TB_DIR)/pmap_top_tb_pkg.sv dv/tlm/tb_model.sv > $(@D)/build.log 2>&1 || \
 	  (tail -n 40 $(@D)/build.log; exit 1)
 

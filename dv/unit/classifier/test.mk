@@ -18,7 +18,10 @@ test-classifier: $(CLASSIFIER_BUILD)/Vpmap_classifier_tb
 	for seed in $(CLASSIFIER_SEEDS); do \
 	  log=$(CLASSIFIER_BUILD)/seed$$seed.log; \
 	  $(CLASSIFIER_BUILD)/Vpmap_classifier_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed > $$log 2>&1 || status=1; \
+	    +seed=$$seed $(call coverage_run,classifier.$$seed) > $$log 2>&1; \
+	  result=$$?; \
+	  $(call coverage_keep,classifier.$$seed,$$log,$$result); \
+	  [ $$result -eq 0 ] || status=1; \
 	  grep -q '^PASS classifier' $$log || status=1; \
 	  grep -E '^(PASS|FAIL) classifier' $$log || (tail -n 20 $$log; echo "FAIL classifier seed=$$seed no result line"); \
 	done; \

@@ -19,8 +19,9 @@ $(COMPRESS_BUILD)/Vpmap_compress_tb: $(COMPRESS_SOURCES) rtl/unit_compress.f rtl
 test-compress: $(COMPRESS_BUILD)/Vpmap_compress_tb
 	@status=0; \
 	for seed in $(COMPRESS_SEEDS); do \
-	  $(COMPRESS_BUILD)/Vpmap_compress_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed > $(COMPRESS_BUILD)/seed$$seed.log 2>&1 & \
+	  { $(COMPRESS_BUILD)/Vpmap_compress_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +seed=$$seed $(call coverage_run,compress.$$seed) > $(COMPRESS_BUILD)/seed$$seed.log 2>&1; \
+	    $(call coverage_keep,compress.$$seed,$(COMPRESS_BUILD)/seed$$seed.log,$$?); } & \
 	done; \
 	wait; \
 	for seed in $(COMPRESS_SEEDS); do \

@@ -23,8 +23,9 @@ $(CRC_BUILD)/Vpmap_crc_tb: $(CRC_SOURCES) rtl/unit_crc.f $(CRC_DIR)/test.mk
 test-crc: $(CRC_BUILD)/Vpmap_crc_tb $(CRC_VECTORS)
 	@status=0; \
 	for seed in $(CRC_SEEDS); do \
-	  $(CRC_BUILD)/Vpmap_crc_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed +cases=$(CRC_CASES) > $(CRC_BUILD)/seed$$seed.log 2>&1 & \
+	  { $(CRC_BUILD)/Vpmap_crc_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +seed=$$seed +cases=$(CRC_CASES) $(call coverage_run,crc.$$seed) > $(CRC_BUILD)/seed$$seed.log 2>&1; \
+	    $(call coverage_keep,crc.$$seed,$(CRC_BUILD)/seed$$seed.log,$$?); } & \
 	done; \
 	wait; \
 	for seed in $(CRC_SEEDS); do \

@@ -17,8 +17,9 @@ $(CTX_ENGINE_BUILD)/Vpmap_ctx_engine_tb: $(CTX_ENGINE_SOURCES) rtl/unit_ctx_engi
 test-ctx_engine: $(CTX_ENGINE_BUILD)/Vpmap_ctx_engine_tb
 	@status=0; \
 	for seed in $(CTX_ENGINE_SEEDS); do \
-	  $(CTX_ENGINE_BUILD)/Vpmap_ctx_engine_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed > $(CTX_ENGINE_BUILD)/seed$$seed.log 2>&1 & \
+	  { $(CTX_ENGINE_BUILD)/Vpmap_ctx_engine_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +seed=$$seed $(call coverage_run,ctx_engine.$$seed) > $(CTX_ENGINE_BUILD)/seed$$seed.log 2>&1; \
+	    $(call coverage_keep,ctx_engine.$$seed,$(CTX_ENGINE_BUILD)/seed$$seed.log,$$?); } & \
 	done; \
 	wait; \
 	for seed in $(CTX_ENGINE_SEEDS); do \

@@ -18,8 +18,9 @@ test-decompress: $(DECOMPRESS_BUILD)/Vpmap_decompress_tb
 	@status=0; \
 	for seed in $(DECOMPRESS_SEEDS); do \
 	  extra=; [ $$seed = 1 ] && extra=+exhaustive; \
-	  $(DECOMPRESS_BUILD)/Vpmap_decompress_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed $$extra > $(DECOMPRESS_BUILD)/seed$$seed.log 2>&1 & \
+	  { $(DECOMPRESS_BUILD)/Vpmap_decompress_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +seed=$$seed $$extra $(call coverage_run,decompress.$$seed) > $(DECOMPRESS_BUILD)/seed$$seed.log 2>&1; \
+	    $(call coverage_keep,decompress.$$seed,$(DECOMPRESS_BUILD)/seed$$seed.log,$$?); } & \
 	done; \
 	wait; \
 	for seed in $(DECOMPRESS_SEEDS); do \

@@ -18,8 +18,10 @@ $(DECOMPRESS_IMAGE_BUILD)/Vpmap_decompress_image_tb: $(DECOMPRESS_IMAGE_SOURCES)
 test-decompress_image: $(DECOMPRESS_IMAGE_BUILD)/Vpmap_decompress_image_tb
 	@status=0; \
 	for seed in $(DECOMPRESS_IMAGE_SEEDS); do \
-	  $(DECOMPRESS_IMAGE_BUILD)/Vpmap_decompress_image_tb +verilator+rand+reset+2 \
-	    +verilator+seed+$$seed +seed=$$seed > $(DECOMPRESS_IMAGE_BUILD)/seed$$seed.log 2>&1 & \
+	  { $(DECOMPRESS_IMAGE_BUILD)/Vpmap_decompress_image_tb +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed +seed=$$seed $(call coverage_run,decompress_image.$$seed) \
+	    > $(DECOMPRESS_IMAGE_BUILD)/seed$$seed.log 2>&1; \
+	    $(call coverage_keep,decompress_image.$$seed,$(DECOMPRESS_IMAGE_BUILD)/seed$$seed.log,$$?); } & \
 	done; \
 	wait; \
 	for seed in $(DECOMPRESS_IMAGE_SEEDS); do \

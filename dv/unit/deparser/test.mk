@@ -16,8 +16,9 @@ $(DEPARSER_BUILD)/Vpmap_deparser_tb: $(DEPARSER_SOURCES) rtl/unit_deparser.f $(D
 test-deparser: $(DEPARSER_BUILD)/Vpmap_deparser_tb
 	@status=0; \
 	for seed in $(DEPARSER_SEEDS); do \
-	  $(DEPARSER_BUILD)/Vpmap_deparser_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed > $(DEPARSER_BUILD)/seed$$seed.log 2>&1 & \
+	  { $(DEPARSER_BUILD)/Vpmap_deparser_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +seed=$$seed $(call coverage_run,deparser.$$seed) > $(DEPARSER_BUILD)/seed$$seed.log 2>&1; \
+	    $(call coverage_keep,deparser.$$seed,$(DEPARSER_BUILD)/seed$$seed.log,$$?); } & \
 	done; \
 	wait; \
 	for seed in $(DEPARSER_SEEDS); do \

@@ -17,7 +17,10 @@ test-egress: $(EGRESS_BUILD)/Vpmap_egress_tb
 	for seed in $(EGRESS_SEEDS); do \
 	  log=$(EGRESS_BUILD)/seed$$seed.log; \
 	  $(EGRESS_BUILD)/Vpmap_egress_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed > $$log 2>&1 || status=1; \
+	    +seed=$$seed $(call coverage_run,egress.$$seed) > $$log 2>&1; \
+	  result=$$?; \
+	  $(call coverage_keep,egress.$$seed,$$log,$$result); \
+	  [ $$result -eq 0 ] || status=1; \
 	  grep -q '^PASS egress' $$log || status=1; \
 	  grep -E '^(PASS|FAIL) egress' $$log || (tail -n 20 $$log; echo "FAIL egress seed=$$seed no result line"); \
 	done; \

@@ -18,7 +18,10 @@ test-ingress: $(INGRESS_BUILD)/Vpmap_ingress_tb
 	for seed in $(INGRESS_SEEDS); do \
 	  log=$(INGRESS_BUILD)/seed$$seed.log; \
 	  $(INGRESS_BUILD)/Vpmap_ingress_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed > $$log 2>&1 || status=1; \
+	    +seed=$$seed $(call coverage_run,ingress.$$seed) > $$log 2>&1; \
+	  result=$$?; \
+	  $(call coverage_keep,ingress.$$seed,$$log,$$result); \
+	  [ $$result -eq 0 ] || status=1; \
 	  grep -q '^PASS ingress' $$log || status=1; \
 	  grep -E '^(PASS|FAIL) ingress' $$log || (tail -n 20 $$log; echo "FAIL ingress seed=$$seed no result line"); \
 	done; \

@@ -29,7 +29,8 @@ $(addprefix lookup-run-,$(LOOKUP_RUNS)): lookup-run-%:
 	@config=$(word 1,$(subst -, ,$*)); seed=$(word 2,$(subst -, ,$*)); \
 	$(MAKE) --no-print-directory $(LOOKUP_BUILD)/$$config/Vpmap_lookup_tb > /dev/null || exit 0; \
 	$(LOOKUP_BUILD)/$$config/Vpmap_lookup_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	  +seed=$$seed $(LOOKUP_ARGS_$*) > $(LOOKUP_BUILD)/$*.log 2>&1 || true
+	  +seed=$$seed $(LOOKUP_ARGS_$*) $(call coverage_run,lookup-$$config.$$seed) > $(LOOKUP_BUILD)/$*.log 2>&1; \
+	$(call coverage_keep,lookup-$$config.$$seed,$(LOOKUP_BUILD)/$*.log,$$?)
 
 .PHONY: test-lookup
 test-lookup:

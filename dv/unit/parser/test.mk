@@ -18,7 +18,10 @@ test-parser: $(PARSER_BUILD)/Vpmap_parser_tb
 	for seed in $(PARSER_SEEDS); do \
 	  log=$(PARSER_BUILD)/seed$$seed.log; \
 	  $(PARSER_BUILD)/Vpmap_parser_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed > $$log 2>&1 || status=1; \
+	    +seed=$$seed $(call coverage_run,parser.$$seed) > $$log 2>&1; \
+	  result=$$?; \
+	  $(call coverage_keep,parser.$$seed,$$log,$$result); \
+	  [ $$result -eq 0 ] || status=1; \
 	  grep -q '^PASS parser' $$log || status=1; \
 	  grep -E '^(PASS|FAIL) parser' $$log || (tail -n 20 $$log; echo "FAIL parser seed=$$seed no result line"); \
 	done; \

@@ -30,7 +30,11 @@ test-ram_1r1w: $(RAM_1R1W_BINARIES)
 	  for seed in $(RAM_1R1W_SEEDS); do \
 	    log=$(RAM_1R1W_BUILD)/$$implementation/seed$$seed.log; \
 	    $(RAM_1R1W_BUILD)/$$implementation/Vpmap_ram_1r1w_tb +verilator+rand+reset+2 \
-	      +verilator+seed+$$seed +seed=$$seed > $$log 2>&1 || status=1; \
+	      +verilator+seed+$$seed +seed=$$seed $(call coverage_run,ram_1r1w-$$implementation.$$seed) \
+	      > $$log 2>&1; \
+	    result=$$?; \
+	    $(call coverage_keep,ram_1r1w-$$implementation.$$seed,$$log,$$result); \
+	    [ $$result -eq 0 ] || status=1; \
 	    grep -q '^PASS ram_1r1w' $$log || status=1; \
 	    grep -E '^(PASS|FAIL) ram_1r1w' $$log || (tail -n 20 $$log; echo "FAIL ram_1r1w impl=$$implementation seed=$$seed no result line"); \
 	  done; \

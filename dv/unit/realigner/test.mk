@@ -16,8 +16,9 @@ $(REALIGNER_BUILD)/Vpmap_realigner_tb: $(REALIGNER_SOURCES) rtl/unit_realigner.f
 test-realigner: $(REALIGNER_BUILD)/Vpmap_realigner_tb
 	@status=0; \
 	for seed in $(REALIGNER_SEEDS); do \
-	  $(REALIGNER_BUILD)/Vpmap_realigner_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed > $(REALIGNER_BUILD)/seed$$seed.log 2>&1 & \
+	  { $(REALIGNER_BUILD)/Vpmap_realigner_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +seed=$$seed $(call coverage_run,realigner.$$seed) > $(REALIGNER_BUILD)/seed$$seed.log 2>&1; \
+	    $(call coverage_keep,realigner.$$seed,$(REALIGNER_BUILD)/seed$$seed.log,$$?); } & \
 	done; \
 	wait; \
 	for seed in $(REALIGNER_SEEDS); do \

@@ -8,7 +8,7 @@ REGS_BUILD := build/regs
 test-regs:
 	@mkdir -p $(REGS_BUILD)
 	sed -n 's/^#define \(PMAP_[A-Z0-9_]*\) .*/    PMAP_NAMED(\1),/p' sw/pmap_regs.h > $(REGS_BUILD)/pmap_regs_names.inc
-	$(VERILATOR) $(VFLAGS_TEST) -Mdir $(REGS_BUILD)/obj -o pmap_regs_tb \
+	$(VERILATOR) $(VFLAGS_BUILD) -Mdir $(REGS_BUILD)/obj -o pmap_regs_tb \
 	  -CFLAGS "-I$(CURDIR)/sw -I$(CURDIR)/$(REGS_BUILD) -Wall -Werror" \
 	  rtl/pmap_pkg.sv rtl/pmap_ctrl_pkg.sv rtl/pmap_lookup_pkg.sv dv/unit/regs/pmap_regs_tb.sv dv/unit/regs/pmap_regs_dpi.c \
 	  --top-module pmap_regs_tb > $(REGS_BUILD)/build.log 2>&1 \

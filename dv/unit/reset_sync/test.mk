@@ -16,7 +16,10 @@ test-reset_sync: $(RESET_SYNC_BUILD)/Vpmap_reset_sync_tb
 	for seed in $(RESET_SYNC_SEEDS); do \
 	  log=$(RESET_SYNC_BUILD)/seed$$seed.log; \
 	  $(RESET_SYNC_BUILD)/Vpmap_reset_sync_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed > $$log 2>&1 || status=1; \
+	    +seed=$$seed $(call coverage_run,reset_sync.$$seed) > $$log 2>&1; \
+	  result=$$?; \
+	  $(call coverage_keep,reset_sync.$$seed,$$log,$$result); \
+	  [ $$result -eq 0 ] || status=1; \
 	  grep -q '^PASS reset_sync' $$log || status=1; \
 	  grep -E '^(PASS|FAIL) reset_sync' $$log || (tail -n 20 $$log; echo "FAIL reset_sync seed=$$seed no result line"); \
 	done; \

@@ -22,7 +22,10 @@ test-timebase: $(foreach config,$(TIMEBASE_CONFIGS),$(TIMEBASE_BUILD)/$(config)/
 	  for seed in $(TIMEBASE_SEEDS); do \
 	    log=$(TIMEBASE_BUILD)/$$config/seed$$seed.log; \
 	    $(TIMEBASE_BUILD)/$$config/Vpmap_timebase_tb +verilator+rand+reset+2 \
-	      +verilator+seed+$$seed +seed=$$seed > $$log 2>&1 || status=1; \
+	      +verilator+seed+$$seed +seed=$$seed $(call coverage_run,timebase-$$config.$$seed) > $$log 2>&1; \
+	    result=$$?; \
+	    $(call coverage_keep,timebase-$$config.$$seed,$$log,$$result); \
+	    [ $$result -eq 0 ] || status=1; \
 	    grep -q '^PASS timebase' $$log || status=1; \
 	    grep -E '^(PASS|FAIL) timebase' $$log || (tail -n 20 $$log; echo "FAIL timebase build=$$config seed=$$seed no result line"); \
 	  done; \
