@@ -13,6 +13,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -158,7 +159,7 @@ def apply_row(lines, row):
     return lines[: number - 1] + [indent + row["new"] + "\n"] + lines[number:]
 
 
-def run_one(row, timeout):
+def run_one(row, timeout, make_args):
     work = os.path.join(ROOT, "build", "mutants", f"m{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -175,9 +176,14 @@ def run_one(row, timeout):
         return row, "line-gone"
     with open(target, "w") as handle:
         handle.writelines(lines)
+    # every copy shares the compiler cache of the tree, so unchanged objects are not compiled again
+    environment = dict(os.environ)
+    if shutil.which("ccache"):
+        environment.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(ROOT, "build", "ccache"),
+                           CCACHE_BASEDIR=ROOT, CCACHE_NOHASHDIR="1")
     try:
-        result = subprocess.run(["make", "-C", work, "--no-print-directory", row["test"]],
-                                capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(["make", "-C", work, "--no-print-directory", *make_args, row["test"]],
+                                capture_output=True, text=True, timeout=timeout, env=environment)
     except subprocess.TimeoutExpired:
         return row, "timeout"
     log = result.stdout + result.stderr
@@ -221,14 +227,14 @@ def prove_equivalent(row):
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
-def run(jobs, timeout, ids):
+def run(jobs, timeout, make_args, ids):
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     if not rows:
         print("mutants: the table is empty")
         return 1
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, outcome in pool.map(lambda r: run_one(r, timeout), rows):
+        for row, outcome in pool.map(lambda r: run_one(r, timeout, make_args), rows):
             # a survivor marked for eqy counts only when the proof passes now
             if outcome == "survived" and row["waiver"].startswith("eqy:"):
                 outcome = "equivalent" if prove_equivalent(row) else "survived"
@@ -255,14 +261,15 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", default="pirongia")
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--make-args", default="", help="variables for the make of each copy")
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.unit, args.test, args.count, args.seed)
         return 0
-    return run(args.jobs, args.timeout, args.ids)
+    return run(args.jobs, args.timeout, shlex.split(args.make_args), args.ids)
 
 
 if __name__ == "__main__":
