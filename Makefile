@@ -3,13 +3,16 @@ SLANG ?= slang
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
-# compile jobs of one testbench build, which runs beside others in make test
+# A run of a model compiled at -O0 takes five times as long, so the fast path is compiled at -O1.
+# The runtime library is compiled once, by ccache, and gets -O2.
 BUILD_JOBS ?= 2
-VERILATOR_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+OUTPUT_GROUPS ?= $(BUILD_JOBS)
+VERILATOR_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
 VFLAGS_COMMON = -Wall -Wno-fatal --timescale 1ns/1ps
 VFLAGS_BUILD = $(VFLAGS_COMMON) --binary --timing --assert --x-assign unique --x-initial unique -O2 \
-  --build-jobs $(BUILD_JOBS) --verilate-jobs $(BUILD_JOBS) -MAKEFLAGS "$(VERILATOR_OPT)"
+  --build-jobs $(BUILD_JOBS) --verilate-jobs $(BUILD_JOBS) --output-groups $(OUTPUT_GROUPS) \
+  -MAKEFLAGS "$(VERILATOR_OPT)"
 VFLAGS_LINT = -Wall --lint-only --timing
 
 # Every testbench is built once, with coverage of the RTL, so the test runs give the data that
