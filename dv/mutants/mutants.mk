@@ -1,8 +1,8 @@
 MUTANT_JOBS ?= $(JOBS)
 
-# A mutant build carries no coverage, runs one unit test and is compiled once, so it is built for
-# the shortest compile, one job each, beside the other mutants.
-MUTANT_MAKE_ARGS := VFLAGS_COVERAGE= BUILD_JOBS=1 VERILATOR_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+# A mutant build carries no coverage and runs one job beside the other mutants. Its generated C++ is
+# not grouped, so that the copies of one unit share the compiled files the fault leaves unchanged.
+MUTANT_MAKE_ARGS := VFLAGS_COVERAGE= BUILD_JOBS=1 OUTPUT_GROUPS=0
 
 .PHONY: mutants
 mutants:
