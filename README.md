@@ -60,7 +60,7 @@ bucket hash, and the 24-bit epoch allows timeouts up to 8,388,607 sweeps (239 s)
 
 ## Build and test
 
-The test command, which `.ci/run` calls after installing scapy:
+The test command, which `.ci/run` calls after installing ccache and scapy:
 
 ```
 make lint test elab formal mutants coverage
@@ -76,6 +76,23 @@ make lint test elab formal mutants coverage
 | `coverage` | line and branch coverage of the RTL over every unit and top-level run, and the test plan's cover points, against 90% per unit (exclusions with reasons in `dv/coverage/exclusions.tsv`) |
 | `model` | the Murphi models of the lookup and context pipeline (outside CI, needs the `rumur` package) |
 | `synth`, `synth-unit UNIT=<module>`, `place-unit UNIT=<module>`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
+
+Every testbench is built once, with line and branch coverage of the RTL and the test plan's cover
+points. `dv/coverage/rtl_only.vlt` leaves the testbenches, memory models and bound checkers
+uninstrumented. A passing test run keeps its coverage data in `build/coverage/data`, and a failing
+run leaves none. `make coverage` merges that data and first makes every run that has none, so it also
+works alone on a clean tree. Mutant copies are built without coverage and share one compiler cache
+(`build/ccache`, used when `ccache` is installed), so the Verilator runtime and the unchanged files of a
+unit are compiled once.
+
+| Variable | Default | Use |
+|---|---|---|
+| `JOBS` | `nproc` | parallel test targets, top-level runs, proofs, mutants and coverage runs |
+| `BUILD_JOBS` | 2 | compile jobs of one testbench build |
+| `VERILATOR_OPT` | `OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2` | C++ optimization of the testbenches (the proof build of `tb_top` is compiled at `-O0`) |
+
+`.ci/run` installs ccache and scapy, runs the test command and prints its own wall time and CPU time
+(user and system time of every process it started) at the end. CIFIGURES
 
 `make synth` synthesizes the full 16,384-context build and times it as one design. The flow's
 synthesis runs once per partition: each unit instance of `pmap_top`, the top's own logic, the
