@@ -64,13 +64,6 @@ TOP_TB_RUNS := \
 # the context tests take the table programmes of the unit tests
 TOP_TB_INCLUDES += dv/common/pmap_programs.svh
 
-# The two top-level builds run ahead of the tests, with four groups of generated C++ on any machine.
-# The proof build makes a single short run, so its model is compiled at -O0, which takes a quarter
-# of the compile time.
-$(TOP_TB_BINARY) $(TOP_PROOF_BINARY): BUILD_JOBS = $(JOBS)
-$(TOP_TB_BINARY) $(TOP_PROOF_BINARY): OUTPUT_GROUPS = 4
-$(TOP_PROOF_BINARY): VERILATOR_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
-
 $(TOP_TB_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) \
   $(TOP_TB_DIR)/test.mk
 	@mkdir -p $(@D)
@@ -135,6 +128,13 @@ TOP_PROOF_BINARY := $(TOP_PROOF_BUILD)/Vtb_top
 
 TOP_PROOF_RUNS := \
   top_epoch_wrap:1
+
+# The two top-level builds run ahead of the tests, with four groups of generated C++ on any machine.
+# The proof build makes a single short run, so its model is compiled at -O0, which takes a quarter
+# of the compile time.
+$(TOP_TB_BINARY) $(TOP_PROOF_BINARY): BUILD_JOBS = $(JOBS)
+$(TOP_TB_BINARY) $(TOP_PROOF_BINARY): OUTPUT_GROUPS = 4
+$(TOP_PROOF_BINARY): VERILATOR_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
 $(TOP_PROOF_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP_TB_SOURCES) \
   $(TOP_TB_INCLUDES) $(TOP_TB_DIR)/test.mk
