@@ -92,7 +92,7 @@ unit are compiled once.
 | `VERILATOR_OPT` | `OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2` | C++ optimization of the testbenches (the proof build of `tb_top` is compiled at `-O0`) |
 
 `.ci/run` installs ccache and scapy, runs the test command and prints its own wall time and CPU time
-(user and system time of every process it started) at the end. CIFIGURES
+(user and system time of every process it started) at the end.
 
 `make synth` synthesizes the full 16,384-context build and times it as one design. The flow's
 synthesis runs once per partition: each unit instance of `pmap_top`, the top's own logic, the
