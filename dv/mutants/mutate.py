@@ -17,6 +17,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -159,6 +160,17 @@ def apply_row(lines, row):
     return lines[: number - 1] + [indent + row["new"] + "\n"] + lines[number:]
 
 
+def first_run(row):
+    """The make variable that lists the test's seeds or runs, set to the first alone, or None."""
+    unit = row["test"].removeprefix("test-")
+    listing = os.path.join(ROOT, "dv", "unit", unit, "test.mk")
+    if not os.path.exists(listing):
+        return None
+    with open(listing) as handle:
+        match = re.search(rf"^({unit.upper()}_(?:SEEDS|RUNS)) := *(\S+)", handle.read(), re.M)
+    return f"{match.group(1)}={match.group(2)}" if match else None
+
+
 def run_one(row, timeout, make_args):
     work = os.path.join(ROOT, "build", "mutants", f"m{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
@@ -181,12 +193,22 @@ def run_one(row, timeout, make_args):
     if shutil.which("ccache"):
         environment.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(ROOT, "build", "ccache"),
                            CCACHE_BASEDIR=ROOT, CCACHE_NOHASHDIR="1")
-    try:
-        result = subprocess.run(["make", "-C", work, "--no-print-directory", *make_args, row["test"]],
-                                capture_output=True, text=True, timeout=timeout, env=environment)
-    except subprocess.TimeoutExpired:
-        return row, "timeout"
-    log = result.stdout + result.stderr
+    # A test fails when any of its runs fails, so a fault that the first run catches is killed
+    # without the others. A fault that survives it runs the whole test.
+    first = first_run(row)
+    stages = [[first], []] if first else [[]]
+    deadline = time.monotonic() + timeout
+    log = ""
+    for stage in stages:
+        try:
+            result = subprocess.run(["make", "-C", work, "--no-print-directory", *make_args, *stage, row["test"]],
+                                    capture_output=True, text=True, env=environment,
+                                    timeout=max(1, deadline - time.monotonic()))
+        except subprocess.TimeoutExpired:
+            return row, "timeout"
+        log += result.stdout + result.stderr
+        if result.returncode != 0:
+            break
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(log)
     if result.returncode == 0:
