@@ -258,7 +258,7 @@ with buffering, 30% of the period on the unit's own ports).
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
-- A CI run is long: 50 minutes on the 8-core machine with no other
-  load, of which lint and test took about 20, elaboration and the proofs 11 (5 of them in the
-  forwarding proof that times out), mutants 10 and coverage 10. Most of it is spent in the
-  top-level testbench builds.
+- The wall and CPU time of a whole `.ci/run` on a clean clone have not been measured since every
+  testbench is built once with coverage, so the README gives neither figure yet. The aims are under
+  150 minutes of CPU time and under 45 minutes of wall time on 8 cores. The forwarding proof that
+  times out holds one proof job for its 300 s limit.
