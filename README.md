@@ -60,7 +60,7 @@ bucket hash, and the 24-bit epoch allows timeouts up to 8,388,607 sweeps (239 s)
 
 ## Build and test
 
-The test command, which `.ci/run` calls after installing scapy:
+The test command, which `.ci/run` calls after installing ccache and scapy:
 
 ```
 make lint test elab formal mutants coverage
@@ -76,6 +76,23 @@ make lint test elab formal mutants coverage
 | `coverage` | line and branch coverage of the RTL over every unit and top-level run, and the test plan's cover points, against 90% per unit (exclusions with reasons in `dv/coverage/exclusions.tsv`) |
 | `model` | the Murphi models of the lookup and context pipeline (outside CI, needs the `rumur` package) |
 | `synth`, `synth-unit UNIT=<module>`, `place-unit UNIT=<module>`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
+
+Every testbench is built once, with line and branch coverage of the RTL and the test plan's cover
+points. `dv/coverage/rtl_only.vlt` leaves the testbenches, memory models and bound checkers
+uninstrumented. A passing test run keeps its coverage data in `build/coverage/data`, and a failing
+run leaves none. `make coverage` merges that data and first makes every run that has none, so it also
+works alone on a clean tree. Mutant copies are built without coverage and share one compiler cache
+(`build/ccache`, used when `ccache` is installed), so the Verilator runtime and the unchanged files of a
+unit are compiled once.
+
+| Variable | Default | Use |
+|---|---|---|
+| `JOBS` | `nproc` | parallel test targets, top-level runs, proofs, mutants and coverage runs |
+| `BUILD_JOBS` | 2 | compile jobs of one testbench build |
+| `VERILATOR_OPT` | `OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2` | C++ optimization of the testbenches (the proof build of `tb_top` is compiled at `-O0`) |
+
+`.ci/run` installs ccache and scapy, runs the test command and prints its own wall time and CPU time
+(user and system time of every process it started) at the end.
 
 `make synth` synthesizes the full 16,384-context build and times it as one design. The flow's
 synthesis runs once per partition: each unit instance of `pmap_top`, the top's own logic, the
@@ -262,10 +279,6 @@ with buffering, 30% of the period on the unit's own ports).
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
-- A CI run is long: 50 minutes on the 8-core machine with no other
-  load, of which lint and test took about 20, elaboration and the proofs 11 (5 of them in the
-  forwarding proof that times out), mutants 10 and coverage 10. Most of it is spent in the
-  top-level testbench builds.
 - The LSB round-trip proof (`formal lsb_roundtrip`) fails, as it must while the compressor's
   windows hold only the low 16 bits of `TS_scaled` and the specification judges it over 32 bits.
   A timestamp that moves from 0x7FFF7FFF to 0x80008000 (SN 0x07DF to 0x07E0, `k_sn` 8) is sent
@@ -277,3 +290,7 @@ with buffering, 30% of the period on the unit's own ports).
   other properties are judged only up to that cycle. Until the count refresh at or past `N` is in
   the context engine, its compressor checker also fails when a packet's profile has a lower `N`
   than its context's count.
+- The wall and CPU time of a whole `.ci/run` on a clean clone have not been measured since every
+  testbench is built once with coverage, so the README gives neither figure yet. The aims are under
+  150 minutes of CPU time and under 45 minutes of wall time on 8 cores. The forwarding proof that
+  times out holds one proof job for its 300 s limit.
