@@ -140,7 +140,7 @@ Memories
      - Layout build
    * - Key table, one per way
      - 1R1W
-     - 4 groups of 1,024 x key word
+     - 4,096 x key word
      - 256 x key word
    * - Context state
      - 1R1W
@@ -164,9 +164,34 @@ Memories
        CRC 4 x 128
      - same
 
-Each way of the key table is split into groups of at most 1,024 rows. Each group has its own read
-and write address registers, loaded a cycle ahead from the same sources, so that no address flop
-drives more than 56 macros.
+Each way of the key table is one ``pmap_ram_1r1w`` with one copy of its read and write enable and
+address per 1,024 buckets (``WAY_ADDRESS_COPIES``), so that no address flop drives more than 56
+macros. The newest in-flight word is held in the register copies below, each loaded from the S19
+decision in the same enabled cycle. The table and the stash also take the epoch at S18 from copies
+of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Copy
+     - Count
+     - Consumers
+   * - Key word (``write_word_q``)
+     - one per 2,048 buckets of each way (``WAY_WORD_COPIES``)
+     - Key-table write data
+   * - Valid and expiry (``lookup_timebase_copy_wr_data``)
+     - one per 2,048 buckets of each way
+     - Sweep-copy write data in the time base
+   * - Table write (``newest_write``)
+     - one
+     - S17 key compare and S18 overlay of the key table
+   * - Stash writes (``write``, ``compare_write``)
+     - two
+     - Stash entries, and the S17 and S18 stash compares
+   * - In-flight entry (``inflight_data``)
+     - one
+     - S19 decision, older in-flight entries, sweep-copy write enable and address
 
 Every array over 4,096 bits goes through ``pmap_ram_1r1w``. Its simulation model has a two-cycle
 read latency and returns old data on a read of the address written in the same cycle. With

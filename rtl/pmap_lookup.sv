@@ -26,7 +26,7 @@ module pmap_lookup
     input  logic                  [  BUCKET_W-1:0]               timebase_lookup_clear_bucket,
     output logic                                                 lookup_timebase_copy_wr_en,
     output logic                  [LOCATION_W-1:0]               lookup_timebase_copy_wr_addr,
-    output logic                  [     EPOCH_W:0]               lookup_timebase_copy_wr_data,
+    output sweep_copy_words_t                                    lookup_timebase_copy_wr_data,
     output logic                                                 lookup_timebase_invalidate_valid,
     output maint_t                                               lookup_timebase_invalidate,
     input  logic                                                 timebase_lookup_invalidate_ready,
@@ -110,15 +110,27 @@ module pmap_lookup
     end
   end
 
-  // sweep copy follows every key-table write
+  // sweep copy follows every key-table write, with its own word copies
   assign lookup_timebase_copy_wr_en = pipe_en && inflight_write[NEWEST].valid &&
       !inflight_write[NEWEST].location.stash;
   assign lookup_timebase_copy_wr_addr = {
     inflight_write[NEWEST].location.way, inflight_write[NEWEST].location.bucket
   };
-  assign lookup_timebase_copy_wr_data = {
-    inflight_write[NEWEST].word.valid, inflight_write[NEWEST].word.expiry
-  };
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_sweep_way
+    for (genvar copy = 0; copy < WAY_WORD_COPIES; copy++) begin : g_sweep_copy
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lookup_timebase_copy_wr_data[way][copy] <= '0;
+        end else if (pipe_en) begin
+          lookup_timebase_copy_wr_data[way][copy] <= {
+            decide_write_s19.word.valid, decide_write_s19.word.expiry
+          };
+        end
+      end
+    end
+  end
 
   // S17 checks for the next stage: the key of the operation deciding now
   // against the key of the operation two behind it, and the length check of
@@ -143,6 +155,49 @@ module pmap_lookup
     end
   end
 
+  // S18 copies of the epoch, one for the table and one for the stash
+  // The time base moves its epoch only in enabled cycles, so a copy loaded in
+  // every enabled cycle with the epoch after the edge always equals it.
+  localparam logic [LOCATION_W-1:0] LAST_LOCATION = LOCATION_W'(TABLE_LOCATIONS - 1);
+
+  logic   sweep_step;
+  logic   sweep_wrap;
+  epoch_t epoch_next;
+  epoch_t time_table_epoch_s18;
+  epoch_t time_stash_epoch_s18;
+  epoch_t time_epoch_s19;
+
+  assign sweep_step = !timebase_lookup_clear_valid;
+  assign sweep_wrap = (timebase_sweep_ptr == LAST_LOCATION);
+  assign epoch_next = timebase_epoch + epoch_t'(sweep_step && sweep_wrap);
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_table_epoch_s18 <= '0;
+    end else if (pipe_en) begin
+      time_table_epoch_s18 <= epoch_next;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_stash_epoch_s18 <= '0;
+    end else if (pipe_en) begin
+      time_stash_epoch_s18 <= epoch_next;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_epoch_s19 <= '0;
+    end else if (pipe_en) begin
+      time_epoch_s19 <= epoch_next;
+    end
+  end
+
   // key table
   logic              [ WAYS-1:0] table_ram_wr_en;
   bucket_t                       table_ram_wr_addr;
@@ -160,7 +215,7 @@ module pmap_lookup
       .pipe_en                      (pipe_en),
       .timebase_lookup_clear_valid  (timebase_lookup_clear_valid),
       .timebase_lookup_clear_bucket (timebase_lookup_clear_bucket),
-      .timebase_epoch               (timebase_epoch),
+      .time_table_epoch_s18         (time_table_epoch_s18),
       .ctrl_profile_table           (ctrl_profile_table),
       .front_item_s15               (front_item_s15),
       .front_item_s17               (front_item_s17),
@@ -197,6 +252,7 @@ module pmap_lookup
       .rst_n                        (rst_n),
       .pipe_en                      (pipe_en),
       .timebase_epoch               (timebase_epoch),
+      .time_stash_epoch_s18         (time_stash_epoch_s18),
       .timebase_lookup_clear_valid  (timebase_lookup_clear_valid),
       .timebase_lookup_clear_bucket (timebase_lookup_clear_bucket),
       .timebase_stash_visit_valid   (timebase_stash_visit_valid),
@@ -204,7 +260,7 @@ module pmap_lookup
       .ctrl_profile_table           (ctrl_profile_table),
       .front_item_s17               (front_item_s17),
       .front_item_s18               (front_item_s18),
-      .inflight_write               (inflight_write),
+      .decide_stash_write_s19       (decide_write_s19),
       .newest_stash_match_s18       (newest_match_s18),
       .context_stash_length_pass_s18(context_length_pass_s18),
       .stash_decide_candidate_s19   (stash_decide_candidate_s19),
@@ -253,28 +309,21 @@ module pmap_lookup
     end
   end
 
-  // epoch and sweep pointer of the S19 cycle
-  // The time base moves them only in enabled cycles, so the epoch it will hold
-  // after an enabled edge, and the positions its pointer will have passed, are
-  // formed here and registered. The decision reads no time base port.
-  localparam logic [LOCATION_W-1:0] LAST_LOCATION = LOCATION_W'(TABLE_LOCATIONS - 1);
+  // sweep positions of the S19 cycle
+  // The positions the pointer will have passed after an enabled edge are formed
+  // here and registered beside the epoch copy, so the decision reads no time
+  // base port.
   localparam int unsigned STASH_SHIFT = $clog2(STASH_STRIDE);
 
   typedef logic [LOCATION_W-1:0] position_t;
 
-  logic                     sweep_step;
-  logic                     sweep_wrap;
-  logic   [       WAYS-1:0] way_passed_s18;
-  logic   [STASH_DEPTH-1:0] stash_passed_s18;
-  logic   [       WAYS-1:0] ahead_passed_s18;
-  epoch_t                   time_epoch_s19;
-  logic                     time_stepped_s19;
-  logic   [       WAYS-1:0] time_way_passed_s19;
-  logic   [STASH_DEPTH-1:0] time_stash_passed_s19;
-  logic   [       WAYS-1:0] time_ahead_passed_s19;
-
-  assign sweep_step = !timebase_lookup_clear_valid;
-  assign sweep_wrap = (timebase_sweep_ptr == LAST_LOCATION);
+  logic [       WAYS-1:0] way_passed_s18;
+  logic [STASH_DEPTH-1:0] stash_passed_s18;
+  logic [       WAYS-1:0] ahead_passed_s18;
+  logic                   time_stepped_s19;
+  logic [       WAYS-1:0] time_way_passed_s19;
+  logic [STASH_DEPTH-1:0] time_stash_passed_s19;
+  logic [       WAYS-1:0] time_ahead_passed_s19;
 
   function automatic logic passed_next(input position_t position);
     if (sweep_step) begin
@@ -295,13 +344,11 @@ module pmap_lookup
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_epoch_s19        <= '0;
       time_stepped_s19      <= 1'b0;
       time_way_passed_s19   <= '0;
       time_stash_passed_s19 <= '0;
       time_ahead_passed_s19 <= '0;
     end else if (pipe_en) begin
-      time_epoch_s19        <= timebase_epoch + epoch_t'(sweep_step && sweep_wrap);
       time_stepped_s19      <= sweep_step && sweep_wrap;
       time_way_passed_s19   <= way_passed_s18;
       time_stash_passed_s19 <= stash_passed_s18;

@@ -11,6 +11,8 @@ module pmap_lookup_checker
     input logic           [    LOCATION_W-1:0] timebase_sweep_ptr,
     input logic                                timebase_lookup_clear_valid,
     input bucket_t                             timebase_lookup_clear_bucket,
+    input epoch_t                              time_table_epoch_s18,
+    input epoch_t                              time_stash_epoch_s18,
     input epoch_t                              time_epoch_s19,
     input logic                                time_stepped_s19,
     input logic           [          WAYS-1:0] time_way_passed_s19,
@@ -175,6 +177,18 @@ module pmap_lookup_checker
   assert property (time_loaded |-> time_epoch_s19 == timebase_epoch)
   else $error("pmap_lookup: epoch copy %0d, time base %0d", time_epoch_s19, timebase_epoch);
 
+  time_epoch_s18_copies :
+  assert property (time_loaded |->
+                   (time_table_epoch_s18 == timebase_epoch) &&
+                   (time_stash_epoch_s18 == timebase_epoch))
+  else
+    $error(
+        "pmap_lookup: S18 epoch copies %0d and %0d, time base %0d",
+        time_table_epoch_s18,
+        time_stash_epoch_s18,
+        timebase_epoch
+    );
+
   time_epoch_step :
   assert property (time_loaded && pipe_en |=> time_stepped_s19 == (timebase_epoch != $past(
       timebase_epoch
@@ -304,6 +318,8 @@ bind pmap_lookup pmap_lookup_checker u_pmap_lookup_checker (
     .timebase_sweep_ptr          (timebase_sweep_ptr),
     .timebase_lookup_clear_valid (timebase_lookup_clear_valid),
     .timebase_lookup_clear_bucket(timebase_lookup_clear_bucket),
+    .time_table_epoch_s18        (time_table_epoch_s18),
+    .time_stash_epoch_s18        (time_stash_epoch_s18),
     .time_epoch_s19              (time_epoch_s19),
     .time_stepped_s19            (time_stepped_s19),
     .time_way_passed_s19         (time_way_passed_s19),

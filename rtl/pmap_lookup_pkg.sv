@@ -144,16 +144,11 @@ package pmap_lookup_pkg;
   localparam int unsigned KINDS = 1 << KIND_W;
   typedef logic [PROFILES-1:0][KINDS-1:0][1:0] lookup_length_pass_t;
 
-  // Each way of the key table is split into groups of at most 1,024 rows, and
-  // every group has its own registered read and write addresses, so that no
-  // address flop drives the pins of more than 56 register-file macros.
-  localparam int unsigned GROUP_BUCKETS_MAX = 1024;
-  localparam int unsigned GROUP_BUCKETS =
-      (BUCKETS < GROUP_BUCKETS_MAX) ? BUCKETS : GROUP_BUCKETS_MAX;
-  localparam int unsigned GROUPS = BUCKETS / GROUP_BUCKETS;
-  localparam int unsigned ROW_W = $clog2(GROUP_BUCKETS);
-
-  typedef logic [ROW_W-1:0] row_t;
+  // Each way of the key table takes its read and write address from one register copy per 1,024
+  // buckets, so that no address flop drives the pins of more than 56 register-file macros.
+  localparam int unsigned ADDRESS_COPY_BUCKETS = 1024;
+  localparam int unsigned WAY_ADDRESS_COPIES =
+      (BUCKETS + ADDRESS_COPY_BUCKETS - 1) / ADDRESS_COPY_BUCKETS;
 
   typedef enum logic [1:0] {
     WRITE_TOUCH = 2'd0,

@@ -2,43 +2,61 @@ module pmap_lookup_stash
   import pmap_pkg::*;
   import pmap_lookup_pkg::*;
 (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
-    input  logic                                                   pipe_en,
-    input  epoch_t                                                 timebase_epoch,
-    input  logic                                                   timebase_lookup_clear_valid,
-    input  bucket_t                                                timebase_lookup_clear_bucket,
-    input  logic                                                   timebase_stash_visit_valid,
-    input  logic                [       STASH_W-1:0]               timebase_stash_visit_index,
-    input  profile_raw_t        [               1:0][PROFILES-1:0] ctrl_profile_table,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                pipe_en,
+    input  epoch_t                                              timebase_epoch,
+    input  epoch_t                                              time_stash_epoch_s18,
+    input  logic                                                timebase_lookup_clear_valid,
+    input  bucket_t                                             timebase_lookup_clear_bucket,
+    input  logic                                                timebase_stash_visit_valid,
+    input  logic                [    STASH_W-1:0]               timebase_stash_visit_index,
+    input  profile_raw_t        [            1:0][PROFILES-1:0] ctrl_profile_table,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lookup_item_t                                           front_item_s17,
-    input  lookup_item_t                                           front_item_s18,
+    input  lookup_item_t                                        front_item_s17,
+    input  lookup_item_t                                        front_item_s18,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lookup_write_t       [INFLIGHT_DEPTH-1:0]               inflight_write,
-    input  logic                                                   newest_stash_match_s18,
-    input  lookup_length_pass_t                                    context_stash_length_pass_s18,
-    output lookup_candidate_t   [   STASH_DEPTH-1:0]               stash_decide_candidate_s19,
-    output logic                                                   stash_decide_found_s19,
-    output logic                [       STASH_W-1:0]               stash_decide_index_s19,
-    output lookup_word_t                                           stash_decide_word_s19,
-    output lookup_context_t                                        stash_decide_context_s19,
-    output logic                                                   stash_sweep_visit_valid,
-    output logic                [       STASH_W-1:0]               stash_sweep_visit_index,
-    output epoch_t                                                 stash_sweep_visit_epoch,
-    output lookup_word_t                                           stash_sweep_visit_word
+    input  lookup_write_t                                       decide_stash_write_s19,
+    input  logic                                                newest_stash_match_s18,
+    input  lookup_length_pass_t                                 context_stash_length_pass_s18,
+    output lookup_candidate_t   [STASH_DEPTH-1:0]               stash_decide_candidate_s19,
+    output logic                                                stash_decide_found_s19,
+    output logic                [    STASH_W-1:0]               stash_decide_index_s19,
+    output lookup_word_t                                        stash_decide_word_s19,
+    output lookup_context_t                                     stash_decide_context_s19,
+    output logic                                                stash_sweep_visit_valid,
+    output logic                [    STASH_W-1:0]               stash_sweep_visit_index,
+    output epoch_t                                              stash_sweep_visit_epoch,
+    output lookup_word_t                                        stash_sweep_visit_word
 );
 
-  localparam int unsigned NEWEST = 0;
-
-  // entries, valid bits reset and words unreset
-  logic          [STASH_DEPTH-1:0] entry_valid;
-  lookup_word_t  [STASH_DEPTH-1:0] entry_word;
+  // newest in-flight write, one copy for the entries and one for the compares
   /* verilator lint_off UNUSEDSIGNAL */
-  lookup_write_t                   write;
+  lookup_write_t write;
+  lookup_write_t compare_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign write = inflight_write[NEWEST];
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write <= '0;
+    end else if (pipe_en) begin
+      write <= decide_stash_write_s19;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compare_write <= '0;
+    end else if (pipe_en) begin
+      compare_write <= decide_stash_write_s19;
+    end
+  end
+
+  // entries, valid bits reset and words unreset
+  logic         [STASH_DEPTH-1:0] entry_valid;
+  lookup_word_t [STASH_DEPTH-1:0] entry_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,9 +99,9 @@ module pmap_lookup_stash
 
   always_comb begin
     for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
-      if (write.valid && write.location.stash && (32'(write.location.index) == index)) begin
+      if (compare_write.valid && compare_write.location.stash && (32'(compare_write.location.index) == index)) begin
         entry_match_s17[index] =
-            key_match(write.word, front_item_s17.probe, front_item_s17.key_class);
+            key_match(compare_write.word, front_item_s17.probe, front_item_s17.key_class);
       end else begin
         entry_match_s17[index] =
             key_match(entry_word[index], front_item_s17.probe, front_item_s17.key_class);
@@ -108,21 +126,24 @@ module pmap_lookup_stash
   lookup_word_t                        first_word_s18;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign write_here_s18 = write.valid && write.location.stash;
-  assign write_candidate_s18.valid = write.word.valid;
+  assign write_here_s18 = compare_write.valid && compare_write.location.stash;
+  assign write_candidate_s18.valid = compare_write.word.valid;
   assign write_candidate_s18.match = newest_stash_match_s18;
-  assign write_candidate_s18.timed_out = timed_out_signs(timebase_epoch, write.word.expiry);
+  assign write_candidate_s18.timed_out = timed_out_signs(
+      time_stash_epoch_s18, compare_write.word.expiry
+  );
   assign location_op_s18 = (front_item_s18.op == OP_READOUT) ||
       (front_item_s18.op == OP_INVALIDATE);
 
   always_comb begin
     for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
-      if (write_here_s18 && (32'(write.location.index) == index)) begin
+      if (write_here_s18 && (32'(compare_write.location.index) == index)) begin
         candidate_s18[index] = write_candidate_s18;
       end else begin
         candidate_s18[index].valid = entry_valid[index];
         candidate_s18[index].match = entry_match_s18[index];
-        candidate_s18[index].timed_out = timed_out_signs(timebase_epoch, entry_word[index].expiry);
+        candidate_s18[index].timed_out =
+            timed_out_signs(time_stash_epoch_s18, entry_word[index].expiry);
       end
     end
   end
@@ -145,8 +166,8 @@ module pmap_lookup_stash
 
   always_comb begin
     first_word_s18 = entry_at(32'(first_s18));
-    if (write_here_s18 && (write.location.index == first_s18)) begin
-      first_word_s18 = write.word;
+    if (write_here_s18 && (compare_write.location.index == first_s18)) begin
+      first_word_s18 = compare_write.word;
     end
   end
 

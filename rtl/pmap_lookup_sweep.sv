@@ -120,7 +120,7 @@ module pmap_lookup_sweep
     return found;
   endfunction
 
-  // stash visit, held while table invalidates take the port
+  // stash visit, held while table requests take the port
   copy_entry_t stash_entry;
   logic        stash_expired;
   ctx_id_t     stash_ctx_id;
@@ -144,11 +144,34 @@ module pmap_lookup_sweep
       stash_ctx_id
   );
   assign table_request = table_expired && !is_sent(ctx_id_t'(timebase_lookup_visit_location));
+
+  // The table request is registered, so that no visit input reaches the time
+  // base port, and is offered in the next enabled cycle only. A request that
+  // is not taken then is dropped, and the visit of the next pass finds the
+  // entry again.
+  logic   request_valid;
+  maint_t request_invalidate;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid <= 1'b0;
+    end else if (pipe_en) begin
+      request_valid <= table_request;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en && table_request) begin
+      request_invalidate <= table_invalidate;
+    end
+  end
+
+  // offer, table request ahead of the stash
   assign sent_room = !(&sent_valid);
 
-  assign lookup_timebase_invalidate_valid = sent_room && (table_request || pending_valid);
-  assign lookup_timebase_invalidate = table_request ? table_invalidate : pending_invalidate;
-  assign pending_sent = sent_room && !table_request && pending_valid &&
+  assign lookup_timebase_invalidate_valid = sent_room && (request_valid || pending_valid);
+  assign lookup_timebase_invalidate = request_valid ? request_invalidate : pending_invalidate;
+  assign pending_sent = sent_room && !request_valid && pending_valid &&
       timebase_lookup_invalidate_ready;
   assign sent_push = lookup_timebase_invalidate_valid && timebase_lookup_invalidate_ready;
 
@@ -183,10 +206,15 @@ module pmap_lookup_sweep
     end
   end
 
+  // the record takes its id from the two registered requests, beside the offer select
+  ctx_id_t sent_push_ctx_id;
+
+  assign sent_push_ctx_id = request_valid ? request_invalidate.ctx_id : pending_invalidate.ctx_id;
+
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < SENT_DEPTH; entry++) begin
       if (pipe_en && sent_free_first[entry]) begin
-        sent_ctx_id[entry] <= lookup_timebase_invalidate.ctx_id;
+        sent_ctx_id[entry] <= sent_push_ctx_id;
       end
     end
   end

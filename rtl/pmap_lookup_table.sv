@@ -7,7 +7,7 @@ module pmap_lookup_table
     input  logic                                                   pipe_en,
     input  logic                                                   timebase_lookup_clear_valid,
     input  bucket_t                                                timebase_lookup_clear_bucket,
-    input  epoch_t                                                 timebase_epoch,
+    input  epoch_t                                                 time_table_epoch_s18,
     input  profile_raw_t        [               1:0][PROFILES-1:0] ctrl_profile_table,
     // each stage reads only the fields of the operation it needs
     /* verilator lint_off UNUSEDSIGNAL */
@@ -16,8 +16,9 @@ module pmap_lookup_table
     input  lookup_item_t                                           front_item_s18,
     input  lookup_item_t                                           front_item_s19,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lookup_write_t       [INFLIGHT_DEPTH-1:0]               inflight_write,
+    // the newest entry comes from the table's own copy
     /* verilator lint_off UNUSEDSIGNAL */
+    input  lookup_write_t       [INFLIGHT_DEPTH-1:0]               inflight_write,
     input  lookup_write_t                                          decide_table_write_s19,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                   newest_table_match_s18,
@@ -42,27 +43,37 @@ module pmap_lookup_table
     return write.valid && !write.location.stash &&
         (32'(write.location.way) == way) && (write.location.bucket == bucket);
   endfunction
-
-  function automatic row_t row_of(input bucket_t bucket);
-    return row_t'(bucket);
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic in_group(input bucket_t bucket, input int unsigned group);
-    return (32'(bucket) >> ROW_W) == group;
-  endfunction
+  // in-flight writes, the newest from the table's own copy for the S17 and S18 compares
+  lookup_write_t                      newest_write;
+  lookup_write_t [INFLIGHT_DEPTH-1:0] write_view;
 
-  // key-table write port, row and select registered per way and group
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_write <= '0;
+    end else if (pipe_en) begin
+      newest_write <= decide_table_write_s19;
+    end
+  end
+
+  always_comb begin
+    write_view         = inflight_write;
+    write_view[NEWEST] = newest_write;
+  end
+
+  // key-table write port, registered per way and macro group
   // The write of the next enabled cycle is formed from the decision and the
-  // clear pass, which advance only in enabled cycles, and the keep attribute
-  // stops synthesis from merging the copies again. The data are the newest
-  // in-flight word, which is zero during the clear pass.
-  logic    clear_next;
-  bucket_t clear_bucket_next;
-  row_t    write_row_q   [WAYS][GROUPS];
-  logic    write_select_q[WAYS][GROUPS];
+  // clear pass, which advance only in enabled cycles. The word copies are zero
+  // during the clear pass, because no operation decides a write then.
+  logic                                                   clear_next;
+  bucket_t                                                clear_bucket_next;
 
-  logic [WAYS-1:0] decide_way_write;
+  logic    [WAYS-1:0]                                     decide_way_write;
+  logic    [WAYS-1:0][WAY_ADDRESS_COPIES-1:0]             write_enable_q;
+  bucket_t [WAYS-1:0][WAY_ADDRESS_COPIES-1:0]             write_bucket_q;
+  logic    [WAYS-1:0][   WAY_WORD_COPIES-1:0][WORD_W-1:0] write_word_q;
 
   assign clear_next = timebase_lookup_clear_valid && (timebase_lookup_clear_bucket != LAST_BUCKET);
   assign clear_bucket_next = timebase_lookup_clear_bucket + 1'b1;
@@ -76,82 +87,90 @@ module pmap_lookup_table
   end
 
   for (genvar way = 0; way < WAYS; way++) begin : g_write_way
-    for (genvar group = 0; group < GROUPS; group++) begin : g_write_group
+    for (genvar copy = 0; copy < WAY_ADDRESS_COPIES; copy++) begin : g_address_copy
       (* keep *)
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          write_row_q[way][group]    <= '0;
-          write_select_q[way][group] <= (group == 0);
+          write_enable_q[way][copy] <= 1'b1;
+          write_bucket_q[way][copy] <= '0;
         end else if (pipe_en) begin
           if (clear_next) begin
-            write_row_q[way][group]    <= row_of(clear_bucket_next);
-            write_select_q[way][group] <= in_group(clear_bucket_next, group);
+            write_enable_q[way][copy] <= 1'b1;
+            write_bucket_q[way][copy] <= clear_bucket_next;
           end else begin
-            write_row_q[way][group] <= row_of(decide_table_write_s19.location.bucket);
-            write_select_q[way][group] <= decide_way_write[way] && in_group(
-                decide_table_write_s19.location.bucket, group
-            );
+            write_enable_q[way][copy] <= decide_way_write[way];
+            write_bucket_q[way][copy] <= decide_table_write_s19.location.bucket;
           end
+        end
+      end
+    end
+
+    for (genvar copy = 0; copy < WAY_WORD_COPIES; copy++) begin : g_word_copy
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          write_word_q[way][copy] <= '0;
+        end else if (pipe_en) begin
+          write_word_q[way][copy] <= decide_table_write_s19.word;
         end
       end
     end
   end
 
-  // key-table write as the macros see it
+  // key-table write as the first copies carry it
   always_comb begin
     table_ram_wr_addr = '0;
     table_ram_wr_data = '0;
     for (int unsigned way = 0; way < WAYS; way++) begin
-      table_ram_wr_en[way] = 1'b0;
-      for (int unsigned group = 0; group < GROUPS; group++) begin
-        if (pipe_en && write_select_q[way][group]) begin
-          table_ram_wr_en[way] = 1'b1;
-          table_ram_wr_addr = bucket_t'(group * GROUP_BUCKETS) | bucket_t'(write_row_q[way][group]);
-          table_ram_wr_data = inflight_write[NEWEST].word;
-        end
+      table_ram_wr_en[way] = pipe_en && write_enable_q[way][0];
+      if (table_ram_wr_en[way]) begin
+        table_ram_wr_addr = write_bucket_q[way][0];
+        table_ram_wr_data = write_word_q[way][0];
       end
     end
   end
 
   // read port, one read per way issued at S16 with data at S18
-  row_t read_row_q[WAYS][GROUPS];
-  logic read_en_q [WAYS][GROUPS];
+  logic    [WAYS-1:0][WAY_ADDRESS_COPIES-1:0] read_enable_q;
+  bucket_t [WAYS-1:0][WAY_ADDRESS_COPIES-1:0] read_bucket_q;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_read_way
-    for (genvar group = 0; group < GROUPS; group++) begin : g_read_group
+    for (genvar copy = 0; copy < WAY_ADDRESS_COPIES; copy++) begin : g_address_copy
       (* keep *)
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          read_row_q[way][group] <= '0;
-          read_en_q[way][group]  <= 1'b0;
+          read_enable_q[way][copy] <= 1'b0;
+          read_bucket_q[way][copy] <= '0;
         end else if (pipe_en) begin
-          read_row_q[way][group] <= row_of(front_item_s15.bucket[way]);
-          read_en_q[way][group] <= (front_item_s15.op != OP_NONE) && in_group(
-              front_item_s15.bucket[way], group
-          );
+          read_enable_q[way][copy] <= (front_item_s15.op != OP_NONE);
+          read_bucket_q[way][copy] <= front_item_s15.bucket[way];
         end
       end
     end
   end
 
-  lookup_word_t group_word_s18[WAYS][GROUPS];
+  lookup_word_t [WAYS-1:0] ram_word_s18;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_way
-    for (genvar group = 0; group < GROUPS; group++) begin : g_group
-      pmap_ram_1r1w #(
-          .DEPTH(GROUP_BUCKETS),
-          .WIDTH(WORD_W)
-      ) u_ram (
-          .clk     (clk),
-          .stage_en(pipe_en),
-          .rd_en   (read_en_q[way][group]),
-          .rd_addr (read_row_q[way][group]),
-          .rd_data (group_word_s18[way][group]),
-          .wr_en   (pipe_en && write_select_q[way][group]),
-          .wr_addr (write_row_q[way][group]),
-          .wr_data (inflight_write[NEWEST].word)
-      );
-    end
+    logic [WAY_ADDRESS_COPIES-1:0] write_enable;
+
+    assign write_enable = {WAY_ADDRESS_COPIES{pipe_en}} & write_enable_q[way];
+
+    pmap_ram_1r1w #(
+        .DEPTH      (BUCKETS),
+        .WIDTH      (WORD_W),
+        .COPIES     (WAY_ADDRESS_COPIES),
+        .DATA_COPIES(WAY_WORD_COPIES)
+    ) u_ram (
+        .clk     (clk),
+        .stage_en(pipe_en),
+        .rd_en   (read_enable_q[way]),
+        .rd_addr (read_bucket_q[way]),
+        .rd_data (ram_word_s18[way]),
+        .wr_en   (write_enable),
+        .wr_addr (write_bucket_q[way]),
+        .wr_data (write_word_q[way])
+    );
   end
 
   // S17 compare against the in-flight writes the read will miss
@@ -168,10 +187,10 @@ module pmap_lookup_table
   always_comb begin
     for (int unsigned depth = 1; depth < INFLIGHT_DEPTH; depth++) begin
       older_match_s17[depth] =
-          key_match(inflight_write[depth-1].word, front_item_s17.probe, front_item_s17.key_class);
+          key_match(write_view[depth-1].word, front_item_s17.probe, front_item_s17.key_class);
       for (int unsigned way = 0; way < WAYS; way++) begin
         older_hit_s17[depth][way] =
-            writes_way(inflight_write[depth-1], way, front_item_s17.bucket[way]);
+            writes_way(write_view[depth-1], way, front_item_s17.bucket[way]);
       end
     end
     for (int unsigned way = 0; way < WAYS; way++) begin
@@ -194,22 +213,13 @@ module pmap_lookup_table
     end
   end
 
-  // S18 word of the addressed group
-  lookup_word_t [WAYS-1:0] ram_word_s18;
-  logic         [WAYS-1:0] ram_match_s18;
+  // S18 compare of the ram words
+  logic [WAYS-1:0] ram_match_s18;
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      ram_word_s18[way] = group_word_s18[way][0];
       ram_match_s18[way] =
-          key_match(group_word_s18[way][0], front_item_s18.probe, front_item_s18.key_class);
-      for (int unsigned group = 1; group < GROUPS; group++) begin
-        if (in_group(front_item_s18.bucket[way], group)) begin
-          ram_word_s18[way] = group_word_s18[way][group];
-          ram_match_s18[way] =
-              key_match(group_word_s18[way][group], front_item_s18.probe, front_item_s18.key_class);
-        end
-      end
+          key_match(ram_word_s18[way], front_item_s18.probe, front_item_s18.key_class);
     end
   end
 
@@ -220,12 +230,12 @@ module pmap_lookup_table
   always_comb begin
     for (int unsigned depth = 0; depth < INFLIGHT_DEPTH; depth++) begin
       inflight_timed_out_s18[depth] =
-          timed_out_signs(timebase_epoch, inflight_write[depth].word.expiry);
+          timed_out_signs(time_table_epoch_s18, write_view[depth].word.expiry);
     end
     for (int unsigned way = 0; way < WAYS; way++) begin
-      newest_hit_s18[way] = inflight_write[NEWEST].valid &&
-          !inflight_write[NEWEST].location.stash &&
-          (32'(inflight_write[NEWEST].location.way) == way) && newest_same_bucket_s18[way];
+      newest_hit_s18[way] = write_view[NEWEST].valid &&
+          !write_view[NEWEST].location.stash &&
+          (32'(write_view[NEWEST].location.way) == way) && newest_same_bucket_s18[way];
     end
   end
 
@@ -234,21 +244,22 @@ module pmap_lookup_table
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      table_overlay_word_s18[way]  = ram_word_s18[way];
-      candidate_s18[way].valid     = ram_word_s18[way].valid;
-      candidate_s18[way].match     = ram_match_s18[way];
-      candidate_s18[way].timed_out = timed_out_signs(timebase_epoch, ram_word_s18[way].expiry);
+      table_overlay_word_s18[way] = ram_word_s18[way];
+      candidate_s18[way].valid = ram_word_s18[way].valid;
+      candidate_s18[way].match = ram_match_s18[way];
+      candidate_s18[way].timed_out =
+          timed_out_signs(time_table_epoch_s18, ram_word_s18[way].expiry);
       for (int depth = INFLIGHT_DEPTH - 1; depth >= 1; depth--) begin
         if (older_hit_s18[depth][way]) begin
-          table_overlay_word_s18[way]  = inflight_write[depth].word;
-          candidate_s18[way].valid     = inflight_write[depth].word.valid;
+          table_overlay_word_s18[way]  = write_view[depth].word;
+          candidate_s18[way].valid     = write_view[depth].word.valid;
           candidate_s18[way].match     = older_match_s18[depth];
           candidate_s18[way].timed_out = inflight_timed_out_s18[depth];
         end
       end
       if (newest_hit_s18[way]) begin
-        table_overlay_word_s18[way]  = inflight_write[NEWEST].word;
-        candidate_s18[way].valid     = inflight_write[NEWEST].word.valid;
+        table_overlay_word_s18[way]  = write_view[NEWEST].word;
+        candidate_s18[way].valid     = write_view[NEWEST].word.valid;
         candidate_s18[way].match     = newest_table_match_s18;
         candidate_s18[way].timed_out = inflight_timed_out_s18[NEWEST];
       end

@@ -111,6 +111,13 @@ package pmap_pkg;
   typedef logic [HDR_OFFSET_W-1:0] hdr_offset_t;
   typedef logic [EPOCH_W-1:0] epoch_t;
 
+  // The key table and the sweep copy take their write word from one register copy per 2,048
+  // buckets of a way, so that no word bit drives the data pins of more than 16 macros.
+  localparam int unsigned WORD_COPY_BUCKETS = 2048;
+  localparam int unsigned WAY_WORD_COPIES = (BUCKETS + WORD_COPY_BUCKETS - 1) / WORD_COPY_BUCKETS;
+
+  typedef logic [WAYS-1:0][WAY_WORD_COPIES-1:0][EPOCH_W:0] sweep_copy_words_t;
+
   // modes and reasons
   typedef enum logic [1:0] {
     MODE_PASS       = 2'd0,

@@ -1,28 +1,28 @@
 module pmap_timebase
   import pmap_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    pipe_en,
-    output epoch_t                  timebase_epoch,
-    output logic   [LOCATION_W-1:0] timebase_sweep_ptr,
-    output logic                    timebase_stash_visit_valid,
-    output logic   [   STASH_W-1:0] timebase_stash_visit_index,
-    input  logic                    lookup_timebase_copy_wr_en,
-    input  logic   [LOCATION_W-1:0] lookup_timebase_copy_wr_addr,
-    input  logic   [     EPOCH_W:0] lookup_timebase_copy_wr_data,
-    output logic                    timebase_lookup_visit_valid,
-    output logic   [LOCATION_W-1:0] timebase_lookup_visit_location,
-    output logic   [     EPOCH_W:0] timebase_lookup_visit_entry,
-    input  logic                    lookup_timebase_invalidate_valid,
-    input  maint_t                  lookup_timebase_invalidate,
-    output logic                    timebase_lookup_invalidate_ready,
-    output logic                    timebase_ingress_maint_valid,
-    output maint_t                  timebase_ingress_maint,
-    input  logic                    ingress_timebase_maint_ready,
-    output logic                    timebase_lookup_clear_valid,
-    output logic   [  BUCKET_W-1:0] timebase_lookup_clear_bucket,
-    output logic                    timebase_init_done
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               pipe_en,
+    output epoch_t                             timebase_epoch,
+    output logic              [LOCATION_W-1:0] timebase_sweep_ptr,
+    output logic                               timebase_stash_visit_valid,
+    output logic              [   STASH_W-1:0] timebase_stash_visit_index,
+    input  logic                               lookup_timebase_copy_wr_en,
+    input  logic              [LOCATION_W-1:0] lookup_timebase_copy_wr_addr,
+    input  sweep_copy_words_t                  lookup_timebase_copy_wr_data,
+    output logic                               timebase_lookup_visit_valid,
+    output logic              [LOCATION_W-1:0] timebase_lookup_visit_location,
+    output logic              [     EPOCH_W:0] timebase_lookup_visit_entry,
+    input  logic                               lookup_timebase_invalidate_valid,
+    input  maint_t                             lookup_timebase_invalidate,
+    output logic                               timebase_lookup_invalidate_ready,
+    output logic                               timebase_ingress_maint_valid,
+    output maint_t                             timebase_ingress_maint,
+    input  logic                               ingress_timebase_maint_ready,
+    output logic                               timebase_lookup_clear_valid,
+    output logic              [  BUCKET_W-1:0] timebase_lookup_clear_bucket,
+    output logic                               timebase_init_done
 );
 
   localparam int unsigned COPY_W = EPOCH_W + 1;
@@ -33,12 +33,6 @@ module pmap_timebase
   localparam logic [LOCATION_W-1:0] LAST_LOCATION = LOCATION_W'(TABLE_LOCATIONS - 1);
   localparam logic [BUCKET_W-1:0] LAST_BUCKET = BUCKET_W'(BUCKETS - 1);
   localparam logic [LOCATION_W-1:0] STRIDE_MASK = LOCATION_W'(STASH_STRIDE - 1);
-
-  // sweep copy word
-  typedef struct packed {
-    logic   valid;
-    epoch_t expiry;
-  } timebase_copy_entry_t;
 
   typedef logic [INVALIDATE_PTR_W-1:0] invalidate_ptr_t;
   typedef logic [INVALIDATE_COUNT_W-1:0] invalidate_count_t;
@@ -173,20 +167,26 @@ module pmap_timebase
   for (genvar way = 0; way < WAYS; way++) begin : g_copy_way
     localparam logic [WAY_W-1:0] WAY_INDEX = WAY_W'(unsigned'(way));
 
-    logic                                read_en;
-    logic                                write_en;
-    logic                 [BUCKET_W-1:0] write_bucket;
-    timebase_copy_entry_t                write_entry;
+    logic                                   read_en;
+    logic                                   write_en;
+    logic [       BUCKET_W-1:0]             write_bucket;
+    logic [WAY_WORD_COPIES-1:0][COPY_W-1:0] write_entry;
 
     assign read_en = init_done_q && (sweep_address_q[way][LOCATION_W-1-:WAY_W] == WAY_INDEX);
     assign write_en = (!write_clear_done_q[way] && pipe_en) ||
         (lookup_timebase_copy_wr_en && (lookup_write_way == WAY_INDEX));
     assign write_bucket = write_clear_done_q[way] ? lookup_write_bucket : write_clear_bucket_q[way];
-    assign write_entry = write_clear_done_q[way] ? lookup_timebase_copy_wr_data : '0;
+
+    always_comb begin
+      for (int unsigned copy = 0; copy < WAY_WORD_COPIES; copy++) begin
+        write_entry[copy] = write_clear_done_q[way] ? lookup_timebase_copy_wr_data[way][copy] : '0;
+      end
+    end
 
     pmap_ram_1r1w #(
-        .DEPTH(BUCKETS),
-        .WIDTH(COPY_W)
+        .DEPTH      (BUCKETS),
+        .WIDTH      (COPY_W),
+        .DATA_COPIES(WAY_WORD_COPIES)
     ) u_copy_ram (
         .clk     (clk),
         .stage_en(pipe_en),

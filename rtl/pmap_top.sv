@@ -231,7 +231,7 @@ module pmap_top
   // lookup side of the time base
   logic lookup_timebase_copy_wr_en;
   logic [LOCATION_W-1:0] lookup_timebase_copy_wr_addr;
-  logic [EPOCH_W:0] lookup_timebase_copy_wr_data;
+  sweep_copy_words_t lookup_timebase_copy_wr_data;
   logic lookup_timebase_invalidate_valid;
   maint_t lookup_timebase_invalidate;
   logic lookup_ctrl_learn_valid;

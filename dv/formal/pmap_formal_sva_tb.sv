@@ -195,7 +195,7 @@ module pmap_formal_sva_tb;
       .timebase_stash_visit_index      (stash_visit_index),
       .lookup_timebase_copy_wr_en      (copy_wr_en),
       .lookup_timebase_copy_wr_addr    (copy_wr_addr),
-      .lookup_timebase_copy_wr_data    (copy_wr_data),
+      .lookup_timebase_copy_wr_data    ({(WAYS * WAY_WORD_COPIES){copy_wr_data}}),
       .timebase_lookup_visit_valid     (visit_valid),
       .timebase_lookup_visit_location  (visit_location),
       .timebase_lookup_visit_entry     (visit_entry),

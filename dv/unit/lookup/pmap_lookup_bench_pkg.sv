@@ -890,6 +890,7 @@ package pmap_lookup_bench_pkg;
     expected_invalidate_t table_visit       [2];
     expected_invalidate_t stash_visit       [2];
     expected_invalidate_t pending;
+    expected_invalidate_t table_request;
     int unsigned          sent_invalidates  [$];
     int unsigned          last_decided_flow;
 
@@ -1185,12 +1186,14 @@ package pmap_lookup_bench_pkg;
       return 1'b0;
     endfunction
 
+    // a table visit's request is registered and offered in the next enabled cycle only
     function void check_invalidate();
       expected_invalidate_t offered;
       expected_invalidate_t table_offer;
-      table_offer = table_visit[1];
-      if (table_offer.valid && invalidate_sent(table_offer.ctx_id)) begin
-        table_offer.valid = 1'b0;
+      table_offer   = table_request;
+      table_request = table_visit[1];
+      if (table_request.valid && invalidate_sent(table_request.ctx_id)) begin
+        table_request.valid = 1'b0;
       end
       offered = table_offer.valid ? table_offer : pending;
       if (sample.invalidate_valid != offered.valid) begin
@@ -1415,6 +1418,7 @@ package pmap_lookup_bench_pkg;
         previous_valid = 1'b0;
         result_due = 1'b0;
         pending = '{default: 0};
+        table_request = '{default: 0};
         sent_invalidates.delete();
         table_visit = '{default: '{default: 0}};
         stash_visit = '{default: '{default: 0}};

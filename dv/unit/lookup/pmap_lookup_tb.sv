@@ -39,7 +39,7 @@ module pmap_lookup_tb;
   logic                  [  BUCKET_W-1:0]               timebase_lookup_clear_bucket;
   logic                                                 lookup_timebase_copy_wr_en;
   logic                  [LOCATION_W-1:0]               lookup_timebase_copy_wr_addr;
-  logic                  [     EPOCH_W:0]               lookup_timebase_copy_wr_data;
+  sweep_copy_words_t                                    lookup_timebase_copy_wr_data;
   logic                                                 lookup_timebase_invalidate_valid;
   maint_t                                               lookup_timebase_invalidate;
   logic                                                 timebase_lookup_invalidate_ready;
@@ -128,6 +128,11 @@ module pmap_lookup_tb;
   // crosses the wrap of a wide epoch.
   assign lookup_epoch = timebase_epoch + epoch_t'(epoch_offset);
 
+  // the sweep-copy word of the way being written
+  logic [WAY_W-1:0] copy_way;
+
+  assign copy_way = lookup_timebase_copy_wr_addr[LOCATION_W-1-:WAY_W];
+
   lookup_bench bench;
   int unsigned cycle_count;
   logic        invalidate_turn;
@@ -154,7 +159,7 @@ module pmap_lookup_tb;
     observed.clear_valid      = timebase_lookup_clear_valid;
     observed.copy_wr_en       = lookup_timebase_copy_wr_en;
     observed.copy_wr_addr     = lookup_timebase_copy_wr_addr;
-    observed.copy_wr_data     = lookup_timebase_copy_wr_data;
+    observed.copy_wr_data     = lookup_timebase_copy_wr_data[copy_way][0];
     observed.learn_valid      = lookup_ctrl_learn_valid;
     observed.learn_port       = lookup_ctrl_learn_port;
     observed.no_room_valid    = lookup_ctrl_no_room_valid;

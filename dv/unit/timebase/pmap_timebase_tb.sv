@@ -30,28 +30,33 @@ module pmap_timebase_tb;
   } visit_t;
 
   // dut
-  logic                        clk;
-  logic                        rst_n;
-  logic                        pipe_en;
-  epoch_t                      timebase_epoch;
-  logic       [LOCATION_W-1:0] timebase_sweep_ptr;
-  logic                        timebase_stash_visit_valid;
-  logic       [   STASH_W-1:0] timebase_stash_visit_index;
-  logic                        lookup_timebase_copy_wr_en;
-  logic       [LOCATION_W-1:0] lookup_timebase_copy_wr_addr;
-  copy_word_t                  lookup_timebase_copy_wr_data;
-  logic                        timebase_lookup_visit_valid;
-  logic       [LOCATION_W-1:0] timebase_lookup_visit_location;
-  copy_word_t                  timebase_lookup_visit_entry;
-  logic                        lookup_timebase_invalidate_valid;
-  maint_t                      lookup_timebase_invalidate;
-  logic                        timebase_lookup_invalidate_ready;
-  logic                        timebase_ingress_maint_valid;
-  maint_t                      timebase_ingress_maint;
-  logic                        ingress_timebase_maint_ready;
-  logic                        timebase_lookup_clear_valid;
-  logic       [  BUCKET_W-1:0] timebase_lookup_clear_bucket;
-  logic                        timebase_init_done;
+  logic                               clk;
+  logic                               rst_n;
+  logic                               pipe_en;
+  epoch_t                             timebase_epoch;
+  logic              [LOCATION_W-1:0] timebase_sweep_ptr;
+  logic                               timebase_stash_visit_valid;
+  logic              [   STASH_W-1:0] timebase_stash_visit_index;
+  logic                               lookup_timebase_copy_wr_en;
+  logic              [LOCATION_W-1:0] lookup_timebase_copy_wr_addr;
+  copy_word_t                         lookup_timebase_copy_wr_data;
+  logic                               timebase_lookup_visit_valid;
+  logic              [LOCATION_W-1:0] timebase_lookup_visit_location;
+  copy_word_t                         timebase_lookup_visit_entry;
+  logic                               lookup_timebase_invalidate_valid;
+  maint_t                             lookup_timebase_invalidate;
+  logic                               timebase_lookup_invalidate_ready;
+  logic                               timebase_ingress_maint_valid;
+  maint_t                             timebase_ingress_maint;
+  logic                               ingress_timebase_maint_ready;
+  logic                               timebase_lookup_clear_valid;
+  logic              [  BUCKET_W-1:0] timebase_lookup_clear_bucket;
+  logic                               timebase_init_done;
+
+  // every copy of the lookup's sweep-copy word carries the same value
+  sweep_copy_words_t                  copy_words;
+
+  assign copy_words = {(WAYS * WAY_WORD_COPIES) {lookup_timebase_copy_wr_data}};
 
   pmap_timebase u_dut (
       .clk                             (clk),
@@ -63,7 +68,7 @@ module pmap_timebase_tb;
       .timebase_stash_visit_index      (timebase_stash_visit_index),
       .lookup_timebase_copy_wr_en      (lookup_timebase_copy_wr_en),
       .lookup_timebase_copy_wr_addr    (lookup_timebase_copy_wr_addr),
-      .lookup_timebase_copy_wr_data    (lookup_timebase_copy_wr_data),
+      .lookup_timebase_copy_wr_data    (copy_words),
       .timebase_lookup_visit_valid     (timebase_lookup_visit_valid),
       .timebase_lookup_visit_location  (timebase_lookup_visit_location),
       .timebase_lookup_visit_entry     (timebase_lookup_visit_entry),
