@@ -176,31 +176,34 @@ with buffering, 30% of the period on the unit's own ports).
   the context engine and the model. `test-top-ts-wide-jump` shows it and fails today.
 - Timing is not closed at 575 MHz. `make synth` times the full design whole before placement at
   6.810 ns, with 114,559 failing endpoints in four units, on the RTL before the context store split
-  its write data per 8 banks. Every worst path among them starts at the lookup's newest in-flight
-  word (`inflight_data`, also driven out as `lookup_timebase_copy_wr_data`), whose bits reach the
-  data pins of every key-table and sweep-copy macro and the S17 and S18 compares through nets of 139
-  to 146 loads: to `u_stash/stash_decide_context_s19` inside the lookup (6.810 ns, 21 cells), to the
-  time base's sweep-copy macros (6.040 ns, 3 cells), to the image's
-  `decompress_crc_base_request_s20` (5.990 ns, 12 cells) and to the engine's `key_kind_s20`
-  (5.742 ns, 7 cells). Placement buffers such nets, so these figures locate them and do not give
-  the placed paths. Kept copies of that word per macro group, as the key-table addresses already
-  have (or the `DATA_COPIES` parameter of `pmap_ram_1r1w`, which the context store uses), are the
-  fix in the RTL and have not been made. `make pnr` and the netlist-level reset test have not
-  been run.
+  its write data per 8 banks and before the lookup's in-flight word copies below. Every worst path
+  among them started at the lookup's newest in-flight word (`inflight_data`, then also driven out
+  as the sweep-copy write data), whose bits reached the data pins of every key-table and sweep-copy
+  macro and the S17 and S18 compares through nets of 139 to 146 loads: to
+  `u_stash/stash_decide_context_s19` inside the lookup (6.810 ns, 21 cells), to the time base's
+  sweep-copy macros (6.040 ns, 3 cells), to the image's `decompress_crc_base_request_s20`
+  (5.990 ns, 12 cells) and to the engine's `key_kind_s20` (5.742 ns, 7 cells). That word is now
+  held in register copies per macro group and per consumer (`doc/architecture.rst`, Memories), and
+  each way of the key table is one `pmap_ram_1r1w` that takes its address and word copies through
+  the `COPIES` and `DATA_COPIES` parameters, as the context store does. `make synth` has not been
+  rerun since. `make pnr` and the netlist-level reset test have not been run.
+  `make synth-unit UNIT=pmap_lookup` has not completed on the RTL with the copies, so no
+  register-to-register figure of the lookup alone is given for it.
 - Placed at the layout size (`make place-unit UNIT=pmap_lookup`, second attempt after the S18
-  rework), the lookup's S18 paths meet the period with little margin (1.715 ns into
-  `table_decide_word_s19`, 1.670 ns into `table_decide_context_s19`), the S19 decision reaches
-  `inflight_data` in 1.603 ns, and no path is left from `timebase_epoch` or `timebase_sweep_ptr` to
-  `lookup_ctx_result_s19`. Four paths still miss. The sweep's record of sent invalidates is loaded
-  31 ps late (1.770 ns from `inflight_data` through the visit overlay, the expiry compare and the
-  request select). The sweep visit input reaches the `lookup_timebase_invalidate` outputs
-  combinationally (2.825 ns against 1.217 ns with the 30% port budgets). The `lookup_ctx_result_s19`
-  outputs are not registered and arrive at 1.623 ns from the `crc_lookup_ir_fail_s19` input, so the
-  consumers at S19 get less than a full cycle. The `timebase_epoch` input reaches the S18 stash
-  candidates 22 ps late, a path of the unit run only. Registering the sweep's request, choosing the
-  invalidate record's ID in parallel with the request select, and an S18 epoch copy are the next
-  steps. `make synth-unit UNIT=pmap_lookup` has not been rerun alone, and the lookup's figures in the
-  full build are those of `make synth` above.
+  rework, on the RTL before the in-flight word copies), the lookup's S18 paths met the period with
+  little margin (1.715 ns into `table_decide_word_s19`, 1.670 ns into `table_decide_context_s19`)
+  and the S19 decision reached `inflight_data` in 1.603 ns. Four paths missed, and three of them
+  have since been changed in the RTL. The sweep's record of sent invalidates (1.770 ns from
+  `inflight_data` through the visit overlay, the expiry compare and the request select) now takes
+  its ID from the registered requests. The sweep visit input reached the
+  `lookup_timebase_invalidate` outputs combinationally (2.825 ns against 1.217 ns with the 30% port
+  budgets), and the table request is now registered and offered in the next enabled cycle. The
+  `timebase_epoch` input reached the S18 stash candidates 22 ps late, and the table and the stash
+  now read the epoch at S18 from copies of their own. The fourth path remains. The
+  `lookup_ctx_result_s19` outputs are not registered and arrive at 1.623 ns from the
+  `crc_lookup_ir_fail_s19` input, so the engine and the image at S19 get less than a full cycle.
+  Registering them moves the first stage of both consumers and the stage budget, and has not been
+  done. The lookup has not been placed again since these changes.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is picked by one-hot ends. Every
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
@@ -217,10 +220,6 @@ with buffering, 30% of the period on the unit's own ports).
   engine has not been placed.
 - `pmap_ingress` (1.484 ns) and `pmap_compress` (1.457 ns) are within 15% of the period before
   placement in `make synth` and have not been placed.
-- The lookup splits each way of its key table into groups of separate `pmap_ram_1r1w` instances,
-  each with its own registered address, while the context store passes address and data copies to
-  one instance through the wrapper's `COPIES` and `DATA_COPIES` parameters. The two mechanisms cut
-  the same kind of fan-out, and the lookup could use the wrapper's parameters too.
 - The compressor and decompressor packages still define their own enums for the header kind, the
   packet type and the CRC width index with the same codes, and each builds the sequence and dynamic
   tail of the CRC image with its own function. The format entry decode and the static part of the
