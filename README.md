@@ -187,8 +187,13 @@ with buffering, 30% of the period on the unit's own ports).
   each way of the key table is one `pmap_ram_1r1w` that takes its address and word copies through
   the `COPIES` and `DATA_COPIES` parameters, as the context store does. `make synth` has not been
   rerun since. `make pnr` and the netlist-level reset test have not been run.
-  `make synth-unit UNIT=pmap_lookup` has not completed on the RTL with the copies, so no
-  register-to-register figure of the lookup alone is given for it.
+  `make synth-unit UNIT=pmap_lookup` (full size, before placement) gives 228,223 cells (31,194
+  sequential, 896 `fakeregfile_128x64` macros). Its worst register-to-register path is 2.457 ns,
+  from a key-table read address copy (`u_table.read_bucket_q`) back to its own enable through one
+  unbuffered inverter of 57 loads (the address pins of 56 macros), a net that placement buffers.
+  In its netlist no in-flight word register drives more than 14 loads, the key-table word copies
+  drive 17, and the stash's entry copy 37. The worst port path is `lookup_ctx_result_s19`, 565 ps
+  past its 30% output budget (below).
 - Placed at the layout size (`make place-unit UNIT=pmap_lookup`, second attempt after the S18
   rework, on the RTL before the in-flight word copies), the lookup's S18 paths met the period with
   little margin (1.715 ns into `table_decide_word_s19`, 1.670 ns into `table_decide_context_s19`)
