@@ -19,8 +19,19 @@ module pmap_crc_columns
   crc_field_columns_t [CRC_COLUMN_FIELDS-1:0] columns_d1;
   crc_byte_columns_t  [    CRC_END_BYTES-1:0] end_columns_d1;
 
-  assign rows = constgen_columns_constants[requester_columns_request.bank]
-      .columns[requester_columns_request.select];
+  // rows of the requested width, zero above it
+  always_comb begin
+    for (int unsigned row = 0; row < CRC_MAX_W; row++) begin
+      rows[row] = '0;
+      for (int unsigned width = 0; width < pmap_pkg::CRC_WIDTHS; width++) begin
+        if ((row < CRC_WIDTH_BITS[width]) &&
+            (requester_columns_request.select == crc_select_e'(width))) begin
+          rows[row] = constgen_columns_constants[requester_columns_request.bank]
+              .columns[CRC_ROW_BASE[width]+row];
+        end
+      end
+    end
+  end
 
   // columns of the last bytes of the aligned image by distance, zero past the reach
   for (genvar distance = 0; distance <= WINDOW_BYTES; distance++) begin : g_distance

@@ -163,25 +163,19 @@ module pmap_crc_constgen
         end
       end
 
-      for (genvar row = 0; row < CRC_MAX_W; row++) begin : g_row
-        if (row < W) begin : g_used
-          assign constgen_lane_constants[bank].columns[width][row] = columns_q[row];
-        end else begin : g_unused
-          assign constgen_lane_constants[bank].columns[width][row] = '0;
+      for (genvar row = 0; row < W; row++) begin : g_row
+        assign constgen_lane_constants[bank].columns[CRC_ROW_BASE[width]+row] = columns_q[row];
+        for (genvar length = 0; length < CRC_TAILS; length++) begin : g_tail_out
+          assign constgen_lane_constants[bank].tail[length][CRC_ROW_BASE[width]+row] =
+              tail_q[length][row];
         end
       end
 
       if (W < CRC_MAX_W) begin : g_pad
-        for (genvar length = 0; length < CRC_TAILS; length++) begin : g_tail_out
-          assign constgen_lane_constants[bank].tail[width][length] = {
-            (CRC_MAX_W - W)'(0), tail_q[length]
-          };
-        end
         assign constgen_lane_constants[bank].seed[width] = {
           (CRC_SEED_W - SEED_BYTES * 8)'(0), seed_q
         };
       end else begin : g_full
-        assign constgen_lane_constants[bank].tail[width] = tail_q;
         assign constgen_lane_constants[bank].seed[width] = seed_q;
       end
     end

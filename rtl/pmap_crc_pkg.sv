@@ -44,6 +44,16 @@ package pmap_crc_pkg;
 
   localparam int unsigned CRC_WIDTH_BITS[CRC_WIDTHS] = '{3, 7, 8, 32};
 
+  // the store keeps only the rows a width has, CRC-3 first
+  localparam int unsigned CRC_ROW_BASE[CRC_WIDTHS] = '{
+      0,
+      CRC_WIDTH_BITS[0],
+      CRC_WIDTH_BITS[0] + CRC_WIDTH_BITS[1],
+      CRC_WIDTH_BITS[0] + CRC_WIDTH_BITS[1] + CRC_WIDTH_BITS[2]
+  };
+  localparam int unsigned CRC_STORED_ROWS =
+      CRC_ROW_BASE[CRC_WIDTHS-1] + CRC_WIDTH_BITS[CRC_WIDTHS-1];
+
   typedef logic [CRC_MAX_W-1:0] crc_value_t;
 
   // register words 0 to 3 of one width, as software writes them
@@ -93,9 +103,9 @@ package pmap_crc_pkg;
   typedef logic [CRC_IMAGE_W-1:0] crc_column_row_t;
 
   typedef struct packed {
-    crc_column_row_t [CRC_WIDTHS-1:0][CRC_MAX_W-1:0] columns;
-    crc_value_t [CRC_WIDTHS-1:0][CRC_TAILS-1:0]      tail;
-    logic [CRC_WIDTHS-1:0][CRC_SEED_W-1:0]           seed;
+    crc_column_row_t [CRC_STORED_ROWS-1:0]     columns;
+    logic [CRC_TAILS-1:0][CRC_STORED_ROWS-1:0] tail;
+    logic [CRC_WIDTHS-1:0][CRC_SEED_W-1:0]     seed;
   } crc_constants_t;
 
 endpackage
