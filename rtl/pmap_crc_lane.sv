@@ -10,18 +10,16 @@ module pmap_crc_lane
     output crc_result_t          lane_requester_result
 );
 
-  localparam int unsigned BANKS = 2;
-
   // stage 1: fold the initial value in and align the image end to byte 71
   logic [ CRC_SEED_W-1:0]                 seed;
   logic [CRC_IMAGE_W-1:0]                 folded_image;
   logic [CRC_SHIFT_W-1:0]                 shift_bytes;
   logic [CRC_IMAGE_W-1:0]                 aligned_image;
   logic [ CRC_TAIL_W-1:0]                 tail_index;
-  logic [      BANKS-1:0][CRC_WIDTHS-1:0] set_used;
+  logic [  CRC_BANKS-1:0][CRC_WIDTHS-1:0] set_used;
 
   logic                                   valid_d1;
-  logic [      BANKS-1:0][CRC_WIDTHS-1:0] set_used_d1;
+  logic [  CRC_BANKS-1:0][CRC_WIDTHS-1:0] set_used_d1;
   logic [ CRC_TAIL_W-1:0]                 tail_index_d1;
   logic [CRC_IMAGE_W-1:0]                 image_d1;
 
@@ -34,7 +32,7 @@ module pmap_crc_lane
       CRC_TAIL_W'(requester_lane_request.length) : CRC_TAIL_W'(CRC_TAILS - 1);
 
   // one constant set of the eight, by bank and width
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_used
+  for (genvar bank = 0; bank < CRC_BANKS; bank++) begin : g_bank_used
     for (genvar width = 0; width < CRC_WIDTHS; width++) begin : g_width_used
       assign set_used[bank][width] = (requester_lane_request.bank == (bank != 0)) &&
           (requester_lane_request.select == crc_select_e'(width));
@@ -60,8 +58,8 @@ module pmap_crc_lane
   // stage 2: and-xor every stored row with the image in partial sums of 64 bits
   // Each set gets its own copy of the image, zero unless the set is in use, so the rows of every
   // set are simply ORed per CRC bit. Rows above the width have no set in use and come out zero.
-  logic            [    BANKS-1:0][     CRC_WIDTHS-1:0][CRC_IMAGE_W-1:0] set_image;
-  logic            [    BANKS-1:0][CRC_STORED_ROWS-1:0]                  stored_tail;
+  logic            [CRC_BANKS-1:0][     CRC_WIDTHS-1:0][CRC_IMAGE_W-1:0] set_image;
+  logic            [CRC_BANKS-1:0][CRC_STORED_ROWS-1:0]                  stored_tail;
   crc_column_row_t [CRC_MAX_W-1:0]                                       terms;
   logic            [CRC_MAX_W-1:0][   CRC_PARTIALS-1:0]                  partial;
   crc_value_t                                                            tail;
@@ -70,7 +68,7 @@ module pmap_crc_lane
   logic            [CRC_MAX_W-1:0][   CRC_PARTIALS-1:0]                  partial_d2;
   crc_value_t                                                            tail_d2;
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_image
+  for (genvar bank = 0; bank < CRC_BANKS; bank++) begin : g_bank_image
     for (genvar width = 0; width < CRC_WIDTHS; width++) begin : g_width_image
       assign set_image[bank][width] = image_d1 & {CRC_IMAGE_W{set_used_d1[bank][width]}};
     end
@@ -81,7 +79,7 @@ module pmap_crc_lane
     for (int unsigned row = 0; row < CRC_MAX_W; row++) begin
       terms[row] = '0;
       tail[row]  = 1'b0;
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      for (int unsigned bank = 0; bank < CRC_BANKS; bank++) begin
         for (int unsigned width = 0; width < CRC_WIDTHS; width++) begin
           if (row < CRC_WIDTH_BITS[width]) begin
             terms[row] |= set_image[bank][width] &

@@ -8,6 +8,7 @@ module pmap_crc_lane_checker
     input logic                           request_bank,
     input crc_select_e                    request_select,
     input logic        [CRC_LENGTH_W-1:0] request_length,
+    input logic        [    CRC_SETS-1:0] set_used,
     input logic                           result_valid,
     input crc_value_t                     result_value
 );
@@ -60,6 +61,10 @@ module pmap_crc_lane_checker
   assert property (request_valid |-> (request_length <= CRC_LENGTH_W'(CRC_IMAGE_BYTES)))
   else $error("pmap_crc_lane: image length %0d", request_length);
 
+  one_set_used :
+  assert property (request_valid |-> $onehot(set_used))
+  else $error("pmap_crc_lane: constant sets %b in use", set_used);
+
   result_follows_request :
   assert property (result_valid == valid_q[LAST])
   else
@@ -87,6 +92,7 @@ bind pmap_crc_lane pmap_crc_lane_checker u_pmap_crc_lane_checker (
     .request_bank  (requester_lane_request.bank),
     .request_select(requester_lane_request.select),
     .request_length(requester_lane_request.length),
+    .set_used      (set_used),
     .result_valid  (lane_requester_result.valid),
     .result_value  (lane_requester_result.value)
 );

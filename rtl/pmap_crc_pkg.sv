@@ -44,6 +44,10 @@ package pmap_crc_pkg;
 
   localparam int unsigned CRC_WIDTH_BITS[CRC_WIDTHS] = '{3, 7, 8, 32};
 
+  // constant sets, one per bank and width
+  localparam int unsigned CRC_BANKS = 2;
+  localparam int unsigned CRC_SETS = CRC_BANKS * CRC_WIDTHS;
+
   // the store keeps only the rows a width has, CRC-3 first
   localparam int unsigned CRC_ROW_BASE[CRC_WIDTHS] = '{
       0,
