@@ -163,10 +163,25 @@ Memories
      - carrier 256 x 32, parser 16 x 128, classifier 16 x 512, profile 8 x 256, format 16 x 128,
        CRC 4 x 128
      - same
+   * - CRC constants, both banks
+     - flops
+     - 50 x 576 columns, 50 x 5 tail bits and 4 x 32 initial value bits per bank
+     - same
 
 Each way of the key table is split into groups of at most 1,024 rows. Each group has its own read
 and write address registers, loaded a cycle ahead from the same sources, so that no address flop
 drives more than 56 macros.
+
+The CRC constant store holds, for each bank, one column row of 576 bits for every bit of every
+width (3 + 7 + 8 + 32 = 50 rows), with CRC-3 in rows 0 to 2, CRC-7 in rows 3 to 9, CRC-8 in rows 10
+to 17 and CRC-32 in rows 18 to 49 (``CRC_ROW_BASE``). Row ``r`` of a width is the CRC bit ``r``
+contributed by each bit of the aligned 72-byte image. The generator shifts one byte of every row
+per cycle, so a run takes 72 cycles. Each CRC lane decodes its request's bank and width into one of
+eight constant sets at its first stage. At its second stage every set ANDs its rows with its own
+copy of the image, which is zero unless the set is in use, and the rows are ORed per CRC bit ahead
+of the XOR trees. CRC bits above the requested width therefore come out zero. The column helper
+selects the stored rows of the requested width and bank in the same way, but only over the last 24
+bytes of the image that it can reach.
 
 Every array over 4,096 bits goes through ``pmap_ram_1r1w``. Its simulation model has a two-cycle
 read latency and returns old data on a read of the address written in the same cycle. With
