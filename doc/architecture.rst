@@ -180,8 +180,8 @@ per cycle, so a run takes 72 cycles. Each CRC lane decodes its request's bank an
 eight constant sets at its first stage. At its second stage every set ANDs its rows with its own
 copy of the image, which is zero unless the set is in use, and the rows are ORed per CRC bit ahead
 of the XOR trees. CRC bits above the requested width therefore come out zero. The column helper
-selects the stored rows of the requested width and bank in the same way, but only over the last 24
-bytes of the image that it can reach.
+multiplexes the stored rows of the requested bank and width over the last 24 bytes of the image,
+which are all it can reach, and returns zero columns above the width.
 
 Every array over 4,096 bits goes through ``pmap_ram_1r1w``. Its simulation model has a two-cycle
 read latency and returns old data on a read of the address written in the same cycle. With
