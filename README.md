@@ -127,7 +127,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Proofs | | 21 SymbiYosys tasks in 6 min 6 s at two at a time on a loaded machine: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (112 s) and the decompressor loop against a sequential reference times out at 300 s (known issue) | `formal` |
 | Coverage | 90% of lines and branches | 99.3% of lines (980 of 987) and 99.8% of branches (1,154 of 1,156), every unit at or above 90%, 24 of 24 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 51 drawn (29 in control logic), 48 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
-| Elaboration | no latch, loop, undriven or multiply driven net | clean, 86,797 generic cells before mapping | `elab` |
+| Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,161 generic cells before mapping | `elab` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 3,110,122 cells (280,960 sequential), 1,536 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 6.810 ns, inside the lookup through a net of 139 loads, and 114,559 failing endpoints in four units (table below) | `synth` |
 
 Per unit, the worst setup path ending inside each instance of `pmap_top` comes from `make synth`
@@ -154,6 +154,18 @@ with buffering, 30% of the period on the unit's own ports).
 | `u_realigner` | 90,619 (16 macros) | 1.114 | 0 | `g_port[1].u_port.present_count_q[2]` to `next_byte_q[7]` | |
 | `u_egress` | 29,810 | 0.854 | 0 | port `m1_axis_tready` to a skid entry | |
 | `u_action_select` (pipe delay) | 18 | 0.450 | 0 | `u_egress/egress_pipe_en[0]` to `valid_q[1]` | |
+
+The `u_crc` row above was measured before the CRC constant store was cut to the rows each width has
+and the lanes were made to select among those rows only. The two partition runs of `make synth`
+(`make build/synth/pmap_crc_lane/pmap_crc_lane.v build/synth/pmap_crc/pmap_crc.v`, cell counts
+from yosys `stat`) give the unit as it is now. The whole design has not been linked and timed again.
+
+| Partition | Cells | Sequential cells |
+|---|---|---|
+| `pmap_crc_lane`, each of the three lanes | 70,854 | 942 |
+| `pmap_crc` (constant generator and column helper, without the three lane black boxes) | 398,884 | 63,918 |
+| `u_crc` in all | 611,446 | 66,744 |
+| `u_crc` before, full run of `make synth` | 1,316,847 | not measured |
 
 ## Known issues
 
