@@ -155,8 +155,9 @@ with buffering, 30% of the period on the unit's own ports).
 | `u_egress` | 29,810 | 0.854 | 0 | port `m1_axis_tready` to a skid entry | |
 | `u_action_select` (pipe delay) | 18 | 0.450 | 0 | `u_egress/egress_pipe_en[0]` to `valid_q[1]` | |
 
-The `u_crc` row above was measured before the CRC constant store was cut to the rows each width has
-and the lanes were made to select among those rows only. The two partition runs of `make synth`
+The `u_crc` row above was measured when every CRC lane still took 32 constant rows for each width
+and bank and selected one set of eight. The lanes now take only the 50 rows per bank that the
+constant store holds and select among them. The two partition runs of `make synth`
 (`make build/synth/pmap_crc_lane/pmap_crc_lane.v build/synth/pmap_crc/pmap_crc.v`, cell counts
 from yosys `stat`) give the unit as it is now. The whole design has not been linked and timed again.
 
