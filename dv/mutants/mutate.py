@@ -7,7 +7,8 @@ only by hand, when it does not build or its line is gone.
 run: applies each row to a copy of the tree and runs the row's test there. A failing test (the
 testbench's checks or its cycle watchdog) kills the mutant; a build error or a wall-clock time-out
 does not. A survivor whose waiver column starts with "eqy:" is proved equivalent to the original
-with eqy on every run; at most two other survivors may be waived, each with its reason.
+on every run, first by yosys elaborating both to the same netlist and otherwise by eqy; at most two
+other survivors may be waived, each with its reason.
 """
 import argparse
 import concurrent.futures
@@ -218,8 +219,25 @@ def run_one(row, timeout, make_args):
     return row, "killed"
 
 
+def same_netlist(work, top, packages, source, gate):
+    """True when yosys elaborates gold and gate to the same netlist, which proves them equivalent."""
+    netlists = []
+    for side, path in (("gold", source), ("gate", gate)):
+        netlist = os.path.join(work, f"{side}.il")
+        script = (f"read_slang {' '.join(packages)} {path} --top {top}; prep -top {top}; "
+                  f"setattr -unset src; setattr -mod -unset src; write_rtlil {netlist}")
+        result = subprocess.run(["yosys", "-q", "-l", os.path.join(work, f"{side}.log"), "-p", script],
+                                capture_output=True, text=True, cwd=work, env=dict(os.environ, TMPDIR="/tmp"))
+        if result.returncode != 0 or not os.path.exists(netlist):
+            return False
+        with open(netlist) as handle:
+            # the first line names the yosys build, not the design
+            netlists.append([line for line in handle if not line.startswith("autoidx")][1:])
+    return netlists[0] == netlists[1]
+
+
 def prove_equivalent(row):
-    """Proves a surviving row equivalent with eqy: gold is the file, gate its mutated copy."""
+    """Proves a surviving row equivalent: gold is the file, gate its mutated copy."""
     work = os.path.join(ROOT, "build", "mutants", f"eqy{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -239,6 +257,8 @@ def prove_equivalent(row):
             entry = entry.strip()
             if entry.endswith("pkg.sv"):
                 packages.append(os.path.join(ROOT, entry))
+    if same_netlist(work, top, packages, source, gate):
+        return True
     config = os.path.join(work, "equiv.eqy")
     with open(config, "w") as handle:
         for side, path in (("gold", source), ("gate", gate)):
