@@ -189,6 +189,14 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
 
 ## Known issues
 
+- Deliberate test bug 53 of `dv/mutants/mutants.tsv` survives, so `make mutants` fails. It runs the
+  format-table loop of `rtl/pmap_ctx_engine_comp_prep.sv` over a third bank, and the two-entry
+  `bank_select_n_s22` and `ctrl_format_table` are read out of range. Verilator reads the missing bank
+  as zero, so `test-ctx_engine` sees the original design. By the language rules the read returns X,
+  which a four-state simulator shows on the format widths and offsets and which synthesis may
+  resolve to any value, so the row is not waived as equivalent. Killing it needs a four-state run
+  of the unit or a lint check for out-of-range constant selects.
+
 - The forwarding proof of the context engine's decompressor loop (`formal ctx_engine_forward`,
   depth 13) does not finish within its 300 s limit. With smtbmc (yices or bitwuzla) and abc bmc3
   alike, the step that checks the second operation at S25 runs for minutes, also with whole-field
