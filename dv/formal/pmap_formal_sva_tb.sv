@@ -389,6 +389,8 @@ module pmap_formal_sva_tb;
   logic                                          lsb_carries_ip_id;
   int unsigned                                   lsb_checked;
   int unsigned                                   lsb_wide_jumps;
+  int unsigned                                   lsb_long_moves;
+  bit                                            ts_jumps;
 
   pmap_lsb_roundtrip_checker u_lsb (
       .clk             (clk),
@@ -422,12 +424,31 @@ module pmap_formal_sva_tb;
     return base + 32'(random_below(2 * spread + 1)) - 32'(spread);
   endfunction
 
+  // Without +ts_jumps the timestamp spread is capped, so the value, the reference and the
+  // window ends stay within 4 x 8,000 (below 2^15) of each other, and a value below the interval
+  // of a 16-bit field is moved up into it. The context engine keeps its timestamp windows at 16
+  // bits and can accept either kind of move, which the far end then rebuilds 2^16 away.
+  localparam int unsigned TS_STEADY_SPREAD = 8_000;
+  localparam int unsigned TS_WIDE_FIELD = 16;
+
+  function automatic logic [31:0] offset_of(input logic [pmap_format_pkg::OFFSET_P_W-1:0] p);
+    return 32'(signed'(p));
+  endfunction
+
+  function automatic logic [31:0] ts_distance(input logic [31:0] a, input logic [31:0] b);
+    return (a - b < 32'h8000_0000) ? a - b : b - a;
+  endfunction
+
   task automatic drive_lsb();
     logic [31:0] sn_base;
     logic [31:0] ts_base;
     int unsigned spread;
+    int unsigned ts_spread;
+    logic [31:0] ts_low;
+    logic [31:0] ts_floor;
 
     spread = chance(50) ? 8 : chance(80) ? 200 : 20_000;
+    ts_spread = (ts_jumps || (spread < TS_STEADY_SPREAD)) ? spread : TS_STEADY_SPREAD;
     lsb_master = chance(30);
     lsb_block_used = chance(70);
     sn_base = chance(30) ? 32'h0000_fff0 + 32'(random_below(32)) : 32'(next_random());
@@ -436,14 +457,14 @@ module pmap_formal_sva_tb;
     lsb_sn_previous_high = lsb_sn_previous_low + 16'(random_below(spread + 1));
     lsb_sn_current_low = 16'(near(sn_base, spread));
     lsb_sn_current_high = lsb_sn_current_low + 16'(random_below(spread + 1));
-    lsb_ts_previous_low = near(ts_base, spread);
-    lsb_ts_previous_high = lsb_ts_previous_low + 32'(random_below(spread + 1));
-    lsb_ts_current_low = near(ts_base, spread);
-    lsb_ts_current_high = lsb_ts_current_low + 32'(random_below(spread + 1));
+    lsb_ts_previous_low = near(ts_base, ts_spread);
+    lsb_ts_previous_high = lsb_ts_previous_low + 32'(random_below(ts_spread + 1));
+    lsb_ts_current_low = near(ts_base, ts_spread);
+    lsb_ts_current_high = lsb_ts_current_low + 32'(random_below(ts_spread + 1));
 
     lsb_sn_value = 16'(near(sn_base, 2 * spread));
-    lsb_ts_value = near(ts_base, 2 * spread);
-    if (chance(10)) begin
+    lsb_ts_value = near(ts_base, 2 * ts_spread);
+    if (ts_jumps && chance(10)) begin
       lsb_ts_value += {16'(1 + random_below(chance(50) ? 1 : 65_535)), 16'd0};
     end
     lsb_ip_id = 16'(next_random());
@@ -466,6 +487,17 @@ module pmap_formal_sva_tb;
     lsb_p_sn = chance(50) ? '1 : 8'(next_random());
     lsb_p_ts = chance(50) ? '0 : 8'(next_random());
     lsb_carries_ip_id = chance(50);
+
+    if (!ts_jumps && (32'(lsb_k_ts) == TS_WIDE_FIELD)) begin
+      ts_low = lsb_ts_previous_low;
+      if (lsb_block_used && (lsb_ts_current_low - lsb_ts_previous_low >= 32'h8000_0000)) begin
+        ts_low = lsb_ts_current_low;
+      end
+      ts_floor = ts_low - offset_of(lsb_p_ts);
+      if (lsb_ts_value - ts_floor >= 32'h8000_0000) begin
+        lsb_ts_value = ts_floor + (ts_floor - lsb_ts_value);
+      end
+    end
   endtask
 
   // ingress sources: frames of 1 to MAX_FRAME_BEATS beats, held until taken
@@ -510,6 +542,31 @@ module pmap_formal_sva_tb;
     end
   end
 
+  // timestamp moves that 16-bit windows cannot judge, among the cases the checker judges
+  logic        lsb_judged;
+  logic [31:0] lsb_ts_offset;
+  logic [31:0] lsb_ts_distance;
+  logic        lsb_long_move;
+
+  assign lsb_judged = u_lsb.check && u_lsb.format_valid && u_lsb.sn_in_range &&
+      u_lsb.ts_in_range && !u_lsb.case_s24.master;
+  assign lsb_ts_offset = offset_of(u_lsb.case_s24.p_ts);
+  assign lsb_ts_distance = ts_distance(u_lsb.case_s24.ts_value, u_lsb.case_s24.ts_reference);
+  assign lsb_long_move = lsb_judged && ((lsb_ts_distance >= 32'h0000_8000) ||
+      ((32'(u_lsb.case_s24.k_ts) == TS_WIDE_FIELD) &&
+       (u_lsb.case_s24.ts_value - u_lsb.ts_low + lsb_ts_offset >= 32'h8000_0000)));
+
+  // The checker stops at the posedge, so a case that breaks one of its properties is described
+  // here half a cycle ahead of it.
+  always @(negedge clk) begin
+    if (!u_lsb.rule_agrees || (u_lsb.checked && !u_lsb.returned)) begin
+      $display(
+          "formal-sva lsb case: TS %h reference %h range %h to %h k_ts %0d offset %0d long move %0d",
+          u_lsb.case_s24.ts_value, u_lsb.case_s24.ts_reference, u_lsb.ts_low, u_lsb.ts_high,
+          u_lsb.case_s24.k_ts, $signed(lsb_ts_offset), lsb_long_move);
+    end
+  end
+
   // stimulus reach
   always @(posedge clk) begin
     delay_releases <= delay_releases + 32'($countones(delay_out_valid & {DELAYS{pipe_en}}));
@@ -532,6 +589,7 @@ module pmap_formal_sva_tb;
     lsb_wide_jumps <= lsb_wide_jumps + 32'(u_lsb.check && u_lsb.format_valid &&
         !u_lsb.case_s24.master && (u_lsb.case_s24.k_ts != 6'd32) &&
         (u_lsb.case_s24.ts_value[31:16] != u_lsb.case_s24.ts_reference[31:16]));
+    lsb_long_moves <= lsb_long_moves + 32'(lsb_long_move);
   end
 
   // drive everything away from the rising edge
@@ -613,6 +671,7 @@ module pmap_formal_sva_tb;
     if (!$value$plusargs("seed=%d", seed_value)) begin
       seed_value = 1;
     end
+    ts_jumps = $test$plusargs("ts_jumps");
     random_state = seed_value ^ 64'h9e37_79b9_7f4a_7c15;
 
     clk = 1'b0;
@@ -635,6 +694,7 @@ module pmap_formal_sva_tb;
     ctx_comp_readouts = 0;
     lsb_checked = 0;
     lsb_wide_jumps = 0;
+    lsb_long_moves = 0;
     resets = 0;
     for (int unsigned port = 0; port < PORTS; port++) begin
       frame_beats_left[port] = 0;
@@ -716,21 +776,26 @@ module pmap_formal_sva_tb;
         (ingress_admissions == 0) || (ingress_maint_entries == 0) || (timebase_passes == 0) ||
         (invalidates_taken == 0) || (ctx_compressed == 0) || (ctx_rebuilds == 0) ||
         (ctx_readouts == 0) || (ctx_comp_readouts == 0) || (lsb_checked == 0) ||
-        (lsb_wide_jumps == 0) || (resets == 0)) begin
+        (lsb_wide_jumps == 0) || (ts_jumps && (lsb_long_moves == 0)) || (resets == 0)) begin
       $display(
-          "FAIL formal-sva stash=%0d seed=%0d stimulus did not reach every property: releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d comp_readouts=%0d lsb=%0d lsb_jumps=%0d resets=%0d",
-          STASH_DEPTH, seed_value, delay_releases, egress_handshakes, egress_frozen,
+          "FAIL formal-sva stash=%0d seed=%0d ts_jumps=%0d stimulus did not reach every property: releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d comp_readouts=%0d lsb=%0d lsb_jumps=%0d lsb_long=%0d resets=%0d",
+          STASH_DEPTH, seed_value, ts_jumps, delay_releases, egress_handshakes, egress_frozen,
           ingress_admissions, ingress_maint_entries, timebase_passes, invalidates_taken,
           ctx_compressed, ctx_rebuilds, ctx_readouts, ctx_comp_readouts, lsb_checked,
-          lsb_wide_jumps, resets);
+          lsb_wide_jumps, lsb_long_moves, resets);
       $fatal(1, "formal-sva stimulus incomplete");
     end
+    if (!ts_jumps && (lsb_long_moves != 0)) begin
+      $display("FAIL formal-sva stash=%0d seed=%0d %0d timestamp moves beyond 16-bit windows drawn",
+               STASH_DEPTH, seed_value, lsb_long_moves);
+      $fatal(1, "formal-sva stimulus out of range");
+    end
     $display(
-        "PASS formal-sva stash=%0d seed=%0d cycles=%0d releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d comp_readouts=%0d lsb=%0d lsb_jumps=%0d resets=%0d",
-        STASH_DEPTH, seed_value, CYCLES, delay_releases, egress_handshakes, egress_frozen,
-        ingress_admissions, ingress_maint_entries, timebase_passes, invalidates_taken,
-        ctx_compressed, ctx_rebuilds, ctx_readouts, ctx_comp_readouts, lsb_checked, lsb_wide_jumps,
-        resets);
+        "PASS formal-sva stash=%0d seed=%0d ts_jumps=%0d cycles=%0d releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d comp_readouts=%0d lsb=%0d lsb_jumps=%0d lsb_long=%0d resets=%0d",
+        STASH_DEPTH, seed_value, ts_jumps, CYCLES, delay_releases, egress_handshakes,
+        egress_frozen, ingress_admissions, ingress_maint_entries, timebase_passes,
+        invalidates_taken, ctx_compressed, ctx_rebuilds, ctx_readouts, ctx_comp_readouts,
+        lsb_checked, lsb_wide_jumps, lsb_long_moves, resets);
     $finish;
   end
 

@@ -59,20 +59,35 @@ $(FORMAL_SVA_BUILD)/%/Vpmap_formal_sva_tb: $(FORMAL_SVA_SOURCES) $(FORMAL_DIR)/t
 	  --Mdir $(@D) $(FORMAL_SVA_SOURCES) > $(@D)/build.log 2>&1 \
 	  || (tail -n 40 $(@D)/build.log; exit 1)
 
+# every configuration and seed, each judged by its result line, with arguments (log prefix,
+# plusargs, coverage kept when not empty)
+define formal_sva_runs
+status=0; \
+for config in $(FORMAL_SVA_CONFIGS); do \
+  for seed in $(FORMAL_SVA_SEEDS); do \
+    log=$(FORMAL_SVA_BUILD)/$$config/$(1)seed$$seed.log; \
+    $(FORMAL_SVA_BUILD)/$$config/Vpmap_formal_sva_tb +verilator+rand+reset+2 \
+      +verilator+seed+$$seed +seed=$$seed $(2) \
+      $(if $(3),$(call coverage_run,formal_sva-$$config.$$seed)) > $$log 2>&1; \
+    result=$$?; \
+    $(if $(3),$(call coverage_keep,formal_sva-$$config.$$seed,$$log,$$result);) \
+    [ $$result -eq 0 ] || status=1; \
+    grep -q '^PASS formal-sva' $$log || status=1; \
+    grep -E '^(PASS|FAIL) formal-sva' $$log \
+      || (tail -n 20 $$log; echo "FAIL formal-sva build=$$config seed=$$seed no result line"); \
+  done; \
+done; \
+exit $$status
+endef
+
 .PHONY: test-formal-sva
 test-formal-sva: $(foreach config,$(FORMAL_SVA_CONFIGS),$(FORMAL_SVA_BUILD)/$(config)/Vpmap_formal_sva_tb)
-	@status=0; \
-	for config in $(FORMAL_SVA_CONFIGS); do \
-	  for seed in $(FORMAL_SVA_SEEDS); do \
-	    log=$(FORMAL_SVA_BUILD)/$$config/seed$$seed.log; \
-	    $(FORMAL_SVA_BUILD)/$$config/Vpmap_formal_sva_tb +verilator+rand+reset+2 \
-	      +verilator+seed+$$seed +seed=$$seed $(call coverage_run,formal_sva-$$config.$$seed) > $$log 2>&1; \
-	    result=$$?; \
-	    $(call coverage_keep,formal_sva-$$config.$$seed,$$log,$$result); \
-	    [ $$result -eq 0 ] || status=1; \
-	    grep -q '^PASS formal-sva' $$log || status=1; \
-	    grep -E '^(PASS|FAIL) formal-sva' $$log \
-	      || (tail -n 20 $$log; echo "FAIL formal-sva build=$$config seed=$$seed no result line"); \
-	  done; \
-	done; \
-	exit $$status
+	@$(call formal_sva_runs,,,coverage)
+
+# the same runs with timestamp moves that 16-bit windows cannot judge, which fail until the
+# context engine keeps its timestamp windows at 32 bits
+TESTS += test-formal-sva-ts-jumps
+
+.PHONY: test-formal-sva-ts-jumps
+test-formal-sva-ts-jumps: $(foreach config,$(FORMAL_SVA_CONFIGS),$(FORMAL_SVA_BUILD)/$(config)/Vpmap_formal_sva_tb)
+	@$(call formal_sva_runs,ts_jumps-,+ts_jumps,)
