@@ -369,7 +369,7 @@ Built tests
        entry can give. A depth of 13 reaches four same-context operations behind the first one
        at S25, so every forwarding distance is exercised. Unbounded, abc pdr did not finish the
        none-state proof within ten minutes.
-   * - ``formal lsb_roundtrip``, ``test-formal-sva``
+   * - ``formal lsb_roundtrip``, ``test-formal-sva``, ``test-formal-sva-ts-jumps``
      - The LSB round trip, proved complete by k-induction. For every SN and ``TS_scaled`` value,
        both blocks of both windows, every ``k_sn``, ``k_ts`` and offset a format entry can give,
        the IP ID carried or implied and every reference inside the conservative range, the
@@ -382,8 +382,14 @@ Built tests
        judged at width 16 with ``p = 32,768``. Covers reach an ``SN`` wrap at the top and the
        bottom edge of the interval, a carried and an implied timestamp whose high half differs
        from the reference's, and an implied IP ID. The same checker runs in ``test-formal-sva``
-       on random windows near a 16-bit and a 32-bit wrap, with one timestamp in ten moved by a
-       multiple of 2^16.
+       on random windows near a 16-bit and a 32-bit wrap. There the timestamp stays within 32,000
+       of the reference and the window ends, and a value below the interval of a 16-bit field is
+       moved up into it, because the context engine keeps 16-bit timestamp windows (known issue).
+       The run fails if it judges a timestamp 2^15 or more from its reference, or below such an
+       interval. ``test-formal-sva-ts-jumps`` runs the
+       same binaries with ``+ts_jumps``, which widens the spread to 20,000, moves one timestamp in
+       ten by a multiple of 2^16 and leaves values below the interval, and requires such cases to
+       be judged. It fails today (known issue).
    * - ``formal ctx_engine_comp_forward``, ``test-formal-sva``
      - Every compression result (state, packet type, format, ``SN`` and ``DID``) and every readout
        of a compressor context equals that of a sequential model written from the specification,

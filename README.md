@@ -194,8 +194,8 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
   alike, the step that checks the second operation at S25 runs for minutes, also with whole-field
   formats (`k_sn` 16, `k_ts` 32) and also with every CRC column but those of SN and DTS set to
   zero, so the cause is not yet known. The same property
-  passes as bound assertions in `test-formal-sva` (six runs of 911 to 1,299 readouts and 54 to 91
-  repairs each). A forwarding compare planted on a copy so that the stash entry aliases table
+  passes as bound assertions in `test-formal-sva` (six runs of 1,049 to 1,137 readouts and 57 to
+  80 repairs each). A forwarding compare planted on a copy so that the stash entry aliases table
   location 0 fails that simulation, and it also failed a depth-14 run of an earlier version of the
   proof harness.
 
@@ -302,11 +302,19 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
   in a format without the timestamp, and the far end rebuilds 0x7FFF8000. With `k_ts` 16 and an
   offset of -1, 0x00010000 against a reference of 0xFFFFFFFF comes back as 0x00000000. The
   compressor forwarding proof with UDP-RTP flows (`formal ctx_engine_comp_forward:bmc_rtp`) keeps
-  whole-width windows in its model and is listed for the same reason. `test-formal-sva` stops at the first
-  timestamp jump of 2^16 or more that its random stimulus draws, so it is listed as well, and its
-  other properties are judged only up to that cycle. Until the count refresh at or past `N` is in
-  the context engine, its compressor checker also fails when a packet's profile has a lower `N`
-  than its context's count.
+  whole-width windows in its model and is listed for the same reason. The 16-bit windows also
+  accept a value below the interval of a 16-bit field, however small the move, and the far end
+  then rebuilds it 2^16 higher. `test-formal-sva` keeps the timestamps of its round-trip cases
+  within 32,000 of their windows and moves a value below the interval of a 16-bit field up into it,
+  and it passes. `test-formal-sva-ts-jumps` runs the same binaries with `+ts_jumps`, which restores
+  a spread of 20,000, moves one timestamp in ten by a multiple of 2^16 and leaves values below the
+  interval. It is listed, and each of its six runs stops within its first 400 cycles, where the
+  width-rule property finds a value that the fit accepts and the rule refuses. Three are sent with
+  `k_ts` 16 below the field's interval (layout build, seed 1, `TS_scaled` 0x76BBF9C0 against a range
+  from 0x76BBFA0D and an offset of -105), and three go without the timestamp after a jump of about
+  2^16 or more (proof build, seed 2, 0x0001000D against a reference of 0x00000007). Until the count
+  refresh at or past `N` is in the context engine, the compressor checker bound in these runs also
+  fails when a packet's profile has a lower `N` than its context's count.
 - The wall and CPU time of a whole `.ci/run` on a clean clone have not been measured since every
   testbench is built once with coverage, so the README gives neither figure yet. The aims are under
   150 minutes of CPU time and under 45 minutes of wall time on 8 cores. The forwarding proof that
