@@ -50,6 +50,7 @@ TOP_TB_RUNS := \
   top_profiles:2 \
   top_modes:1 \
   top_refresh_time:1 \
+  top_refresh_commit:1 \
   top_length_formats:1 \
   top_crc_widths:1 \
   top_crc_commit:1 \
@@ -107,11 +108,9 @@ test-top-reuse: $(TOP_TB_BINARY)
 	  bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD)
 
 # A run that fails today has a target of its own, so dv/known_failures.txt can name it alone.
-TESTS += test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-refresh-commit \
-  test-top-decomp-length
+TESTS += test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-decomp-length
 
-.PHONY: test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-refresh-commit \
-  test-top-decomp-length
+.PHONY: test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-decomp-length
 test-top-ts-wide-jump: $(TOP_TB_BINARY)
 	@COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh \
 	  $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_ts_wide_jump 1
@@ -121,9 +120,6 @@ test-top-lsb-widths: $(TOP_TB_BINARY)
 
 test-top-ts-jumps: $(TOP_TB_BINARY)
 	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_ts_jumps 1
-
-test-top-refresh-commit: $(TOP_TB_BINARY)
-	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_refresh_commit 1
 
 test-top-decomp-length: $(TOP_TB_BINARY)
 	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_decomp_length 1

@@ -125,11 +125,11 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Figure | Specification | Measured | Make target |
 |---|---|---|---|
 | Admission to first egress beat | exactly 48 enabled cycles | 48 for every packet of every top-level run, compressed, decompressed, passed and dropped, with backpressure, resets, commits and a 5,000-cycle egress stall (bound checker `pmap_top_checker` and the scoreboard) | `test` (`test-top`) |
-| Compress, loop back and decompress, UDP-RTP over IPv4 | headers equal the originals | 1,600 of 1,600 frames rebuilt byte for byte on each of two seeds | `test` (`top_ctx_loopback`) |
+| Compress, loop back and decompress, UDP-RTP over IPv4 | headers equal the originals | 1,600 of 1,600 frames rebuilt byte for byte on each of two seeds. Both runs fail on the format of one packet after the RTP timestamp wraps (known issue) | `test` (`top_ctx_loopback`) |
 | Same, every profile over IPv4 and IPv6, both directions, random backpressure | headers equal the originals | every frame rebuilt on two seeds, IPv4 options passed with `REASON_PASS_PROFILE`, all eleven IPv6 extension headers with `REASON_PASS_EXTENSION` | `test` (`top_ctx_kinds`, `top_profiles`) |
 | Every profile, mode and CRC width on both ports at once | headers equal the originals | 1,536 of 1,536 frames per port and seed checked, every looped frame rebuilt, on two seeds | `test` (`top_mixed`) |
-| Packets after random loss bursts of 1 to 15 packets | at least 99% reconstructed | 965 of 965 and 1,001 of 1,001 (UDP-RTP over IPv4); over the mix of every profile 643 of 643, 591 of 591 and 588 of 588 (100%). With a loss window of 4 the mix gives 95.0% and the test fails, so the check can fail | `test` (`top_ctx_loss_bursts`, `top_mixed_loss`) |
-| Count-based refresh | on exactly the configured packet | every packet `j` after learning with `j` a multiple of `N` is an IR, and no other after the first `L`, in all six profiles | `test` (`top_ctx_refresh_count`) |
+| Packets after random loss bursts of 1 to 15 packets | at least 99% reconstructed | 965 of 965 and 1,001 of 1,001 (UDP-RTP over IPv4); over the mix of every profile 643 of 643, 591 of 591 and 588 of 588 (100%). With a loss window of 4 the mix gives 95.0% and the test fails, so the check can fail. Both `top_ctx_loss_bursts` runs fail on the format of the same packet as `top_ctx_loopback` (known issue) | `test` (`top_ctx_loss_bursts`, `top_mixed_loss`) |
+| Count-based refresh | on exactly the configured packet | every packet `j` after learning with `j` a multiple of `N` is an IR, and no other after the first `L`, in all six profiles. After a commit that sets `N` below, to or above a live context's count, every packet's kind is the model's | `test` (`top_ctx_refresh_count`, `top_refresh_commit`) |
 | Time-based refresh | first packet at or after `T` | 12 packets at the interval refreshed and 12 one tick of `tod[31:16]` before it not, across its wrap | `test` (`top_refresh_time`) |
 | LSB widths and loss window | every width a format offers | fails today: after a silence of 70,000 strides the compressor sends 16 bits of `TS_scaled` where the width rule over 32 bits needs the whole value (known issue) | `test` (`test-top-lsb-widths`) |
 | CRC-32 setting against `zlib.crc32` | equal | 730 images of every length from 0 to 72 bytes at the unit; 52 compressed packets at the top recomputed with zlib, with CRC-3, 7 and 8 recomputed independently | `test` (`test-crc`, `top_crc_widths`) |
@@ -214,8 +214,8 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
   (profiles without `k_ts` 32) or format 15 (`k_ts` 32), and the far end rebuilds an RTP timestamp
   that differs from the original in its second byte with the CRC passing. Jumps of 2^16 - 1 and
   0x12345678 strides leave with 16 bits or fewer and are dropped at the far end. The runs
-  `top_ctx_loopback:1`, `top_ctx_loopback:2`, `top_ctx_decomp_errors:1` and `top_counters:1` fail
-  for the same reason on one packet of the voice case (`ctx_voice[251]`). Its flow's RTP timestamp
+  `top_ctx_loopback:1`, `top_ctx_loopback:2`, `top_ctx_decomp_errors:1`, `top_counters:1` and both
+  `top_ctx_loss_bursts` runs fail for the same reason on one packet of the voice case (`ctx_voice[251]`). Its flow's RTP timestamp
   wrapped 17 packets earlier, so `TS_scaled` fell from 26,843,529 to 28 while the conservative range
   still holds values from before the wrap, and the compressor sends format 9 without the timestamp
   where the model sends format 14 with `TS_scaled` whole.
@@ -277,11 +277,6 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
 - Frames of 65 and 66 bytes with a 64-byte growth allowance miss the bare byte rate of 100 Gb/s
   (188.0 and 188.7 Mpps against 192.3 and 189.4), the band the specification lists as a known
   limit. They meet the Ethernet packet rate. (`make throughput`)
-- The count-based refresh fires when the packet count reaches `N`, so after a commit that lowers
-  `N` below a context's count that context is refreshed by count only after the 16-bit count wraps.
-  `test-top-refresh-commit` fails today: after the commit of `N` = 6, the flows at counts 6 and 9
-  send compressed packets where the model sends two IR refreshes, and their later refreshes then
-  fall on other packets.
 - Whether a compressed header carries the UDP checksum is known only from the context, so the
   decompressor's maximum-length check, made before the context is read, can be off by those two
   bytes, and the header length is settled inside the update loop. `test-top-decomp-length` fails
