@@ -262,8 +262,8 @@ What runs where
        ``dv/tests/cases``. In CI.
    * - ``make elab``
      - Yosys (``read_slang``)
-     - Reads the whole design and reports latches, loops and undriven or multiply driven nets. In
-       CI.
+     - Reads the whole design and reports latches, loops, undriven or multiply driven nets, and x
+       constants from out-of-range reads that feed logic. In CI.
    * - ``make model``
      - rumur
      - Murphi model of the lookup and context pipeline in ``dv/model``. Outside CI.

@@ -48,11 +48,14 @@ if {$latches != 0} {
   error "elab: $latches latch cells in $top"
 }
 
-# undriven bits
+# undriven bits and x operands
 # The frontend ties an undriven variable to a constant x through a buffer,
 # which check cannot see, so a buffer or a direct connection from an x
-# constant counts as undriven. Multiplexer x inputs from out-of-range selects
-# are left alone.
+# constant counts as undriven. Multiplexer and memory x inputs from
+# out-of-range selects are left alone, because the branch is never taken. An
+# x constant into any other cell is an out-of-range read that feeds logic,
+# which two-state simulation reads as zero and synthesis may resolve to any
+# value, so it fails too.
 set netlist [file join $::env(TMPDIR) "pmap_elab_[pid].il"]
 write_rtlil $netlist
 set handle [open $netlist r]
@@ -61,6 +64,7 @@ set cell ""
 set cell_type ""
 set source ""
 set undriven {}
+set x_operands {}
 while {[gets $handle line] >= 0} {
   set line [string trim $line]
   if {[regexp {^attribute \\src "([^"]*)"} $line -> text]} {
@@ -77,7 +81,11 @@ while {[gets $handle line] >= 0} {
     if {![regexp {[0-9]+'[01xz]*[xz]} $value]} {
       continue
     }
+    if {$cell ne "" && $cell_type in {$mux $pmux $bmux $memrd_v2}} {
+      continue
+    }
     if {$cell ne "" && $cell_type ne {$buf} && $cell_type ne {$pos}} {
+      lappend x_operands "$module $cell_type $cell $port ($source)"
       continue
     }
     lappend undriven "$module $cell $port ($source)"
@@ -92,6 +100,13 @@ if {[llength $undriven] != 0} {
   }
   error "elab: [llength $undriven] undriven connections in $top"
 }
+if {[llength $x_operands] != 0} {
+  log "x constants into logic:"
+  foreach entry [lrange $x_operands 0 49] {
+    log "  $entry"
+  }
+  error "elab: [llength $x_operands] x operands in $top"
+}
 
 # loops, undriven wires and multiple drivers
 # Dead wires are removed first; check is far slower with them and they carry no driver faults.
@@ -101,4 +116,4 @@ check -assert
 set cells [count_cells {t:*}]
 set flops [count_cells {t:$dff t:$adff t:$dffe t:$adffe t:$sdff t:$sdffe t:$aldff t:$dffsr}]
 set memory_ports [count_cells {t:$memrd* t:$memwr*}]
-puts "ELAB PASS top=$top file_list=$file_list cells=$cells flop_cells=$flops memory_ports=$memory_ports latches=0 undriven=0 check=clean"
+puts "ELAB PASS top=$top file_list=$file_list cells=$cells flop_cells=$flops memory_ports=$memory_ports latches=0 undriven=0 x_operands=0 check=clean"

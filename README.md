@@ -70,7 +70,7 @@ make lint test elab formal mutants coverage
 |---|---|
 | `lint` | Verilator `-Wall` and slang `-Weverything` on the full and the layout build (waivers with reasons in `rtl/pmap_lint.vlt` and the Makefile) |
 | `test` | every unit test and the top-level tests on fixed seeds, with the bound checkers, random initial state and random backpressure |
-| `elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net, or an x constant from an out-of-range read that feeds logic rather than an unused select branch |
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `formal` | SymbiYosys proofs at small sizes |
 | `coverage` | line and branch coverage of the RTL over every unit and top-level run, and the test plan's cover points, against 90% per unit (exclusions with reasons in `dv/coverage/exclusions.tsv`) |
@@ -146,7 +146,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 117 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 70 s. With UDP-RTP flows it fails in 97 s, where `TS_scaled` drops from 0x97B7 to 0 and is sent in 16 bits (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
 | Coverage | 90% of lines and branches | 99.3% of lines (980 of 987) and 99.8% of branches (1,154 of 1,156), every unit at or above 90%, 24 of 24 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 51 drawn (29 in control logic), 48 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
-| Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,161 generic cells before mapping | `elab` |
+| Elaboration | no latch, loop, undriven or multiply driven net | clean, 86,631 generic cells before mapping | `elab` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 3,110,122 cells (280,960 sequential), 1,536 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 6.810 ns, inside the lookup through a net of 139 loads, and 114,559 failing endpoints in four units (table below) | `synth` |
 
 Per unit, the worst setup path ending inside each instance of `pmap_top` comes from `make synth`
@@ -188,14 +188,6 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
 | `u_crc` before, full run of `make synth` | 1,316,847 | not measured |
 
 ## Known issues
-
-- Deliberate test bug 53 of `dv/mutants/mutants.tsv` survives, so `make mutants` fails. It runs the
-  format-table loop of `rtl/pmap_ctx_engine_comp_prep.sv` over a third bank, and the two-entry
-  `bank_select_n_s22` and `ctrl_format_table` are read out of range. Verilator reads the missing bank
-  as zero, so `test-ctx_engine` sees the original design. By the language rules the read returns X,
-  which a four-state simulator shows on the format widths and offsets and which synthesis may
-  resolve to any value, so the row is not waived as equivalent. Killing it needs a four-state run
-  of the unit or a lint check for out-of-range constant selects.
 
 - The forwarding proof of the context engine's decompressor loop (`formal ctx_engine_forward`,
   depth 13) does not finish within its 300 s limit. With smtbmc (yices or bitwuzla) and abc bmc3
