@@ -87,6 +87,7 @@ test-formal-sva: $(foreach config,$(FORMAL_SVA_CONFIGS),$(FORMAL_SVA_BUILD)/$(co
 # the same runs with timestamp moves that 16-bit windows cannot judge, which fail until the
 # context engine keeps its timestamp windows at 32 bits
 TESTS += test-formal-sva-ts-jumps
+TEST_BINARIES += $(foreach config,$(FORMAL_SVA_CONFIGS),$(FORMAL_SVA_BUILD)/$(config)/Vpmap_formal_sva_tb)
 
 .PHONY: test-formal-sva-ts-jumps
 test-formal-sva-ts-jumps: $(foreach config,$(FORMAL_SVA_CONFIGS),$(FORMAL_SVA_BUILD)/$(config)/Vpmap_formal_sva_tb)
