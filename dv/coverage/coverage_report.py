@@ -14,6 +14,7 @@ UNITS = {
     "classifier": "classifier",
     "lookup": "lookup",
     "ctx": "ctx_engine",
+    "lsb": "ctx_engine",
     "compress": "compress",
     "decompress": "decompress",
     "crc": "crc",

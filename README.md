@@ -141,11 +141,11 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Same, decompression traffic | 100 Gb/s | lowest 1.44 times the Ethernet packet rate (102 bytes: 196.3 against 136.0 Mpps) and 1.17 times the bare byte rate, judged on the compressed ingress frames, every frame rebuilt | `throughput` |
 | Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
-| Proofs | | 21 SymbiYosys tasks in 6 min 6 s at two at a time on a loaded machine: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (112 s) and the decompressor loop against a sequential reference times out at 300 s (known issue) | `formal` |
+| Proofs | | 26 SymbiYosys tasks in a clean-clone CI run on 8 cores: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (207 s), and the decompressor loop against a sequential reference times out at 300 s (known issue); the compressor loop and the LSB round trip below | `formal` |
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | fails at depth 6 of k-induction (complete) in 9 s on a timestamp jump of 2^16 (known issue), 5 of 5 covers reached in 9 s | `formal` (`lsb_roundtrip`, run alone) |
 | Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 117 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 70 s. With UDP-RTP flows it fails in 97 s, where `TS_scaled` drops from 0x97B7 to 0 and is sent in 16 bits (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
-| Coverage | 90% of lines and branches | 99.3% of lines (980 of 987) and 99.8% of branches (1,154 of 1,156), every unit at or above 90%, 24 of 24 cover points hit, 48 points excluded with reasons | `coverage` |
-| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 51 drawn (29 in control logic), 48 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
+| Coverage | 90% of lines and branches | 99.3% of lines (1,005 of 1,012) and 99.8% of branches (1,178 of 1,180), every unit at or above 90%, 31 of 31 cover points hit, 50 points excluded with reasons (one of them only while a run is a known failure, see known issues) | `coverage` |
+| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 57 drawn (32 in control logic), 53 killed, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 86,631 generic cells before mapping | `elab` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 3,110,122 cells (280,960 sequential), 1,536 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 6.810 ns, inside the lookup through a net of 139 loads, and 114,559 failing endpoints in four units (table below) | `synth` |
 
@@ -307,10 +307,13 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
   width-rule property finds a value that the fit accepts and the rule refuses. Three are sent with
   `k_ts` 16 below the field's interval (layout build, seed 1, `TS_scaled` 0x76BBF9C0 against a range
   from 0x76BBFA0D and an offset of -105), and three go without the timestamp after a jump of about
-  2^16 or more (proof build, seed 2, 0x0001000D against a reference of 0x00000007). Until the count
-  refresh at or past `N` is in the context engine, the compressor checker bound in these runs also
-  fails when a packet's profile has a lower `N` than its context's count.
-- The wall and CPU time of a whole `.ci/run` on a clean clone have not been measured since every
-  testbench is built once with coverage, so the README gives neither figure yet. The aims are under
-  150 minutes of CPU time and under 45 minutes of wall time on 8 cores. The forwarding proof that
-  times out holds one proof job for its 300 s limit.
+  2^16 or more (proof build, seed 2, 0x0001000D against a reference of 0x00000007).
+- A clean-clone `.ci/run` with an empty HOME took 50 min 41 s of wall time and 221 min 40 s of CPU
+  time (user 12,508 s, system 792 s) on the 8-core machine, against aims of 45 minutes and 150
+  minutes. On two cores that CPU time is close to two hours of wall time. The top-level builds, the
+  unit builds with coverage, the mutant builds and the proofs (the forwarding proof that times out
+  holds a job for its 300 s limit) are the largest parts.
+- The branch of `pmap_top` that drops a malformed compressed header ahead of the lookup is reached
+  only by `top_ctx_decomp_errors`, which is a known failure on the wrapped timestamp, so it is
+  excluded from coverage with that reason until the run passes again. The drop is still checked by
+  `test-decompress` and by that run's other checks.
