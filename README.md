@@ -312,7 +312,8 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
   time (user 12,508 s, system 792 s) on the 8-core machine, against aims of 45 minutes and 150
   minutes. On two cores that CPU time is close to two hours of wall time. The top-level builds, the
   unit builds with coverage, the mutant builds and the proofs (the forwarding proof that times out
-  holds a job for its 300 s limit) are the largest parts.
+  holds a job for its 300 s limit) are the largest parts. That run stopped in its last step, the
+  coverage report, on a module-to-unit mapping mended since, and the report alone takes seconds.
 - The branch of `pmap_top` that drops a malformed compressed header ahead of the lookup is reached
   only by `top_ctx_decomp_errors`, which is a known failure on the wrapped timestamp, so it is
   excluded from coverage with that reason until the run passes again. The drop is still checked by
