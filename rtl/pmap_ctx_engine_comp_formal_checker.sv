@@ -353,15 +353,15 @@ module pmap_ctx_engine_comp_formal_checker
     word[95:80]   = held.sn_current.high[15:0];
     word[111:96]  = held.sn_previous.low[15:0];
     word[127:112] = held.sn_previous.high[15:0];
-    word[143:128] = held.ts_current.low[15:0];
-    word[159:144] = held.ts_current.high[15:0];
-    word[175:160] = held.ts_previous.low[15:0];
-    word[191:176] = held.ts_previous.high[15:0];
-    word[207:192] = held.dts;
-    word[223:208] = held.did;
-    word[239:224] = held.residue;
-    word[247:240] = held.tos;
-    word[255:248] = held.ttl;
+    word[159:128] = held.ts_current.low;
+    word[191:160] = held.ts_current.high;
+    word[223:192] = held.ts_previous.low;
+    word[255:224] = held.ts_previous.high;
+    word[271:256] = held.dts;
+    word[287:272] = held.did;
+    word[303:288] = held.residue;
+    word[311:304] = held.tos;
+    word[319:312] = held.ttl;
     return word;
   endfunction
 
@@ -371,7 +371,7 @@ module pmap_ctx_engine_comp_formal_checker
     mask = '1;
     if (held.block_count == '0) begin
       mask[95:64]   = '0;
-      mask[159:128] = '0;
+      mask[191:128] = '0;
     end
     return mask;
   endfunction

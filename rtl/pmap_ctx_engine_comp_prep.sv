@@ -33,7 +33,7 @@ module pmap_ctx_engine_comp_prep
   localparam int unsigned FORMAT_GROUP = 2;
   localparam int unsigned FORMAT_COPIES = FORMATS / FORMAT_GROUP;
   localparam int unsigned TS_IMPLIED_WIDTH = 16;
-  localparam ctx_value_t TS_IMPLIED_OFFSET = 16'h8000;
+  localparam ctx_ts_t TS_IMPLIED_OFFSET = 32'h0000_8000;
 
   typedef logic [1:0][PROFILES-1:0] profile_select_t;
   typedef logic [1:0] bank_select_t;
@@ -96,7 +96,7 @@ module pmap_ctx_engine_comp_prep
   logic [FORMATS-1:0][4:0] sn_width_s22;
   logic [FORMATS-1:0][5:0] ts_width_s22;
   ctx_value_t [FORMATS-1:0] sn_p_s22;
-  ctx_value_t [FORMATS-1:0] ts_p_s22;
+  ctx_ts_t [FORMATS-1:0] ts_p_s22;
 
   always_comb begin
     for (int unsigned format = 0; format < FORMATS; format++) begin
@@ -114,7 +114,7 @@ module pmap_ctx_engine_comp_prep
       sn_width_s22[format] = entry.k_sn;
       ts_width_s22[format] = entry.k_ts;
       sn_p_s22[format] = {{(CTX_VALUE_W - OFFSET_P_W) {entry.p_sn[OFFSET_P_W-1]}}, entry.p_sn};
-      ts_p_s22[format] = {{(CTX_VALUE_W - OFFSET_P_W) {entry.p_ts[OFFSET_P_W-1]}}, entry.p_ts};
+      ts_p_s22[format] = {{(CTX_TS_W - OFFSET_P_W) {entry.p_ts[OFFSET_P_W-1]}}, entry.p_ts};
     end
   end
 
@@ -125,7 +125,7 @@ module pmap_ctx_engine_comp_prep
   logic         [FORMATS-1:0][4:0] sn_width_s23;
   logic         [FORMATS-1:0][5:0] ts_width_s23;
   ctx_value_t   [FORMATS-1:0]      sn_p_s23;
-  ctx_value_t   [FORMATS-1:0]      ts_p_s23;
+  ctx_ts_t      [FORMATS-1:0]      ts_p_s23;
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
@@ -167,7 +167,7 @@ module pmap_ctx_engine_comp_prep
 
     // a master sequence moves its anchor with every packet, so its step is one
     packet_s23.sn              = master_s23 ? '0 : prep.sn;
-    packet_s23.ts              = master_s23 ? '0 : prep.ts_scaled[CTX_VALUE_W-1:0];
+    packet_s23.ts              = master_s23 ? '0 : prep.ts_scaled;
     sn_delta                   = master_s23 ? ctx_value_t'(1) : prep.sn;
     for (int unsigned format = 0; format < FORMATS; format++) begin
       logic implied;

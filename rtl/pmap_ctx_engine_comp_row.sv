@@ -18,11 +18,11 @@ module pmap_ctx_engine_comp_row
     output ctx_value_t                     row_did
 );
 
-  ctx_repeat_t count_next;
-  logic        complete;
-  logic        empty_next;
-  ctx_track_t  sn_track;
-  ctx_track_t  ts_track;
+  ctx_repeat_t   count_next;
+  logic          complete;
+  logic          empty_next;
+  ctx_track_t    sn_track;
+  ctx_ts_track_t ts_track;
 
   // the master sequence number follows the last one
   assign row_sn = packet.master ? row_body.residue + 1'b1 : packet.sn;
@@ -45,7 +45,11 @@ module pmap_ctx_engine_comp_row
       .next_track         (sn_track)
   );
 
-  pmap_ctx_engine_track u_ts_track (
+  pmap_ctx_engine_track #(
+      .value_t(ctx_ts_t),
+      .gaps_t (ctx_ts_gaps_t),
+      .track_t(ctx_ts_track_t)
+  ) u_ts_track (
       .row_track          (row_body.ts),
       .block_fresh        (row_body.block_count == '0),
       .block_complete     (complete),

@@ -4,44 +4,37 @@ module pmap_ctx_engine_fit
 (
     // the window ends of a range are not read here, only its gaps and span
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctx_gaps_t                     sn_gaps,
-    input  ctx_gaps_t                     ts_gaps,
+    input  ctx_gaps_t                       sn_gaps,
+    input  ctx_ts_gaps_t                    ts_gaps,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ctx_value_t [FORMATS-1:0]      sn_offset,
-    input  ctx_value_t [FORMATS-1:0]      ts_offset,
-    input  logic       [FORMATS-1:0][4:0] sn_width,
-    input  logic       [FORMATS-1:0][5:0] ts_width,
-    output logic       [FORMATS-1:0]      fit
+    input  ctx_value_t   [FORMATS-1:0]      sn_offset,
+    input  ctx_ts_t      [FORMATS-1:0]      ts_offset,
+    input  logic         [FORMATS-1:0][4:0] sn_width,
+    input  logic         [FORMATS-1:0][5:0] ts_width,
+    output logic         [FORMATS-1:0]      fit
 );
 
   localparam int unsigned SN_WHOLE = 16;
-  localparam int unsigned TS_WIDE = 16;
+  localparam int unsigned TS_NARROW = 16;
   localparam int unsigned TS_WHOLE = 32;
 
-  // With a = v - high + p and b = v - low + p, a width k below 16 fits when a, b and the
-  // span are all below 2^k, because then b - a equals the span without wrapping.
-  function automatic logic narrow_fit(input ctx_value_t to_high, input ctx_value_t to_low,
-                                      input ctx_value_t span, input int unsigned width);
+  // With a = v - high + p and b = v - low + p, a width k below the field's own fits when
+  // a, b and the span are all below 2^k, because then b - a equals the span without wrapping.
+  function automatic logic sn_narrow_fit(input ctx_value_t to_high, input ctx_value_t to_low,
+                                         input ctx_value_t span, input int unsigned width);
     return ((to_high | to_low | span) >> width) == '0;
   endfunction
 
-  // At k = 16 only a <= b is left, which holds when b >= span; the carry of the sum that
-  // forms b tells which of the two three-operand results to test.
-  function automatic logic wide_fit(input ctx_value_t offset, input ctx_value_t gap_low,
-                                    input ctx_value_t span);
-    logic [  CTX_VALUE_W:0] sum;
-    logic [CTX_VALUE_W+1:0] balance;
-    sum     = {1'b0, offset} + {1'b0, gap_low};
-    balance = {2'b00, offset} + {2'b00, gap_low} - {2'b00, span};
-    return sum[CTX_VALUE_W] ? (!balance[CTX_VALUE_W+1] && balance[CTX_VALUE_W]) :
-        !balance[CTX_VALUE_W+1];
+  function automatic logic ts_narrow_fit(input ctx_ts_t to_high, input ctx_ts_t to_low,
+                                         input ctx_ts_t span, input int unsigned width);
+    return ((to_high | to_low | span) >> width) == '0;
   endfunction
 
   for (genvar format = 0; format < FORMATS; format++) begin : g_format
     ctx_value_t sn_to_high;
     ctx_value_t sn_to_low;
-    ctx_value_t ts_to_high;
-    ctx_value_t ts_to_low;
+    ctx_ts_t    ts_to_high;
+    ctx_ts_t    ts_to_low;
     logic       sn_fit;
     logic       ts_fit;
 
@@ -54,15 +47,13 @@ module pmap_ctx_engine_fit
       if (32'(sn_width[format]) >= SN_WHOLE) begin
         sn_fit = 1'b1;
       end else begin
-        sn_fit = narrow_fit(sn_to_high, sn_to_low, sn_gaps.span, 32'(sn_width[format]));
+        sn_fit = sn_narrow_fit(sn_to_high, sn_to_low, sn_gaps.span, 32'(sn_width[format]));
       end
 
       if ((ts_width[format] == '0) || (32'(ts_width[format]) == TS_WHOLE)) begin
         ts_fit = 1'b1;
-      end else if (32'(ts_width[format]) == TS_WIDE) begin
-        ts_fit = wide_fit(ts_offset[format], ts_gaps.low, ts_gaps.span);
-      end else if (32'(ts_width[format]) < TS_WIDE) begin
-        ts_fit = narrow_fit(ts_to_high, ts_to_low, ts_gaps.span, 32'(ts_width[format]));
+      end else if (32'(ts_width[format]) <= TS_NARROW) begin
+        ts_fit = ts_narrow_fit(ts_to_high, ts_to_low, ts_gaps.span, 32'(ts_width[format]));
       end else begin
         ts_fit = 1'b0;
       end

@@ -1,16 +1,27 @@
 module pmap_ctx_engine_track
   import pmap_ctx_pkg::*;
-(
-    input  ctx_track_t row_track,
-    input  logic       block_fresh,
-    input  logic       block_complete,
-    input  logic       block_empty_next,
-    input  ctx_value_t value,
-    input  ctx_value_t value_delta,
-    input  ctx_value_t value_delta_negated,
-    input  logic       move_anchor,
-    output ctx_track_t next_track
+#(
+    parameter type value_t = ctx_value_t,
+    parameter type gaps_t  = ctx_gaps_t,
+    parameter type track_t = ctx_track_t
+) (
+    input  track_t row_track,
+    input  logic   block_fresh,
+    input  logic   block_complete,
+    input  logic   block_empty_next,
+    input  value_t value,
+    input  value_t value_delta,
+    input  value_t value_delta_negated,
+    input  logic   move_anchor,
+    output track_t next_track
 );
+
+  localparam int unsigned VALUE_W = $bits(value_t);
+
+  // serial order over the field's own width
+  function automatic logic above(input value_t difference);
+    return !difference[VALUE_W-1];
+  endfunction
 
   // ends of the windows a joining value can leave
   typedef enum logic [2:0] {
@@ -23,24 +34,24 @@ module pmap_ctx_engine_track
 
   // the row's own range is the fit test's, not the join's
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_gaps_t gaps;
+  gaps_t gaps;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign gaps = row_track.gaps;
 
   // every difference the join needs, each one add from the row's gaps
-  ctx_value_t value_less_current_low;
-  ctx_value_t value_less_current_high;
-  ctx_value_t value_less_previous_low;
-  ctx_value_t value_less_previous_high;
-  ctx_value_t current_low_less_previous_low;
-  ctx_value_t current_high_less_previous_high;
-  ctx_value_t previous_high_less_previous_low;
-  ctx_value_t previous_high_less_current_low;
-  ctx_value_t current_high_less_previous_low;
-  ctx_value_t current_high_less_current_low;
-  ctx_value_t previous_high_less_value;
-  ctx_value_t current_high_less_value;
+  value_t value_less_current_low;
+  value_t value_less_current_high;
+  value_t value_less_previous_low;
+  value_t value_less_previous_high;
+  value_t current_low_less_previous_low;
+  value_t current_high_less_previous_high;
+  value_t previous_high_less_previous_low;
+  value_t previous_high_less_current_low;
+  value_t current_high_less_previous_low;
+  value_t current_high_less_current_low;
+  value_t previous_high_less_value;
+  value_t current_high_less_value;
 
   assign value_less_current_low = value_delta + gaps.current_low;
   assign value_less_current_high = value_delta + gaps.current_high;
@@ -99,8 +110,8 @@ module pmap_ctx_engine_track
   end
 
   // values and gaps of each end against the new anchor
-  function automatic ctx_value_t end_value(input end_e end_select);
-    ctx_value_t result;
+  function automatic value_t end_value(input end_e end_select);
+    value_t result;
     case (end_select)
       END_PREVIOUS_LOW:  result = row_track.previous.low;
       END_PREVIOUS_HIGH: result = row_track.previous.high;
@@ -126,7 +137,7 @@ module pmap_ctx_engine_track
     return hot;
   endfunction
 
-  ctx_value_t [END_WAYS-1:0] gap_ways;
+  value_t [END_WAYS-1:0] gap_ways;
 
   always_comb begin
     gap_ways[END_PREVIOUS_LOW]  = move_anchor ? value_less_previous_low : gaps.previous_low;
@@ -136,19 +147,19 @@ module pmap_ctx_engine_track
     gap_ways[END_VALUE]         = move_anchor ? '0 : value_delta_negated;
   end
 
-  function automatic ctx_value_t end_gap(input end_e end_select);
-    end_hot_t   hot;
-    ctx_value_t result;
+  function automatic value_t end_gap(input end_e end_select);
+    end_hot_t hot;
+    value_t   result;
     hot = end_hot(end_select);
     result = '0;
     for (int unsigned way = 0; way < END_WAYS; way++) begin
-      result = result | ({CTX_VALUE_W{hot[way]}} & gap_ways[way]);
+      result = result | ({VALUE_W{hot[way]}} & gap_ways[way]);
     end
     return result;
   endfunction
 
   // span by the ends chosen; a high end never comes from a low and the reverse
-  function automatic ctx_value_t end_span(input end_e high_select, input end_e low_select);
+  function automatic value_t end_span(input end_e high_select, input end_e low_select);
     // the low ends of high and the high ends of low are never read
     /* verilator lint_off UNUSEDSIGNAL */
     end_hot_t high;
@@ -156,18 +167,18 @@ module pmap_ctx_engine_track
     /* verilator lint_on UNUSEDSIGNAL */
     high = end_hot(high_select);
     low  = end_hot(low_select);
-    return ({CTX_VALUE_W{high[END_PREVIOUS_HIGH] && low[END_PREVIOUS_LOW]}} &
+    return ({VALUE_W{high[END_PREVIOUS_HIGH] && low[END_PREVIOUS_LOW]}} &
             previous_high_less_previous_low) |
-        ({CTX_VALUE_W{high[END_PREVIOUS_HIGH] && low[END_CURRENT_LOW]}} &
+        ({VALUE_W{high[END_PREVIOUS_HIGH] && low[END_CURRENT_LOW]}} &
          previous_high_less_current_low) |
-        ({CTX_VALUE_W{high[END_PREVIOUS_HIGH] && low[END_VALUE]}} & previous_high_less_value) |
-        ({CTX_VALUE_W{high[END_CURRENT_HIGH] && low[END_PREVIOUS_LOW]}} &
+        ({VALUE_W{high[END_PREVIOUS_HIGH] && low[END_VALUE]}} & previous_high_less_value) |
+        ({VALUE_W{high[END_CURRENT_HIGH] && low[END_PREVIOUS_LOW]}} &
          current_high_less_previous_low) |
-        ({CTX_VALUE_W{high[END_CURRENT_HIGH] && low[END_CURRENT_LOW]}} &
+        ({VALUE_W{high[END_CURRENT_HIGH] && low[END_CURRENT_LOW]}} &
          current_high_less_current_low) |
-        ({CTX_VALUE_W{high[END_CURRENT_HIGH] && low[END_VALUE]}} & current_high_less_value) |
-        ({CTX_VALUE_W{high[END_VALUE] && low[END_PREVIOUS_LOW]}} & value_less_previous_low) |
-        ({CTX_VALUE_W{high[END_VALUE] && low[END_CURRENT_LOW]}} & value_less_current_low);
+        ({VALUE_W{high[END_CURRENT_HIGH] && low[END_VALUE]}} & current_high_less_value) |
+        ({VALUE_W{high[END_VALUE] && low[END_PREVIOUS_LOW]}} & value_less_previous_low) |
+        ({VALUE_W{high[END_VALUE] && low[END_CURRENT_LOW]}} & value_less_current_low);
   endfunction
 
   always_comb begin

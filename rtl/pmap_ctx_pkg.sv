@@ -16,6 +16,7 @@ package pmap_ctx_pkg;
   // state word
   localparam int unsigned CTX_STATE_W = CTX_STATE_WORDS * 32;
   localparam int unsigned CTX_VALUE_W = 16;
+  localparam int unsigned CTX_TS_W = 32;
   localparam int unsigned CTX_REPEAT_W = 5;
   localparam int unsigned CTX_FAILURE_W = 4;
   localparam int unsigned CTX_STASH_FLAG_BIT = CTX_ID_W - 1;
@@ -37,6 +38,7 @@ package pmap_ctx_pkg;
   localparam logic [CTX_VALUE_W-1:0] CTX_START_LAST_SN = '1;
 
   typedef logic [CTX_VALUE_W-1:0] ctx_value_t;
+  typedef logic [CTX_TS_W-1:0] ctx_ts_t;
   typedef logic [CTX_STATE_W-1:0] ctx_word_t;
   typedef logic [CTX_REPEAT_W-1:0] ctx_repeat_t;
   typedef logic [CTX_KEY_WORDS*32-1:0] ctx_key_t;
@@ -141,22 +143,44 @@ package pmap_ctx_pkg;
     ctx_gaps_t   gaps;
   } ctx_track_t;
 
+  // the same for TS_scaled, whose windows hold the whole 32-bit value
+  typedef struct packed {
+    ctx_ts_t high;
+    ctx_ts_t low;
+  } ctx_ts_window_t;
+
+  typedef struct packed {
+    ctx_ts_t current_low;
+    ctx_ts_t current_high;
+    ctx_ts_t previous_low;
+    ctx_ts_t previous_high;
+    ctx_ts_t low;
+    ctx_ts_t high;
+    ctx_ts_t span;
+  } ctx_ts_gaps_t;
+
+  typedef struct packed {
+    ctx_ts_window_t current;
+    ctx_ts_window_t previous;
+    ctx_ts_gaps_t   gaps;
+  } ctx_ts_track_t;
+
   // every field a packet's type does not decide, with the derived gaps
   typedef struct packed {
-    ctx_repeat_t block_count;
-    logic        df;
-    logic        padding;
-    logic        checksum_present;
-    logic [6:0]  payload_type;
-    ctx_value_t  refresh_count;
-    ctx_track_t  sn;
-    ctx_track_t  ts;
-    ctx_value_t  dts;
-    ctx_value_t  did;
-    ctx_value_t  residue;
-    logic [7:0]  tos;
-    logic [7:0]  ttl;
-    ctx_value_t  ip_id_next;
+    ctx_repeat_t   block_count;
+    logic          df;
+    logic          padding;
+    logic          checksum_present;
+    logic [6:0]    payload_type;
+    ctx_value_t    refresh_count;
+    ctx_track_t    sn;
+    ctx_ts_track_t ts;
+    ctx_value_t    dts;
+    ctx_value_t    did;
+    ctx_value_t    residue;
+    logic [7:0]    tos;
+    logic [7:0]    ttl;
+    ctx_value_t    ip_id_next;
   } ctx_comp_body_t;
 
   // decompressor state word
@@ -194,10 +218,10 @@ package pmap_ctx_pkg;
 
   // a final state as it is forwarded from S26 to S28
   typedef struct packed {
-    ctx_word_t  word;
-    ctx_gaps_t  sn_gaps;
-    ctx_gaps_t  ts_gaps;
-    ctx_value_t ip_id_next;
+    ctx_word_t    word;
+    ctx_gaps_t    sn_gaps;
+    ctx_ts_gaps_t ts_gaps;
+    ctx_value_t   ip_id_next;
   } ctx_final_t;
 
 
@@ -216,11 +240,11 @@ package pmap_ctx_pkg;
     logic [FORMATS-1:0][4:0]  sn_width;
     logic [FORMATS-1:0][5:0]  ts_width;
     ctx_value_t [FORMATS-1:0] sn_offset;
-    ctx_value_t [FORMATS-1:0] ts_offset;
+    ctx_ts_t [FORMATS-1:0]    ts_offset;
     ctx_value_t               sn;
-    ctx_value_t               ts;
+    ctx_ts_t                  ts;
     ctx_value_t               sn_negated;
-    ctx_value_t               ts_negated;
+    ctx_ts_t                  ts_negated;
     ctx_value_t               dts;
     ctx_value_t               did;
     ctx_value_t               ip_id;
@@ -275,6 +299,10 @@ package pmap_ctx_pkg;
     return !difference[CTX_VALUE_W-1];
   endfunction
 
+  function automatic logic ts_above(input ctx_ts_t difference);
+    return !difference[CTX_TS_W-1];
+  endfunction
+
   // state word layouts; the derived gaps are not part of the word
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ctx_word_t comp_word(input ctx_comp_typed_t typed, input ctx_comp_body_t body);
@@ -292,13 +320,15 @@ package pmap_ctx_pkg;
     word[48+:16]  = typed.refresh_time;
     word[64+:32]  = body.sn.current;
     word[96+:32]  = body.sn.previous;
-    word[128+:32] = body.ts.current;
-    word[160+:32] = body.ts.previous;
-    word[192+:16] = body.dts;
-    word[208+:16] = body.did;
-    word[224+:16] = body.residue;
-    word[240+:8]  = body.tos;
-    word[248+:8]  = body.ttl;
+    word[128+:32] = body.ts.current.low;
+    word[160+:32] = body.ts.current.high;
+    word[192+:32] = body.ts.previous.low;
+    word[224+:32] = body.ts.previous.high;
+    word[256+:16] = body.dts;
+    word[272+:16] = body.did;
+    word[288+:16] = body.residue;
+    word[304+:8]  = body.tos;
+    word[312+:8]  = body.ttl;
     return word;
   endfunction
 
@@ -341,6 +371,36 @@ package pmap_ctx_pkg;
     return gaps;
   endfunction
 
+  // TS_scaled gaps are taken against an anchor of zero, so each is a negated window end
+  function automatic ctx_ts_gaps_t ts_window_gaps(
+      input ctx_ts_window_t current, input ctx_ts_window_t previous, input logic current_used);
+    ctx_ts_gaps_t gaps;
+    logic         low_current;
+    logic         high_current;
+    ctx_ts_t      span_previous;
+    ctx_ts_t      span_high_previous;
+    ctx_ts_t      span_low_previous;
+    ctx_ts_t      span_current;
+    gaps.current_low   = -current.low;
+    gaps.current_high  = -current.high;
+    gaps.previous_low  = -previous.low;
+    gaps.previous_high = -previous.high;
+    low_current        = current_used && !ts_above(current.low - previous.low);
+    high_current       = current_used && ts_above(current.high - previous.high);
+    span_previous      = previous.high - previous.low;
+    span_high_previous = previous.high - current.low;
+    span_low_previous  = current.high - previous.low;
+    span_current       = current.high - current.low;
+    gaps.low           = low_current ? gaps.current_low : gaps.previous_low;
+    gaps.high          = high_current ? gaps.current_high : gaps.previous_high;
+    if (high_current) begin
+      gaps.span = low_current ? span_current : span_low_previous;
+    end else begin
+      gaps.span = low_current ? span_high_previous : span_previous;
+    end
+    return gaps;
+  endfunction
+
   // every field a type does not decide, with its gaps, from a word
   function automatic ctx_comp_body_t comp_body(input ctx_word_t word, input logic master);
     ctx_comp_body_t body;
@@ -352,16 +412,18 @@ package pmap_ctx_pkg;
     body.refresh_count = word[32+:16];
     body.sn.current = word[64+:32];
     body.sn.previous = word[96+:32];
-    body.ts.current = word[128+:32];
-    body.ts.previous = word[160+:32];
-    body.dts = word[192+:16];
-    body.did = word[208+:16];
-    body.residue = word[224+:16];
-    body.tos = word[240+:8];
-    body.ttl = word[248+:8];
+    body.ts.current.low = word[128+:32];
+    body.ts.current.high = word[160+:32];
+    body.ts.previous.low = word[192+:32];
+    body.ts.previous.high = word[224+:32];
+    body.dts = word[256+:16];
+    body.did = word[272+:16];
+    body.residue = word[288+:16];
+    body.tos = word[304+:8];
+    body.ttl = word[312+:8];
     body.sn.gaps = window_gaps(body.sn.current, body.sn.previous, master ? body.residue : '0,
                                body.block_count != '0);
-    body.ts.gaps = window_gaps(body.ts.current, body.ts.previous, '0, body.block_count != '0);
+    body.ts.gaps = ts_window_gaps(body.ts.current, body.ts.previous, body.block_count != '0);
     body.ip_id_next = body.residue + body.did + 1'b1;
     return body;
   endfunction

@@ -193,13 +193,13 @@ module pmap_lsb_roundtrip_checker
     word[80+:16]         = case_s23.sn_current_high;
     word[96+:16]         = case_s23.sn_previous_low;
     word[112+:16]        = case_s23.sn_previous_high;
-    word[128+:16]        = case_s23.ts_current_low[15:0];
-    word[144+:16]        = case_s23.ts_current_high[15:0];
-    word[160+:16]        = case_s23.ts_previous_low[15:0];
-    word[176+:16]        = case_s23.ts_previous_high[15:0];
-    word[192+:16]        = prep.dts;
-    word[208+:16]        = prep.did;
-    word[224+:16]        = case_s23.master ? case_s23.sn_value - 1'b1 : '0;
+    word[128+:32]        = case_s23.ts_current_low;
+    word[160+:32]        = case_s23.ts_current_high;
+    word[192+:32]        = case_s23.ts_previous_low;
+    word[224+:32]        = case_s23.ts_previous_high;
+    word[256+:16]        = prep.dts;
+    word[272+:16]        = prep.did;
+    word[288+:16]        = case_s23.master ? case_s23.sn_value - 1'b1 : '0;
   end
 
   pmap_ctx_engine_comp_prep u_prep (

@@ -28,17 +28,12 @@
       return s;
     endfunction
 
-    // state word with the whole TS_scaled windows
     function compressor_state_t load_compressor(int index);
-      compressor_state_t s;
-      s = unpack_compressor(state_table[index]);
-      {s.ts_high_previous, s.ts_low_previous, s.ts_high, s.ts_low} = ts_window_table[index];
-      return s;
+      return unpack_compressor(state_table[index]);
     endfunction
 
     function void store_compressor(int index, compressor_state_t s);
       write_state(index, pack_compressor(s));
-      write_ts_windows(index, {s.ts_high_previous, s.ts_low_previous, s.ts_high, s.ts_low});
     endfunction
 
     static function bit dynamic_change(compressor_state_t s, fields_t f);

@@ -10,11 +10,9 @@ package pmap_model_context_pkg;
 
   typedef struct {
     bit          is_key;
-    bit          is_windows;
     int          index;
     key_word_t   key;
     state_word_t state;
-    bit [127:0]  windows;
   } undo_t;
 
   // one decode candidate of a compressed packet
@@ -30,10 +28,6 @@ package pmap_model_context_pkg;
   class pmap_context_model extends pmap_model;
     key_word_t   key_table  [CONTEXTS];
     state_word_t state_table[CONTEXTS];
-
-    // The compressor's TS_scaled windows over all 32 bits. The state word shows only their low
-    // 16 bits, so the model keeps the whole values beside it.
-    bit [127:0]  ts_window_table[CONTEXTS];
 
     // the sweep as a packet at its lookup sees it; without it no entry ever times out
     bit          timeouts_modelled;
@@ -129,20 +123,15 @@ package pmap_model_context_pkg;
     endfunction
 
     function void write_key(int index, key_word_t value);
-      if (trial) journal.push_back('{1'b1, 1'b0, index, key_table[index], '0, '0});
+      if (trial) journal.push_back('{1'b1, index, key_table[index], '0});
       key_table[index] = value;
       if (value[KEY_VALID]) valid_entry[index] = 1'b1;
       else valid_entry.delete(index);
     endfunction
 
     function void write_state(int index, state_word_t value);
-      if (trial) journal.push_back('{1'b0, 1'b0, index, '0, state_table[index], '0});
+      if (trial) journal.push_back('{1'b0, index, '0, state_table[index]});
       state_table[index] = value;
-    endfunction
-
-    function void write_ts_windows(int index, bit [127:0] value);
-      if (trial) journal.push_back('{1'b0, 1'b1, index, '0, '0, ts_window_table[index]});
-      ts_window_table[index] = value;
     endfunction
 
     function void trial_begin();
@@ -158,8 +147,7 @@ package pmap_model_context_pkg;
           key_table[entry.index] = entry.key;
           if (entry.key[KEY_VALID]) valid_entry[entry.index] = 1'b1;
           else valid_entry.delete(entry.index);
-        end else if (entry.is_windows) ts_window_table[entry.index] = entry.windows;
-        else state_table[entry.index] = entry.state;
+        end else state_table[entry.index] = entry.state;
       end
       trial = 1'b0;
     endfunction

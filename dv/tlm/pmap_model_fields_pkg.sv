@@ -515,10 +515,12 @@ package pmap_model_fields_pkg;
     word[32+:32] = {s.last_refresh, s.refresh_count};
     word[64+:32] = {s.sn_high, s.sn_low};
     word[96+:32] = {s.sn_high_previous, s.sn_low_previous};
-    word[128+:32] = {s.ts_high[15:0], s.ts_low[15:0]};
-    word[160+:32] = {s.ts_high_previous[15:0], s.ts_low_previous[15:0]};
-    word[192+:32] = {s.did, s.dts};
-    word[224+:32] = {s.ttl, s.tos, s.residue_or_sn};
+    word[128+:32] = s.ts_low;
+    word[160+:32] = s.ts_high;
+    word[192+:32] = s.ts_low_previous;
+    word[224+:32] = s.ts_high_previous;
+    word[256+:32] = {s.did, s.dts};
+    word[288+:32] = {s.ttl, s.tos, s.residue_or_sn};
     return word;
   endfunction
 
@@ -535,12 +537,12 @@ package pmap_model_fields_pkg;
     {s.last_refresh, s.refresh_count} = word[32+:32];
     {s.sn_high, s.sn_low} = word[64+:32];
     {s.sn_high_previous, s.sn_low_previous} = word[96+:32];
-    s.ts_low = 32'(word[128+:16]);
-    s.ts_high = 32'(word[144+:16]);
-    s.ts_low_previous = 32'(word[160+:16]);
-    s.ts_high_previous = 32'(word[176+:16]);
-    {s.did, s.dts} = word[192+:32];
-    {s.ttl, s.tos, s.residue_or_sn} = word[224+:32];
+    s.ts_low = word[128+:32];
+    s.ts_high = word[160+:32];
+    s.ts_low_previous = word[192+:32];
+    s.ts_high_previous = word[224+:32];
+    {s.did, s.dts} = word[256+:32];
+    {s.ttl, s.tos, s.residue_or_sn} = word[288+:32];
     return s;
   endfunction
 

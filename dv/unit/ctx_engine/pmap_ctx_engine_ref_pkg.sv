@@ -33,7 +33,7 @@ package pmap_ctx_engine_ref_pkg;
   localparam int END_BYTES = 12;
   localparam int PREFIX_MAX = 48;
 
-  typedef logic [255:0] word_t;
+  typedef logic [319:0] word_t;
   typedef byte unsigned byte_q[$];
 
   // ---------------------------------------------------------------- tables
@@ -194,10 +194,10 @@ package pmap_ctx_engine_ref_pkg;
     int sn_current_high;
     int sn_previous_low;
     int sn_previous_high;
-    int ts_current_low;
-    int ts_current_high;
-    int ts_previous_low;
-    int ts_previous_high;
+    bit [31:0] ts_current_low;
+    bit [31:0] ts_current_high;
+    bit [31:0] ts_previous_low;
+    bit [31:0] ts_previous_high;
     int dts;
     int did;
     int residue;
@@ -222,15 +222,15 @@ package pmap_ctx_engine_ref_pkg;
     word[95:80] = 16'(state.sn_current_high);
     word[111:96] = 16'(state.sn_previous_low);
     word[127:112] = 16'(state.sn_previous_high);
-    word[143:128] = 16'(state.ts_current_low);
-    word[159:144] = 16'(state.ts_current_high);
-    word[175:160] = 16'(state.ts_previous_low);
-    word[191:176] = 16'(state.ts_previous_high);
-    word[207:192] = 16'(state.dts);
-    word[223:208] = 16'(state.did);
-    word[239:224] = 16'(state.residue);
-    word[247:240] = 8'(state.tos);
-    word[255:248] = 8'(state.ttl);
+    word[159:128] = state.ts_current_low;
+    word[191:160] = state.ts_current_high;
+    word[223:192] = state.ts_previous_low;
+    word[255:224] = state.ts_previous_high;
+    word[271:256] = 16'(state.dts);
+    word[287:272] = 16'(state.did);
+    word[303:288] = 16'(state.residue);
+    word[311:304] = 8'(state.tos);
+    word[319:312] = 8'(state.ttl);
     return word;
   endfunction
 
@@ -252,15 +252,15 @@ package pmap_ctx_engine_ref_pkg;
     state.sn_current_high = int'(word[95:80]);
     state.sn_previous_low = int'(word[111:96]);
     state.sn_previous_high = int'(word[127:112]);
-    state.ts_current_low = int'(word[143:128]);
-    state.ts_current_high = int'(word[159:144]);
-    state.ts_previous_low = int'(word[175:160]);
-    state.ts_previous_high = int'(word[191:176]);
-    state.dts = int'(word[207:192]);
-    state.did = int'(word[223:208]);
-    state.residue = int'(word[239:224]);
-    state.tos = int'(word[247:240]);
-    state.ttl = int'(word[255:248]);
+    state.ts_current_low = word[159:128];
+    state.ts_current_high = word[191:160];
+    state.ts_previous_low = word[223:192];
+    state.ts_previous_high = word[255:224];
+    state.dts = int'(word[271:256]);
+    state.did = int'(word[287:272]);
+    state.residue = int'(word[303:288]);
+    state.tos = int'(word[311:304]);
+    state.ttl = int'(word[319:312]);
     return state;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -295,26 +295,37 @@ package pmap_ctx_engine_ref_pkg;
     bit whole_inverted;
     bit late_refresh;
     bit implied_miss;
+    bit high_half_miss;
   } comp_outcome_t;
 
-  function automatic bit serial_above(int b, int a);
-    return ((b - a) & MASK16) < 32768;
+  // serial order over 16 bits, or over 32 bits for TS_scaled
+  function automatic bit serial_above(bit [31:0] b, bit [31:0] a, bit ts = 0);
+    return ((b - a) & (ts ? 32'h8000_0000 : 32'h0000_8000)) == 0;
   endfunction
 
-  function automatic int serial_lowest(int a, int b);
-    return serial_above(b, a) ? a : b;
+  function automatic bit [31:0] serial_lowest(bit [31:0] a, bit [31:0] b, bit ts = 0);
+    return serial_above(b, a, ts) ? a : b;
   endfunction
 
-  function automatic int serial_highest(int a, int b);
-    return serial_above(b, a) ? b : a;
+  function automatic bit [31:0] serial_highest(bit [31:0] a, bit [31:0] b, bit ts = 0);
+    return serial_above(b, a, ts) ? b : a;
   endfunction
 
-  function automatic bit window_fit(int value, int k, int p, int low, int high);
-    int a;
-    int b;
-    a = (value - high + p) & MASK16;
-    b = (value - low + p) & MASK16;
-    return (a <= b) && (b <= (1 << k) - 1);
+  function automatic bit window_fit(bit [31:0] value, int k, bit [31:0] p, bit [31:0] low,
+                                    bit [31:0] high, bit ts = 0);
+    bit [31:0] mask;
+    bit [31:0] a;
+    bit [31:0] b;
+    mask = ts ? 32'hFFFF_FFFF : MASK16;
+    a = (value - high + p) & mask;
+    b = (value - low + p) & mask;
+    return (a <= b) && (b <= (32'd1 << k) - 1);
+  endfunction
+
+  // a timestamp fit over 32 bits that the low 16 bits alone would have accepted
+  function automatic bit high_half_only(bit [31:0] value, int k, bit [31:0] p, bit [31:0] low,
+                                        bit [31:0] high);
+    return !window_fit(value, k, p, low, high, 1) && window_fit(value, k, p, low, high, 0);
   endfunction
 
   // both ends inside the interval but in the wrong order, which only a span past 2^15 gives
@@ -332,18 +343,19 @@ package pmap_ctx_engine_ref_pkg;
   endfunction
 
   // conservative range of one field
-  function automatic void comp_range(comp_state_t state, bit ts, output int low, output int high);
-    int current_low;
-    int current_high;
-    int previous_low;
-    int previous_high;
+  function automatic void comp_range(comp_state_t state, bit ts, output bit [31:0] low,
+                                     output bit [31:0] high);
+    bit [31:0] current_low;
+    bit [31:0] current_high;
+    bit [31:0] previous_low;
+    bit [31:0] previous_high;
     current_low   = ts ? state.ts_current_low : state.sn_current_low;
     current_high  = ts ? state.ts_current_high : state.sn_current_high;
     previous_low  = ts ? state.ts_previous_low : state.sn_previous_low;
     previous_high = ts ? state.ts_previous_high : state.sn_previous_high;
     if (state.block_count != 0) begin
-      low  = serial_lowest(previous_low, current_low);
-      high = serial_highest(previous_high, current_high);
+      low  = serial_lowest(previous_low, current_low, ts);
+      high = serial_highest(previous_high, current_high, ts);
     end else begin
       low  = previous_low;
       high = previous_high;
@@ -354,24 +366,24 @@ package pmap_ctx_engine_ref_pkg;
   function automatic word_t comp_step(word_t found_word, bit learned, profile_t profile,
                                       format_t formats[FORMAT_COUNT], comp_packet_t packet,
                                       output comp_outcome_t outcome);
-    comp_state_t found;
-    comp_state_t state;
-    bit          rtp;
-    bit          ipv4;
-    bit          started;
-    int          sn;
-    int          ts;
-    int          dts;
-    int          did;
-    bit          dynamic_change;
-    bit          offset_change;
-    bit          refresh;
-    int          sn_low;
-    int          sn_high;
-    int          ts_low;
-    int          ts_high;
-    bit          carries_offsets;
-    bit          growth_ok;
+    comp_state_t        found;
+    comp_state_t        state;
+    bit                 rtp;
+    bit                 ipv4;
+    bit                 started;
+    int                 sn;
+    bit          [31:0] ts;
+    int                 dts;
+    int                 did;
+    bit                 dynamic_change;
+    bit                 offset_change;
+    bit                 refresh;
+    bit          [31:0] sn_low;
+    bit          [31:0] sn_high;
+    bit          [31:0] ts_low;
+    bit          [31:0] ts_high;
+    bit                 carries_offsets;
+    bit                 growth_ok;
 
     rtp = profile.kind == PROFILE_RTP;
     ipv4 = !profile.ipv6;
@@ -383,7 +395,7 @@ package pmap_ctx_engine_ref_pkg;
     if (rtp) sn = packet.sn & MASK16;
     else if (started) sn = 0;
     else sn = (found.residue + 1) & MASK16;
-    ts  = rtp ? (packet.ts_scaled & MASK16) : 0;
+    ts  = rtp ? packet.ts_scaled : 0;
     dts = rtp ? ((packet.ts_scaled - sn) & MASK16) : 0;
     did = ipv4 ? ((packet.ip_id - sn) & MASK16) : 0;
 
@@ -442,6 +454,7 @@ package pmap_ctx_engine_ref_pkg;
     outcome.inverted_window = 0;
     outcome.whole_inverted = 0;
     outcome.implied_miss = 0;
+    outcome.high_half_miss = 0;
     if ((state.state == STATE_NONE) || refresh) begin
       outcome.packet_type = TYPE_IR;
     end else if (state.state == STATE_STATIC) begin
@@ -466,12 +479,18 @@ package pmap_ctx_engine_ref_pkg;
           outcome.inverted_window = 1;
         if ((format.k_sn < 16) && !window_fit(sn, format.k_sn, sign8(format.p_sn), sn_low, sn_high))
           fits = 0;
-        if (carries_ts && (format.k_ts < 32) && !window_fit(
+        if (fits && carries_ts && (format.k_ts < 32) && high_half_only(
                 ts, format.k_ts, sign8(format.p_ts), ts_low, ts_high
+            ))
+          outcome.high_half_miss = 1;
+        if (fits && rtp && !carries_ts && high_half_only(ts, 16, 32768, ts_low, ts_high))
+          outcome.high_half_miss = 1;
+        if (carries_ts && (format.k_ts < 32) && !window_fit(
+                ts, format.k_ts, sign8(format.p_ts), ts_low, ts_high, 1
             ))
           fits = 0;
         // a timestamp left out is rebuilt from SN + DTS with p = 32,768
-        if (rtp && !carries_ts && !window_fit(ts, 16, 32768, ts_low, ts_high)) begin
+        if (rtp && !carries_ts && !window_fit(ts, 16, 32768, ts_low, ts_high, 1)) begin
           if (fits) outcome.implied_miss = 1;
           fits = 0;
         end
@@ -523,8 +542,8 @@ package pmap_ctx_engine_ref_pkg;
     end else begin
       state.sn_current_low  = serial_lowest(state.sn_current_low, sn);
       state.sn_current_high = serial_highest(state.sn_current_high, sn);
-      state.ts_current_low  = serial_lowest(state.ts_current_low, ts);
-      state.ts_current_high = serial_highest(state.ts_current_high, ts);
+      state.ts_current_low  = serial_lowest(state.ts_current_low, ts, 1);
+      state.ts_current_high = serial_highest(state.ts_current_high, ts, 1);
     end
     state.block_count = (state.block_count + 1) & 31;
     if (state.block_count == profile.loss_window) begin

@@ -345,6 +345,7 @@ module pmap_ctx_engine_tb;
   int       cover_whole_inverted;
   int       cover_late_refresh;
   int       cover_implied_miss;
+  int       cover_high_half_miss;
   int       cover_restart;
   int       cover_learn_reuse;
   int       cover_readout;
@@ -465,7 +466,9 @@ module pmap_ctx_engine_tb;
       endcase
     end else step = pick(0, 65535);
     contexts[pool].sn = (contexts[pool].sn + step) & MASK16;
+    // a jump by whole multiples of 2^16 leaves the low 16 bits of TS_scaled and DTS as they were
     if (chance(85)) contexts[pool].ts += 32'(step);
+    else if (chance(40)) contexts[pool].ts += 32'(step) + (32'(pick(1, 3)) << 16);
     else if (chance(50)) contexts[pool].ts += 32'(pick(0, 3));
     else contexts[pool].ts = $urandom();
     if (chance(88)) contexts[pool].ip_id = (contexts[pool].ip_id + step) & MASK16;
@@ -600,6 +603,7 @@ module pmap_ctx_engine_tb;
     if (slot.comp.whole_inverted) cover_whole_inverted++;
     if (slot.comp.late_refresh && !slot.comp.growth) cover_late_refresh++;
     if (slot.comp.implied_miss) cover_implied_miss++;
+    if (slot.comp.high_half_miss) cover_high_half_miss++;
     cover_types[slot.comp.packet_type]++;
     contexts[pool].word  = slot.expect_word;
     contexts[pool].known = 1;
@@ -1274,7 +1278,7 @@ module pmap_ctx_engine_tb;
     if ((cover_types[TYPE_IR] == 0) || (cover_types[TYPE_IR_DYN] == 0) ||
         (cover_types[TYPE_COMPRESSED] == 0) || (cover_growth == 0) || (cover_restart == 0) ||
         (cover_learn_reuse == 0) || (cover_repair_then_next == 0) || (cover_inverted == 0) ||
-        (cover_late_refresh == 0) || (cover_implied_miss == 0)) begin
+        (cover_late_refresh == 0) || (cover_implied_miss == 0) || (cover_high_half_miss == 0)) begin
       coverage_ok = 0;
     end
     if ((wide_count > 0) && (cover_whole_inverted < WIDE_GOAL)) coverage_ok = 0;
@@ -1294,10 +1298,11 @@ module pmap_ctx_engine_tb;
              cover_ahead[OUTCOME_STRIDE], cover_ahead[OUTCOME_FAIL],
              cover_ahead[OUTCOME_KEEP_INDEX], cover_ahead[OUTCOME_SENT_INDEX]);
     $display(
-        "types compressed/ir-dyn/ir: %0d %0d %0d; growth %0d inverted %0d whole-inverted %0d late-refresh %0d implied-miss %0d restart %0d relearn %0d repair-then-next %0d readouts %0d inserts %0d stash %0d",
+        "types compressed/ir-dyn/ir: %0d %0d %0d; growth %0d inverted %0d whole-inverted %0d late-refresh %0d implied-miss %0d high-half-miss %0d restart %0d relearn %0d repair-then-next %0d readouts %0d inserts %0d stash %0d",
         cover_types[TYPE_COMPRESSED], cover_types[TYPE_IR_DYN], cover_types[TYPE_IR], cover_growth,
-        cover_inverted, cover_whole_inverted, cover_late_refresh, cover_implied_miss, cover_restart, cover_learn_reuse,
-        cover_repair_then_next, cover_readout, cover_insert, cover_stash);
+        cover_inverted, cover_whole_inverted, cover_late_refresh, cover_implied_miss,
+        cover_high_half_miss, cover_restart, cover_learn_reuse, cover_repair_then_next,
+        cover_readout, cover_insert, cover_stash);
     if (errors != 0) begin
       $display("FAIL ctx_engine seed=%0d errors=%0d", seed, errors);
     end else if (!coverage_ok) begin
