@@ -144,8 +144,8 @@ Memories
      - 256 x key word
    * - Context state
      - 1R1W
-     - 16,384 x 256, stash state in flops
-     - 1,024 x 256
+     - 16,384 x 320, stash state in flops
+     - 1,024 x 320
    * - Sweep copy (valid, expiry epoch), one per way
      - 1R1W
      - 4,096 x 25

@@ -4,7 +4,7 @@ Context engine
 The context engine (``pmap_ctx_engine``) holds the compressor and decompressor state of every
 context and updates it once per packet, in admission order, at a rate of one packet or maintenance
 operation per enabled cycle. It spans stages S20 to S28. The state word of a table location is read
-from a 1R1W memory (``pmap_ram_1r1w``, ``TABLE_LOCATIONS`` x 256) at S21, with the data at S23, and
+from a 1R1W memory (``pmap_ram_1r1w``, ``TABLE_LOCATIONS`` x 320) at S21, with the data at S23, and
 written at S25. The states of the stash entries are flops read and written with the same timing, so
 one forwarding window serves both. Every stage register is enabled by ``pipe_en``, and the memory
 and stash are written only in enabled cycles.
@@ -282,24 +282,23 @@ Window fit
 ~~~~~~~~~~
 
 The specification's fit of width ``k`` and offset ``p`` for value ``v`` and conservative range
-``[low, high]`` is ``a <= b <= 2^k - 1`` with ``a = v - high + p`` and ``b = v - low + p`` (mod
-2^16). With ``span = high - low``, ``b - a`` is ``span`` modulo 2^16, so for ``k`` below 16 the fit is
-``a``, ``b`` and ``span`` all below ``2^k``, three zero tests on high bits. For ``k = 16`` (TS_scaled)
-only ``a <= b`` remains, which holds when ``b >= span`` and is read from the carry of the sum that
-forms ``b`` and the sign of a three-operand sum.
+``[low, high]`` is ``a <= b <= 2^k - 1`` with ``a = v - high + p`` and ``b = v - low + p``, modulo
+``2^W`` where ``W`` is 16 for SN and 32 for TS_scaled. With ``span = high - low``, ``b - a`` is
+``span`` modulo ``2^W``, so for ``k`` below ``W`` the fit is ``a``, ``b`` and ``span`` all below
+``2^k``, three zero tests on high bits. The whole width always fits, and a TS_scaled width from 17
+to 31 never does, because no valid format has one.
 
 A UDP-RTP format without the timestamp is given width 16 and offset 32,768 for ``TS_scaled`` at
-S23, because the far end rebuilds the timestamp from ``(SN + DTS) mod 2^16`` with that offset. Its
-timestamp fit is then the ``k = 16`` test above. A changed ``DTS`` needs no test of its own here,
-because an offset change reloads the offset repeat, and a format without the timestamp is never
-chosen while that repeat is not zero.
+S23, because the far end rebuilds the timestamp from ``(SN + DTS) mod 2^16`` with that offset
+against its 32-bit reference. Its timestamp fit is then the same zero test at ``k = 16`` over 32
+bits, which refuses a jump by a multiple of 2^16 even though it leaves the low 16 bits and ``DTS``
+in place. A changed ``DTS`` needs no test of its own here, because an offset change reloads the
+offset repeat, and a format without the timestamp is never chosen while that repeat is not zero.
 
-The windows of ``TS_scaled`` hold its low 16 bits, and the serial compares of its joins and range
-are 16-bit ones. The specification judges ``TS_scaled`` over 32 bits, which needs the four window
-ends at 32 bits. That is 64 more bits than the state word holds, and the word has 5 spare bits
-(word 0 bits 3:2 and 21:19). A jump by a multiple of 2^16 that leaves the low bits in place can only
-be seen with the high 16 bits of at least one reference, so no layout of the present fields in 256
-bits detects it. The engine therefore does not meet the 32-bit rule for such jumps.
+The windows of ``TS_scaled`` hold the whole 32-bit value, and the serial compares of its joins and
+range are 32-bit ones. Its four window ends fill words 4 to 7 of the 320-bit state word. The track
+and fit logic is the same for both fields, with the value, gap and track types as parameters of
+``pmap_ctx_engine_track``.
 
 To keep the tests one add deep every row carries, for each field, the gaps ``anchor - end`` of the
 four window ends, of the range's two ends, and the span. The anchor is the last SN for a master
@@ -309,7 +308,7 @@ join forms every difference of the value and the window ends from the gaps in pa
 the new ends, gaps and span by the serial compares. The gaps of a memory word are formed at S23 from
 its window values.
 
-Serial order is ``b`` above ``a`` when ``(b - a) mod 2^16 < 2^15``. The range's low end is the
+Serial order is ``b`` above ``a`` when ``(b - a) mod 2^W < 2^(W-1)``. The range's low end is the
 previous block's low end unless the current block's low end is not above it, and the high end is the
 previous block's high end unless the current block's high end is above it. A joining value becomes
 the current low end unless it is above that end, and the current high end when it is above that
@@ -452,7 +451,7 @@ engine behaves exactly as with one register.
      - Copies
      - Consumers
    * - State memory read enable and location (S21), write enable and location (S25)
-     - One per 512 locations (16 macros of the full build)
+     - One per 512 locations (20 macros of the full build)
      - Address, enable and bank decode of those macros, through the ``COPIES`` ports of
        ``pmap_ram_1r1w``
    * - Stash entry selects for the read (S21) and the write (S25), decoded one-hot
@@ -551,6 +550,8 @@ sequential models written from the specification, with the CRC computed bit by b
 specification's image. The testbench forms the base term the same way and models the column helper
 from single-bit CRCs. Each packet takes a random bank and the two banks give a profile different
 packet intervals, so a context often finds its refresh count at or past ``N``. The run fails unless
-such refreshes and UDP-RTP formats refused only by the implied timestamp test both occur. A second phase of
+such refreshes, UDP-RTP formats refused only by the implied timestamp test, and timestamp fits
+refused only because of the high 16 bits of ``TS_scaled`` (after a jump by 1 to 3 times 2^16) all
+occur. A second phase of
 4,000 operations then switches to formats that send SN whole and drives sequence jumps that invert
 the window ordering, so the whole-width rule is exercised on its own.

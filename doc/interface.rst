@@ -1551,7 +1551,7 @@ packets of a hit included. A touch writes the expiry epoch.
 Context state word
 ~~~~~~~~~~~~~~~~~~
 
-The state is 256 bits, returned by a readout in eight words. Its layout depends on the key's mode.
+The state is 320 bits, returned by a readout in ten words. Its layout depends on the key's mode.
 
 .. list-table:: Compressor state
    :header-rows: 1
@@ -1597,18 +1597,24 @@ The state is 256 bits, returned by a readout in eight words. Its layout depends 
      - 15:0, 31:16
      - ``SN`` lowest and highest, previous block.
    * - 4
-     - 15:0, 31:16
-     - ``TS_scaled`` low bits, lowest and highest, current block.
+     - 31:0
+     - ``TS_scaled`` lowest, current block.
    * - 5
-     - 15:0, 31:16
-     - ``TS_scaled`` low bits, lowest and highest, previous block.
+     - 31:0
+     - ``TS_scaled`` highest, current block.
    * - 6
+     - 31:0
+     - ``TS_scaled`` lowest, previous block.
+   * - 7
+     - 31:0
+     - ``TS_scaled`` highest, previous block.
+   * - 8
      - 15:0, 31:16
      - ``DTS``, ``DID``.
-   * - 7
+   * - 9
      - 15:0
      - Residue (UDP-RTP), or the last ``SN`` (IP-only and UDP).
-   * - 7
+   * - 9
      - 23:16, 31:24
      - TOS or traffic class, TTL or hop limit.
 
@@ -1650,7 +1656,7 @@ The state is 256 bits, returned by a readout in eight words. Its layout depends 
      - 15:0, 23:16, 31:24
      - Timestamp stride, TOS or traffic class, TTL or hop limit.
 
-Bits not listed read as zero. Neither reset nor a timeout clears the state table, so the state of an
+Bits not listed read as zero, so words 8 and 9 of a decompressor state are always zero. Neither reset nor a timeout clears the state table, so the state of an
 entry whose valid bit is clear has no meaning.
 
 Timeouts and the sweep
@@ -1871,7 +1877,7 @@ Register map
      - ``CTX_STATE``
      - RO
      - 0
-     - State word ``w`` (0 to 7) after a readout.
+     - State word ``w`` (0 to 9) after a readout.
    * - 0x0400 + 0x80 x p + 4 x i
      - ``PORT_COUNTER``
      - RC

@@ -19,7 +19,7 @@ static const struct pmap_named pmap_constants[] = {
 #include "pmap_regs_names.inc"
     {"PMAP_REG_CRC(3,2)", (long long)PMAP_REG_CRC(3, 2)},
     {"PMAP_REG_CTX_KEY(15)", (long long)PMAP_REG_CTX_KEY(15)},
-    {"PMAP_REG_CTX_STATE(7)", (long long)PMAP_REG_CTX_STATE(7)},
+    {"PMAP_REG_CTX_STATE(9)", (long long)PMAP_REG_CTX_STATE(9)},
     {"PMAP_REG_PORT_COUNTER(1,20)", (long long)PMAP_REG_PORT_COUNTER(1, 20)},
     {"PMAP_REG_GLOBAL_COUNTER(2)", (long long)PMAP_REG_GLOBAL_COUNTER(2)},
     {"PMAP_REG_CARRIER(255)", (long long)PMAP_REG_CARRIER(255)},

@@ -173,7 +173,7 @@ module pmap_regs_tb;
     expect_value("PMAP_CTX_KEY_EXPIRY_SHIFT", 0);
     expect_value("PMAP_CTX_KEY_EXPIRY_MASK", (longint'(1) << EPOCH_W) - 1);
     expect_value("PMAP_REG_CTX_KEY(15)", longint'(REG_CTX_KEY_BASE) + 15 * 4);
-    expect_value("PMAP_REG_CTX_STATE(7)", longint'(REG_CTX_STATE_BASE) + 7 * 4);
+    expect_value("PMAP_REG_CTX_STATE(9)", longint'(REG_CTX_STATE_BASE) + 9 * 4);
     expect_value("PMAP_CTX_OP_MASK", (longint'(1) << CTX_CMD_OP_W) - 1);
     expect_value("PMAP_CTX_OP_INSERT", longint'(CTX_OP_INSERT));
     expect_value("PMAP_CTX_OP_DELETE", longint'(CTX_OP_DELETE));
