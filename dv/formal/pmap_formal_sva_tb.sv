@@ -426,8 +426,7 @@ module pmap_formal_sva_tb;
 
   // Without +ts_jumps the timestamp spread is capped, so the value, the reference and the
   // window ends stay within 4 x 8,000 (below 2^15) of each other, and a value below the interval
-  // of a 16-bit field is moved up into it. The context engine keeps its timestamp windows at 16
-  // bits and can accept either kind of move, which the far end then rebuilds 2^16 away.
+  // of a 16-bit field is moved up into it. The +ts_jumps runs add both kinds of move.
   localparam int unsigned TS_STEADY_SPREAD = 8_000;
   localparam int unsigned TS_WIDE_FIELD = 16;
 

@@ -84,8 +84,7 @@ endef
 test-formal-sva: $(foreach config,$(FORMAL_SVA_CONFIGS),$(FORMAL_SVA_BUILD)/$(config)/Vpmap_formal_sva_tb)
 	@$(call formal_sva_runs,,,coverage)
 
-# the same runs with timestamp moves that 16-bit windows cannot judge, which fail until the
-# context engine keeps its timestamp windows at 32 bits
+# the same runs with timestamp moves that only 32-bit windows judge correctly
 TESTS += test-formal-sva-ts-jumps
 TEST_BINARIES += $(foreach config,$(FORMAL_SVA_CONFIGS),$(FORMAL_SVA_BUILD)/$(config)/Vpmap_formal_sva_tb)
 
