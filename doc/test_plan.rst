@@ -29,9 +29,9 @@ and state words and the response to a further command write are predicted only a
 ``CTX_STATUS.done`` has been read, because an insert or delete finishes at its S19 cycle and a
 readout later still.
 
-The model keeps each compressor context's ``TS_scaled`` windows over all 32 bits beside its state
-word and judges every width against them. A readout of the state word is predicted from the
-layout of the interface specification, which holds the low 16 bits of those windows.
+The model keeps each context in the state word layout of the interface specification, so a
+readout is predicted from the same word its rules read. The compressor's ``TS_scaled`` windows are
+held there over all 32 bits.
 
 Built tests
 -----------
@@ -261,10 +261,8 @@ Built tests
        full build only.
    * - ``top_ts_wide_jump`` (``test-top-ts-wide-jump``)
      - A silence of 70,000 strides under a loss window of 3, with formats of ``k_ts`` 8, 16 and 32.
-       The width rule judges ``TS_scaled`` on its low 16 bits, so it sends 16 bits of a value that
-       lies outside their interval, and the far end fails the CRC of that packet and of every
-       packet after it. The test requires every packet to be rebuilt, as the requirements do, and
-       fails today (known issue).
+       Only the whole ``TS_scaled`` fits after the silence, so the packets after it must leave with
+       ``k_ts`` 32, and every packet must be rebuilt at the far end, as the requirements ask.
    * - ``top_ts_jumps`` (``test-top-ts-jumps``)
      - Four voice flows with a stride of one, on profiles whose masks offer ``k_ts`` of 0 alone,
        then 4 and 8 as well, then 16 (with a loss window of 1), then 32. Each flow's ``TS_scaled``
@@ -274,7 +272,7 @@ Built tests
        rebuilt with a wrong ``TS_scaled`` that passes the CRC. The packet type and format of every
        packet are checked against the width rule of the traffic generator (the jump goes out whole
        or as an IR-DYN where no offered width covers it), and the loopback rebuilds every packet
-       byte for byte. It fails today (known issue).
+       byte for byte.
    * - ``top_refresh_commit`` (``test-top-refresh-commit``)
      - Three voice flows on the refreshing carrier, in five phases separated by commits of ``N``
        with no packet in flight: 16, then 6, 40, 0 and 5. The first phase leaves the flows at
@@ -384,12 +382,10 @@ Built tests
        from the reference's, and an implied IP ID. The same checker runs in ``test-formal-sva``
        on random windows near a 16-bit and a 32-bit wrap. There the timestamp stays within 32,000
        of the reference and the window ends, and a value below the interval of a 16-bit field is
-       moved up into it, because the context engine keeps 16-bit timestamp windows (known issue).
-       The run fails if it judges a timestamp 2^15 or more from its reference, or below such an
-       interval. ``test-formal-sva-ts-jumps`` runs the
-       same binaries with ``+ts_jumps``, which widens the spread to 20,000, moves one timestamp in
-       ten by a multiple of 2^16 and leaves values below the interval, and requires such cases to
-       be judged. It fails today (known issue).
+       moved up into it. The run fails if it judges a timestamp 2^15 or more from its reference,
+       or below such an interval. ``test-formal-sva-ts-jumps`` runs the same binaries with
+       ``+ts_jumps``, which widens the spread to 20,000, moves one timestamp in ten by a multiple
+       of 2^16 and leaves values below the interval, and requires such cases to be judged.
    * - ``formal ctx_engine_comp_forward``, ``test-formal-sva``
      - Every compression result (state, packet type, format, ``SN`` and ``DID``) and every readout
        of a compressor context equals that of a sequential model written from the specification,

@@ -125,13 +125,13 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Figure | Specification | Measured | Make target |
 |---|---|---|---|
 | Admission to first egress beat | exactly 48 enabled cycles | 48 for every packet of every top-level run, compressed, decompressed, passed and dropped, with backpressure, resets, commits and a 5,000-cycle egress stall (bound checker `pmap_top_checker` and the scoreboard) | `test` (`test-top`) |
-| Compress, loop back and decompress, UDP-RTP over IPv4 | headers equal the originals | 1,600 of 1,600 frames rebuilt byte for byte on each of two seeds. Both runs fail on the format of one packet after the RTP timestamp wraps (known issue) | `test` (`top_ctx_loopback`) |
+| Compress, loop back and decompress, UDP-RTP over IPv4 | headers equal the originals | 1,600 of 1,600 frames rebuilt byte for byte on each of two seeds, across a wrap of the RTP timestamp | `test` (`top_ctx_loopback`) |
 | Same, every profile over IPv4 and IPv6, both directions, random backpressure | headers equal the originals | every frame rebuilt on two seeds, IPv4 options passed with `REASON_PASS_PROFILE`, all eleven IPv6 extension headers with `REASON_PASS_EXTENSION` | `test` (`top_ctx_kinds`, `top_profiles`) |
 | Every profile, mode and CRC width on both ports at once | headers equal the originals | 1,536 of 1,536 frames per port and seed checked, every looped frame rebuilt, on two seeds | `test` (`top_mixed`) |
-| Packets after random loss bursts of 1 to 15 packets | at least 99% reconstructed | 965 of 965 and 1,001 of 1,001 (UDP-RTP over IPv4); over the mix of every profile 643 of 643, 591 of 591 and 588 of 588 (100%). With a loss window of 4 the mix gives 95.0% and the test fails, so the check can fail. Both `top_ctx_loss_bursts` runs fail on the format of the same packet as `top_ctx_loopback` (known issue) | `test` (`top_ctx_loss_bursts`, `top_mixed_loss`) |
+| Packets after random loss bursts of 1 to 15 packets | at least 99% reconstructed | 965 of 965 and 1,001 of 1,001 (UDP-RTP over IPv4); over the mix of every profile 643 of 643, 591 of 591 and 588 of 588 (100%). With a loss window of 4 the mix gives 95.0% and the test fails, so the check can fail | `test` (`top_ctx_loss_bursts`, `top_mixed_loss`) |
 | Count-based refresh | on exactly the configured packet | every packet `j` after learning with `j` a multiple of `N` is an IR, and no other after the first `L`, in all six profiles. After a commit that sets `N` below, to or above a live context's count, every packet's kind is the model's | `test` (`top_ctx_refresh_count`, `top_refresh_commit`) |
 | Time-based refresh | first packet at or after `T` | 12 packets at the interval refreshed and 12 one tick of `tod[31:16]` before it not, across its wrap | `test` (`top_refresh_time`) |
-| LSB widths and loss window | every width a format offers | fails today: after a silence of 70,000 strides the compressor sends 16 bits of `TS_scaled` where the width rule over 32 bits needs the whole value (known issue) | `test` (`test-top-lsb-widths`) |
+| LSB widths and loss window | every width a format offers | every width of the rule chosen under loss windows of 1 and 3 (432 of 432 frames rebuilt). After a silence of 70,000 strides `TS_scaled` leaves whole (format 15, `k_ts` 32), and jumps by multiples of 2^16 leave whole or as an IR-DYN, 344 of 344 frames rebuilt | `test` (`test-top-lsb-widths`, `test-top-ts-wide-jump`, `test-top-ts-jumps`) |
 | CRC-32 setting against `zlib.crc32` | equal | 730 images of every length from 0 to 72 bytes at the unit; 52 compressed packets at the top recomputed with zlib, with CRC-3, 7 and 8 recomputed independently | `test` (`test-crc`, `top_crc_widths`) |
 | CRC commit under compressed traffic | no false pass or fail | 131 packets on the old and 149 on the new constants, all passing on the primary decode, none lost | `test` (`top_crc_commit`) |
 | Timeout after the last touch | between `T` and `T + 1` sweeps | worst 65,524 cycles (3.9993 sweeps) at `T` = 3, every probe within its bound for `T` = 1, 2 and 3; a 60 s timeout stores its expiry as specified and still hits 4 epochs later | `test` (`top_timeout_bounds`) |
@@ -199,26 +199,6 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
   location 0 fails that simulation, and it also failed a depth-14 run of an earlier version of the
   proof harness.
 
-- The specification judges `TS_scaled` over its whole 32 bits, but the compressor's windows hold
-  its low 16 bits, because the four window ends at 32 bits need 64 more bits of the 256-bit context
-  state word and the word has 5 spare. A jump by a multiple of 2^16 that leaves the low bits in
-  place can only be seen with the high 16 bits of at least one reference, so a wider state word is
-  the fix. Until then a timestamp that moves by 2^16 scaled units or more (about 8 s of silence for
-  an unscaled 8 kHz timestamp, or the wrap of the RTP timestamp) can be sent in 16 bits or fewer
-  outside its interval, or in a format without the timestamp that the far end rebuilds to a wrong
-  value that passes the CRC. A format without the timestamp is judged at width 16 with offset
-  32,768 against the low bits, so it is refused whenever the low bits alone show that the far end
-  would decode it wrongly. The model judges `TS_scaled` over 32 bits, and `test-top-ts-wide-jump`,
-  `test-top-lsb-widths` and `test-top-ts-jumps` fail. In `top_ts_jumps` a jump of 2 x 2^16 or
-  3 x 2^16 strides leaves in format 2, which carries no timestamp, where the model sends an IR-DYN
-  (profiles without `k_ts` 32) or format 15 (`k_ts` 32), and the far end rebuilds an RTP timestamp
-  that differs from the original in its second byte with the CRC passing. Jumps of 2^16 - 1 and
-  0x12345678 strides leave with 16 bits or fewer and are dropped at the far end. The runs
-  `top_ctx_loopback:1`, `top_ctx_loopback:2`, `top_ctx_decomp_errors:1`, `top_counters:1` and both
-  `top_ctx_loss_bursts` runs fail for the same reason on one packet of the voice case (`ctx_voice[251]`). Its flow's RTP timestamp
-  wrapped 17 packets earlier, so `TS_scaled` fell from 26,843,529 to 28 while the conservative range
-  still holds values from before the wrap, and the compressor sends format 9 without the timestamp
-  where the model sends format 14 with `TS_scaled` whole.
 - Timing is not closed at 575 MHz. `make synth` times the full design whole before placement at
   6.810 ns, with 114,559 failing endpoints in four units, on the RTL before the context store split
   its write data per 8 banks and before the lookup's in-flight word copies below. Every worst path
