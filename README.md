@@ -142,8 +142,8 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
 | Proofs | | 26 SymbiYosys tasks in a clean-clone CI run on 8 cores: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (207 s), and the decompressor loop against a sequential reference times out at 300 s (known issue); the compressor loop and the LSB round trip below | `formal` |
-| LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | fails at depth 6 of k-induction (complete) in 9 s on a timestamp jump of 2^16 (known issue), 5 of 5 covers reached in 9 s | `formal` (`lsb_roundtrip`, run alone) |
-| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 117 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 70 s. With UDP-RTP flows it fails in 97 s, where `TS_scaled` drops from 0x97B7 to 0 and is sent in 16 bits (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
+| LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | no counterexample, but k-induction at depth 6 (complete) does not finish within 600 s (known issue); 5 of 5 covers reached in 30 s | `formal` (`lsb_roundtrip`, run alone) |
+| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 117 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 70 s. With UDP-RTP flows no assertion fails through step 8, and step 9 does not finish within 1,800 s (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
 | Coverage | 90% of lines and branches | 99.3% of lines (1,005 of 1,012) and 99.8% of branches (1,178 of 1,180), every unit at or above 90%, 31 of 31 cover points hit, 50 points excluded with reasons (one of them only while a run is a known failure, see known issues) | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 57 drawn (32 in control logic), 53 killed, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 86,631 generic cells before mapping | `elab` |
@@ -271,23 +271,17 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
-- The LSB round-trip proof (`formal lsb_roundtrip`) fails, as it must while the compressor's
-  windows hold only the low 16 bits of `TS_scaled` and the specification judges it over 32 bits.
-  A timestamp that moves from 0x7FFF7FFF to 0x80008000 (SN 0x07DF to 0x07E0, `k_sn` 8) is sent
-  in a format without the timestamp, and the far end rebuilds 0x7FFF8000. With `k_ts` 16 and an
-  offset of -1, 0x00010000 against a reference of 0xFFFFFFFF comes back as 0x00000000. The
-  compressor forwarding proof with UDP-RTP flows (`formal ctx_engine_comp_forward:bmc_rtp`) keeps
-  whole-width windows in its model and is listed for the same reason. The 16-bit windows also
-  accept a value below the interval of a 16-bit field, however small the move, and the far end
-  then rebuilds it 2^16 higher. `test-formal-sva` keeps the timestamps of its round-trip cases
-  within 32,000 of their windows and moves a value below the interval of a 16-bit field up into it,
-  and it passes. `test-formal-sva-ts-jumps` runs the same binaries with `+ts_jumps`, which restores
-  a spread of 20,000, moves one timestamp in ten by a multiple of 2^16 and leaves values below the
-  interval. It is listed, and each of its six runs stops within its first 400 cycles, where the
-  width-rule property finds a value that the fit accepts and the rule refuses. Three are sent with
-  `k_ts` 16 below the field's interval (layout build, seed 1, `TS_scaled` 0x76BBF9C0 against a range
-  from 0x76BBFA0D and an offset of -105), and three go without the timestamp after a jump of about
-  2^16 or more (proof build, seed 2, 0x0001000D against a reference of 0x00000007).
+- The LSB round-trip proof (`formal lsb_roundtrip`) finds no counterexample since the windows of
+  `TS_scaled` hold the whole 32-bit value, but k-induction at depth 6 (smtbmc with bitwuzla) does
+  not finish within its 600 s limit. With the round-trip property removed on a copy, the
+  width-rule property alone is proved in 546 s. With the width rule removed, the round trip alone
+  did not finish in 15 minutes, and abc pdr did not finish the whole file in 1,500 s. All five
+  covers are reached in 30 s. These times were taken on the shared machine at a load of about 25.
+  The compressor forwarding proof with UDP-RTP flows (`formal ctx_engine_comp_forward:bmc_rtp`)
+  likewise finds no failure through step 8 (3 minutes), and step 9 does not finish within its
+  1,800 s limit. Both stay listed. The same properties pass as bound assertions in
+  `test-formal-sva` and in `test-formal-sva-ts-jumps`, which moves one timestamp in ten by a
+  multiple of 2^16 and leaves values below the interval of a 16-bit field.
 - A clean-clone `.ci/run` with an empty HOME took 50 min 41 s of wall time and 221 min 40 s of CPU
   time (user 12,508 s, system 792 s) on the 8-core machine, against aims of 45 minutes and 150
   minutes. On two cores that CPU time is close to two hours of wall time. The top-level builds, the
