@@ -273,10 +273,10 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
 - The LSB round-trip proof (`formal lsb_roundtrip`) finds no counterexample since the windows of
   `TS_scaled` hold the whole 32-bit value, but k-induction at depth 6 (smtbmc with bitwuzla) does
-  not finish within its 600 s limit. With the round-trip property removed on a copy, the
-  width-rule property alone is proved in 546 s. With the width rule removed, the round trip alone
-  did not finish in 15 minutes, and abc pdr did not finish the whole file in 1,500 s. All five
-  covers are reached in 30 s. These times were taken on the shared machine at a load of about 25.
+  not finish within its 600 s limit, nor within 3,600 s. With the round-trip property removed on a
+  copy, the width-rule property alone is proved in 546 s. With the width rule removed, the round
+  trip alone did not finish in 15 minutes, and abc pdr did not finish the whole file in 1,500 s.
+  All five covers are reached in 30 s. These times were taken on the shared machine at a load of about 25.
   The compressor forwarding proof with UDP-RTP flows (`formal ctx_engine_comp_forward:bmc_rtp`)
   likewise finds no failure through step 8 (3 minutes), and step 9 does not finish within its
   1,800 s limit. Both stay listed. The same properties pass as bound assertions in
