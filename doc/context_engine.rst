@@ -501,11 +501,12 @@ and ``syn/constraint.sdc`` directly. No placed run of the engine has been made.
      - Read address copy through its 16 macros and its own hold multiplexer
      - 0.762
    * - ``make synth-unit UNIT=pmap_ctx_engine_comp``
-     - Forwarding select copy through the forwarded row's work to the S25 registers
-     - 1.081
+     - Other-state select copy (``u_other_pick``) through a candidate's row work and fit to the
+       S25 registers (132,801 cells)
+     - 1.238
    * - Same
      - Packet record port (input delay 0.522) through a candidate's row work to the S25 registers
-     - 1.495
+     - 1.651
    * - Engine with ``pmap_ctx_engine_decomp`` as a black box
      - Row-select copy through the outcome and the final-state select to ``final_stage``
      - 1.065
