@@ -280,7 +280,7 @@ Built tests
        an IR exactly when the count rule of the specification, run in the test from the phase's
        ``N``, says so (the model predicts the same bytes). A count at or above a lowered ``N``
        gives an IR refresh and restarts at zero, which is due again, so such a context sends two
-       IRs in a row. Every packet is rebuilt at the far end. It fails today (known issue).
+       IRs in a row. Every packet is rebuilt at the far end.
    * - ``top_decomp_length`` (``test-top-decomp-length``)
      - Voice flows with and without the UDP checksum loop from two compressing carriers into
        decompressing carriers whose profiles hold the limits: 150 bytes for short frames, whose
