@@ -273,7 +273,7 @@ Built tests
        packet are checked against the width rule of the traffic generator (the jump goes out whole
        or as an IR-DYN where no offered width covers it), and the loopback rebuilds every packet
        byte for byte.
-   * - ``top_refresh_commit`` (``test-top-refresh-commit``)
+   * - ``top_refresh_commit`` (``test-top``)
      - Three voice flows on the refreshing carrier, in five phases separated by commits of ``N``
        with no packet in flight: 16, then 6, 40, 0 and 5. The first phase leaves the flows at
        counts 3, 6 and 9, so the commit of 6 lands above, at and below them. Every packet must be
