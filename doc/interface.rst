@@ -1676,27 +1676,34 @@ and epoch ``E``, every position below ``P`` has been visited in epoch ``E`` and 
 A timeout therefore happens between ``T`` and ``T + 1`` sweeps after the last touch, so within one
 sweep of the configured time. The maximum timeout is 8,388,607 epochs (239 s in the full build), and
 60 s is 2,105,713 epochs. In the proof build ``T`` must be below 128. A larger value there is a
-software error, and the timing of that profile's timeouts is not specified. From
-its timing-out visit on, an entry counts as free to every packet and lookup, and the sweep sends a
-conditional invalidate through a maintenance slot. The invalidate clears the entry only if it still
-holds the key and expiry the visit saw, and has no effect on an entry that has been touched or
-replaced since. A visit that finds an entry still valid past its expiry sends the invalidate again,
-unless the one sent earlier for that entry has not yet reached its decision (S19). Each timed-out
-entry therefore holds at most one place in the invalidate queue, and a full table drains in about 66
-passes when control operations take every other maintenance slot, far inside the 2^24-epoch wrap. An invalidate or a delete that clears an entry writes its whole key
-word as zero, so a readout of the location returns zero in every key word.
+software error, and the timing of that profile's timeouts is not specified. From its timing-out
+visit on, an entry counts as free to every packet and lookup.
 
-Every timed-out entry is counted once, with one in ``GCNT_TIMEOUTS`` and ``IRQ_TIMEOUT`` set, by
-whichever of these comes first in the packet order:
+The visit of position ``L`` is made in the enabled cycle ``v`` in which the pointer equals ``L``
+(``i x STASH_STRIDE`` for stash entry ``i``). It sees the entry as left by every decision (S19) up to
+and including cycle ``v``, and none after it, so a packet deciding in cycle ``v`` still sees the
+position as not yet visited in this pass. A visit in epoch ``V`` that finds the entry valid with an
+expiry of exactly ``V`` is its timing-out visit, and the timeout is counted there, once. It is an
+event of the pipeline in the third enabled cycle after ``v``, so ``GCNT_TIMEOUTS`` counts it and
+``IRQ_TIMEOUT`` is set at the end of the cycle after that enabled cycle (`Control port`_). This is
+both the earliest and the latest cycle in every build, because the count does not wait for the
+invalidate. A table location and a stash entry whose visits fall in the same cycle count two.
 
-* its invalidate clears it, or
-* a learning write (a packet, a decompression IR included) or a control insert is placed in its
-  location while it is still valid.
-
-An invalidate that then finds the entry replaced is not counted. A location whose entry an
-invalidate has already cleared is simply free, and a write into it counts nothing. Both are events of
-the pipeline in the first enabled cycle after the decision (S19) of the invalidate or the write, as
-are ``CNT_LEARN`` and ``IRQ_NO_ROOM``, and two in one cycle count two.
+The sweep then sends a conditional invalidate through a maintenance slot. The invalidate clears the
+entry only if it still holds the key and expiry the visit saw, and has no effect on an entry that
+has been touched or replaced since. Neither the invalidate nor a write that replaces a timed-out
+entry counts anything. An invalidate waits in a queue of ``INVALIDATE_DEPTH`` (4) places, the same
+in every build. When control operations wait too, the sweep takes every other maintenance slot, and
+eight maintenance slots come within 256 enabled cycles, so every invalidate reaches its decision
+(S19) at most ``INVALIDATE_DEPTH x 64 + 20`` = 276 enabled cycles after it is queued, the 20 being
+its entry into S0 and the stages to S19. A visit that finds the queue full queues nothing, and a
+later visit that finds the entry still valid past its expiry sends the invalidate again, unless the
+one sent earlier for that entry has not yet reached its decision. Each timed-out entry therefore
+holds at most one place in the queue, and in the full and the layout build a full table is cleared
+in about 66 passes when control operations take every other maintenance slot, far inside the
+2^23-epoch half range. An invalidate or a delete that clears an entry writes its whole key word as
+zero, so a readout of the location returns zero in every key word. A readout of a timed-out entry
+returns its old word if it is ordered before the invalidate and zero after it.
 
 Requests that meet
 ------------------
@@ -1734,14 +1741,14 @@ state and the key table are those of sequential processing in that order.
    * - A timeout and a packet of that context
      - Decided by the sweep as the packet's S19 cycle sees it (`Timeouts and the sweep`_). If the
        entry's last visit in that view timed it out, the packet misses and learns a new context,
-       starting with an IR. The timeout is counted by that learn if it takes the entry's location,
-       and the pending invalidate then has no effect. Otherwise the invalidate clears the entry and
-       counts it. If the entry has not timed out in that view, the packet hits, its touch moves the
+       starting with an IR. The timeout is counted at the visit either way. If the learn takes the
+       entry's location, the pending invalidate has no effect, and otherwise it clears the entry. If
+       the entry has not timed out in that view, the packet hits, its touch moves the
        expiry, and the coming visit finds the touch and does nothing.
    * - A timed-out entry taken over by a learning write or a control insert, and its invalidate
-     - The timeout is counted once, by whichever is older. An invalidate behind the write finds the
-       entry replaced and has no effect. A write behind the invalidate finds the location free and
-       counts nothing.
+     - The timeout has been counted at its visit, and neither counts. An invalidate behind the write
+       finds the entry replaced and has no effect. A write behind the invalidate finds the location
+       free.
    * - A decompression IR and compressed packets of the same CID behind it
      - Every younger packet, on either port and from the next cycle on, sees the IR's new key word
        and state.
@@ -2360,7 +2367,7 @@ All counters are 32 bits and wrap.
      - Counts
    * - 0
      - ``GCNT_TIMEOUTS``
-     - Timeouts: entries cleared by a timeout invalidate or taken over after timing out.
+     - Timeouts, one for each timing-out visit (`Timeouts and the sweep`_).
    * - 1
      - ``GCNT_CTX_OPS``
      - Context operations finished.
@@ -2371,11 +2378,12 @@ All counters are 32 bits and wrap.
      - 
      - Reserved, read zero.
 
-``CNT_RX_PACKETS`` counts a packet in its admission cycle at S0 and ``CNT_LEARN`` in the cycle
-after its lookup decision (S20). Every other per-port counter counts a packet at S48, once. Once the
-pipeline has drained, ``CNT_RX_PACKETS`` equals ``CNT_TX_PACKETS`` plus the seven drop counters,
-``CNT_TX_PACKETS`` equals the sum of the three ``CNT_TX_*`` mode counters, and ``CNT_TX_PASS``
-equals the sum of the five pass counters.
+``CNT_RX_PACKETS`` counts a packet in its admission cycle at S0 and ``CNT_LEARN`` in the cycle after
+its lookup decision (S20). ``IRQ_NO_ROOM`` is likewise an event in the cycle after the decision of
+the learn or insert that found no room. Every other per-port counter counts a packet at S48, once.
+Once the pipeline has drained, ``CNT_RX_PACKETS`` equals ``CNT_TX_PACKETS`` plus the seven drop
+counters, ``CNT_TX_PACKETS`` equals the sum of the three ``CNT_TX_*`` mode counters, and
+``CNT_TX_PASS`` equals the sum of the five pass counters.
 
 Reset
 -----
