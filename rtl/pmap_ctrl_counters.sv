@@ -8,8 +8,8 @@ module pmap_ctrl_counters
     input  logic                               ingress_ctrl_admit_valid,
     input  logic                               ingress_ctrl_admit_port,
     input  count_event_t                       realigner_ctrl_event_s48,
-    input  logic                               timebase_ctrl_timeout_valid,
-    input  logic                               lookup_ctrl_takeover_valid,
+    input  logic                               lookup_ctrl_table_timeout_valid,
+    input  logic                               lookup_ctrl_stash_timeout_valid,
     input  logic                               lookup_ctrl_learn_valid,
     input  logic                               lookup_ctrl_learn_port,
     input  logic                               lookup_ctrl_no_room_valid,
@@ -56,9 +56,9 @@ module pmap_ctrl_counters
   assign packet_left = packet_valid && !packet_event.drop;
   assign packet_dropped = packet_valid && packet_event.drop;
 
-  // an invalidate and a takeover of another entry in one cycle count two
-  assign timeout_events = 2'(pipe_en && timebase_ctrl_timeout_valid) +
-      2'(pipe_en && lookup_ctrl_takeover_valid);
+  // a table location and a stash entry visited together count two
+  assign timeout_events = 2'(pipe_en && lookup_ctrl_table_timeout_valid) +
+      2'(pipe_en && lookup_ctrl_stash_timeout_valid);
 
   always_comb begin
     port_event = '0;

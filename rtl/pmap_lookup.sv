@@ -37,8 +37,8 @@ module pmap_lookup
     output logic                                                 lookup_ctrl_learn_valid,
     output logic                                                 lookup_ctrl_learn_port,
     output logic                                                 lookup_ctrl_no_room_valid,
-    output logic                                                 lookup_ctrl_timeout_valid,
-    output logic                                                 lookup_ctrl_takeover_valid,
+    output logic                                                 lookup_ctrl_table_timeout_valid,
+    output logic                                                 lookup_ctrl_stash_timeout_valid,
     output maint_result_t                                        lookup_ctrl_maint_result
 );
 
@@ -412,8 +412,6 @@ module pmap_lookup
   assign lookup_ctrl_learn_valid = event_s20.learn;
   assign lookup_ctrl_learn_port = event_s20.port;
   assign lookup_ctrl_no_room_valid = event_s20.no_room;
-  assign lookup_ctrl_timeout_valid = event_s20.timeout;
-  assign lookup_ctrl_takeover_valid = event_s20.takeover;
 
   // The result valid is a one-cycle pulse after an enabled decision cycle, so a
   // stall after the decision does not delay the finish of the operation.
@@ -459,7 +457,9 @@ module pmap_lookup
       .front_sweep_ctx_id_s19          (lookup_ctx_maint_s19.ctx_id),
       .timebase_lookup_invalidate_ready(timebase_lookup_invalidate_ready),
       .lookup_timebase_invalidate_valid(lookup_timebase_invalidate_valid),
-      .lookup_timebase_invalidate      (lookup_timebase_invalidate)
+      .lookup_timebase_invalidate      (lookup_timebase_invalidate),
+      .sweep_ctrl_table_timeout_valid  (lookup_ctrl_table_timeout_valid),
+      .sweep_ctrl_stash_timeout_valid  (lookup_ctrl_stash_timeout_valid)
   );
 
 endmodule

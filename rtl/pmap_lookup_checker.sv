@@ -31,7 +31,11 @@ module pmap_lookup_checker
     input logic           [          WAYS-1:0] table_ram_wr_en,
     input bucket_t                             table_ram_wr_addr,
     input lookup_word_t                        table_ram_wr_data,
-    input lookup_word_t   [          WAYS-1:0] table_overlay_word_s18
+    input lookup_word_t   [          WAYS-1:0] table_overlay_word_s18,
+    input logic                                lookup_timebase_invalidate_valid,
+    input maint_t                              lookup_timebase_invalidate,
+    input logic                                timebase_lookup_invalidate_ready,
+    input maint_t                              lookup_ctx_maint_s19
 );
 
   localparam int unsigned NEWEST = 0;
@@ -302,6 +306,89 @@ module pmap_lookup_checker
   assert property (pipe_en && (front_item_s18.op != OP_NONE) |-> &view_ok_s18)
   else $error("pmap_lookup: S18 view of ways %b misses a write", ~view_ok_s18);
 
+  // invalidate wait, from the queue to the decision
+  // Every invalidate sent is on record until its decision, and the sweep
+  // record allows one per context, so the context ID names it.
+  localparam int unsigned WAIT_RECORDS = 2 * INVALIDATE_DEPTH;
+  localparam int unsigned WAIT_W = $clog2(INVALIDATE_DECISION_LIMIT + 1);
+
+  logic    [WAIT_RECORDS-1:0]             wait_valid_q;
+  ctx_id_t [WAIT_RECORDS-1:0]             wait_ctx_id_q;
+  logic    [WAIT_RECORDS-1:0][WAIT_W-1:0] wait_age_q;
+  logic                                   invalidate_queued;
+  logic                                   invalidate_decided;
+  logic    [WAIT_RECORDS-1:0]             wait_done;
+  logic    [WAIT_RECORDS-1:0]             wait_late;
+  logic    [WAIT_RECORDS-1:0]             wait_free_first;
+  logic    [WAIT_RECORDS-1:0]             queued_match;
+
+  assign invalidate_queued = pipe_en && lookup_timebase_invalidate_valid &&
+      timebase_lookup_invalidate_ready;
+  assign invalidate_decided = pipe_en && (front_item_s19.op == OP_INVALIDATE);
+
+  always_comb begin
+    wait_free_first = '0;
+    for (int record = WAIT_RECORDS - 1; record >= 0; record--) begin
+      wait_done[record] = invalidate_decided && wait_valid_q[record] &&
+          (wait_ctx_id_q[record] == lookup_ctx_maint_s19.ctx_id);
+      queued_match[record] = (wait_ctx_id_q[record] == lookup_timebase_invalidate.ctx_id);
+      wait_late[record] = wait_valid_q[record] &&
+          (32'(wait_age_q[record]) >= INVALIDATE_DECISION_LIMIT);
+      if (!wait_valid_q[record]) begin
+        wait_free_first = '0;
+        wait_free_first[record] = invalidate_queued;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid_q <= '0;
+    end else if (pipe_en) begin
+      for (int unsigned record = 0; record < WAIT_RECORDS; record++) begin
+        if (wait_free_first[record]) begin
+          wait_valid_q[record]  <= 1'b1;
+          wait_ctx_id_q[record] <= lookup_timebase_invalidate.ctx_id;
+          wait_age_q[record]    <= '0;
+        end else if (wait_done[record]) begin
+          wait_valid_q[record] <= 1'b0;
+        end else if (wait_valid_q[record] && !wait_late[record]) begin
+          wait_age_q[record] <= wait_age_q[record] + 1'b1;
+        end
+      end
+    end
+  end
+
+  invalidate_within_limit :
+  assert property (pipe_en |-> !(|wait_late))
+  else
+    $error(
+        "pmap_lookup: an invalidate waited past %0d enabled cycles for its decision",
+        INVALIDATE_DECISION_LIMIT
+    );
+
+  invalidate_on_record :
+  assert property (invalidate_decided |-> |wait_done)
+  else
+    $error(
+        "pmap_lookup: invalidate of context %h decided without being queued",
+        lookup_ctx_maint_s19.ctx_id
+    );
+
+  invalidate_once :
+  assert property (invalidate_queued |-> !(|(wait_valid_q & queued_match)))
+  else
+    $error(
+        "pmap_lookup: a second invalidate of context %h queued before the first decision",
+        lookup_timebase_invalidate.ctx_id
+    );
+
+  invalidate_record_room :
+  assert property (invalidate_queued |-> !(&wait_valid_q))
+  else $error("pmap_lookup: more invalidates outstanding than the checker records");
+
+  cover property (invalidate_queued && (|wait_valid_q));
+
   // coverage of the forwarding paths
   cover property (inflight_write[NEWEST].valid && key_op(front_item_s19.op) && hit_s19);
   cover property (lookup_ctx_result_s19.learned && inflight_write[NEWEST].valid);
@@ -311,32 +398,36 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind pmap_lookup pmap_lookup_checker u_pmap_lookup_checker (
-    .clk                         (clk),
-    .rst_n                       (rst_n),
-    .pipe_en                     (pipe_en),
-    .timebase_epoch              (timebase_epoch),
-    .timebase_sweep_ptr          (timebase_sweep_ptr),
-    .timebase_lookup_clear_valid (timebase_lookup_clear_valid),
-    .timebase_lookup_clear_bucket(timebase_lookup_clear_bucket),
-    .time_table_epoch_s18        (time_table_epoch_s18),
-    .time_stash_epoch_s18        (time_stash_epoch_s18),
-    .time_epoch_s19              (time_epoch_s19),
-    .time_stepped_s19            (time_stepped_s19),
-    .time_way_passed_s19         (time_way_passed_s19),
-    .time_stash_passed_s19       (time_stash_passed_s19),
-    .front_item_s16              (front_item_s16),
-    .front_item_s18              (front_item_s18),
-    .front_item_s19              (front_item_s19),
-    .front_ctrl_s19              (front_ctrl_s19),
-    .inflight_write              (inflight_write),
-    .decide_write_s19            (decide_write_s19),
-    .lookup_ctx_result_s19       (lookup_ctx_result_s19),
-    .decide_live_way_s19         (decide_live_way_s19),
-    .decide_live_stash_s19       (decide_live_stash_s19),
-    .decide_first_agrees_s19     (decide_first_agrees_s19),
-    .decide_ahead_timed_out_s19  (decide_ahead_timed_out_s19),
-    .table_ram_wr_en             (table_ram_wr_en),
-    .table_ram_wr_addr           (table_ram_wr_addr),
-    .table_ram_wr_data           (table_ram_wr_data),
-    .table_overlay_word_s18      (table_overlay_word_s18)
+    .clk                             (clk),
+    .rst_n                           (rst_n),
+    .pipe_en                         (pipe_en),
+    .timebase_epoch                  (timebase_epoch),
+    .timebase_sweep_ptr              (timebase_sweep_ptr),
+    .timebase_lookup_clear_valid     (timebase_lookup_clear_valid),
+    .timebase_lookup_clear_bucket    (timebase_lookup_clear_bucket),
+    .time_table_epoch_s18            (time_table_epoch_s18),
+    .time_stash_epoch_s18            (time_stash_epoch_s18),
+    .time_epoch_s19                  (time_epoch_s19),
+    .time_stepped_s19                (time_stepped_s19),
+    .time_way_passed_s19             (time_way_passed_s19),
+    .time_stash_passed_s19           (time_stash_passed_s19),
+    .front_item_s16                  (front_item_s16),
+    .front_item_s18                  (front_item_s18),
+    .front_item_s19                  (front_item_s19),
+    .front_ctrl_s19                  (front_ctrl_s19),
+    .inflight_write                  (inflight_write),
+    .decide_write_s19                (decide_write_s19),
+    .lookup_ctx_result_s19           (lookup_ctx_result_s19),
+    .decide_live_way_s19             (decide_live_way_s19),
+    .decide_live_stash_s19           (decide_live_stash_s19),
+    .decide_first_agrees_s19         (decide_first_agrees_s19),
+    .decide_ahead_timed_out_s19      (decide_ahead_timed_out_s19),
+    .table_ram_wr_en                 (table_ram_wr_en),
+    .table_ram_wr_addr               (table_ram_wr_addr),
+    .table_ram_wr_data               (table_ram_wr_data),
+    .table_overlay_word_s18          (table_overlay_word_s18),
+    .lookup_timebase_invalidate_valid(lookup_timebase_invalidate_valid),
+    .lookup_timebase_invalidate      (lookup_timebase_invalidate),
+    .timebase_lookup_invalidate_ready(timebase_lookup_invalidate_ready),
+    .lookup_ctx_maint_s19            (lookup_ctx_maint_s19)
 );

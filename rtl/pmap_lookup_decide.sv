@@ -505,18 +505,11 @@ module pmap_lookup_decide
     end
   end
 
-  // a learning write over a valid entry takes over one that timed out
-  logic free_held;
-
-  assign free_held = free_way ? way_valid[free_way_index] : stash_valid[free_stash_index];
-
   // counter events
   always_comb begin
-    decide_event_s19.learn    = packet && learned;
-    decide_event_s19.port     = item.port;
-    decide_event_s19.no_room  = no_room;
-    decide_event_s19.timeout  = timeout_cleared;
-    decide_event_s19.takeover = learned && free_held;
+    decide_event_s19.learn   = packet && learned;
+    decide_event_s19.port    = item.port;
+    decide_event_s19.no_room = no_room;
   end
 
 endmodule

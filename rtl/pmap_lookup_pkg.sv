@@ -171,8 +171,6 @@ package pmap_lookup_pkg;
     logic learn;
     logic port;
     logic no_room;
-    logic timeout;
-    logic takeover;
   } lookup_event_t;
 
   // result handed to the context engine at S19

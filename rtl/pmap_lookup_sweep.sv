@@ -20,7 +20,9 @@ module pmap_lookup_sweep
     input  ctx_id_t                            front_sweep_ctx_id_s19,
     input  logic                               timebase_lookup_invalidate_ready,
     output logic                               lookup_timebase_invalidate_valid,
-    output maint_t                             lookup_timebase_invalidate
+    output maint_t                             lookup_timebase_invalidate,
+    output logic                               sweep_ctrl_table_timeout_valid,
+    output logic                               sweep_ctrl_stash_timeout_valid
 );
 
   localparam int unsigned STASH_FLAG_BIT = CTX_ID_W - 1;
@@ -138,12 +140,40 @@ module pmap_lookup_sweep
     stash_ctx_id[STASH_W-1:0]    = stash_sweep_visit_index;
   end
 
+  // A visit that meets the pending request of its own entry leaving in the
+  // same cycle must not hold it again, or the entry would take a second place
+  // in the queue.
+  logic stash_leaving;
+
+  assign stash_leaving = pending_sent && (pending_invalidate.ctx_id == stash_ctx_id);
   assign stash_expired = stash_sweep_visit_valid && expired(
       stash_entry, stash_sweep_visit_epoch
   ) && !is_sent(
       stash_ctx_id
-  );
+  ) && !stash_leaving;
   assign table_request = table_expired && !is_sent(ctx_id_t'(timebase_lookup_visit_location));
+
+  // timeout count at the first visit past expiry
+  // Only the visit in the expiry epoch counts. Later visits find the entry
+  // again until its invalidate executes, and the count must not wait for the
+  // invalidate, which can sit behind a full queue for several passes.
+  logic table_timeout;
+  logic stash_timeout;
+
+  assign table_timeout = timebase_lookup_visit_valid && table_entry.valid &&
+      (table_entry.expiry == visit_epoch_s2);
+  assign stash_timeout = stash_sweep_visit_valid && stash_entry.valid &&
+      (stash_entry.expiry == stash_sweep_visit_epoch);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_ctrl_table_timeout_valid <= 1'b0;
+      sweep_ctrl_stash_timeout_valid <= 1'b0;
+    end else if (pipe_en) begin
+      sweep_ctrl_table_timeout_valid <= table_timeout;
+      sweep_ctrl_stash_timeout_valid <= stash_timeout;
+    end
+  end
 
   // The table request is registered, so that no visit input reaches the time
   // base port, and is offered in the next enabled cycle only. A request that

@@ -63,6 +63,13 @@ package pmap_pkg;
   localparam int unsigned MAINT_SLOT_EVEN = 30;
   localparam int unsigned MAINT_SLOT_ODD = 63;
 
+  // sweep invalidate queue
+  // With control operations waiting, the sweep wins every other maintenance
+  // slot, one in 64 enabled cycles, and the 20 cycles take it from the slot to
+  // its decision at S19.
+  localparam int unsigned INVALIDATE_DEPTH = 4;
+  localparam int unsigned INVALIDATE_DECISION_LIMIT = INVALIDATE_DEPTH * (1 << SLOT_FRAME_W) + 20;
+
   // global enable fan-out copies
   localparam int unsigned PIPE_EN_COPIES = 4;
 

@@ -27,7 +27,6 @@ module pmap_timebase
 
   localparam int unsigned COPY_W = EPOCH_W + 1;
   localparam int unsigned STRIDE_SHIFT = $clog2(STASH_STRIDE);
-  localparam int unsigned INVALIDATE_DEPTH = 4;
   localparam int unsigned INVALIDATE_PTR_W = $clog2(INVALIDATE_DEPTH);
   localparam int unsigned INVALIDATE_COUNT_W = $clog2(INVALIDATE_DEPTH + 1);
   localparam logic [LOCATION_W-1:0] LAST_LOCATION = LOCATION_W'(TABLE_LOCATIONS - 1);

@@ -1,7 +1,7 @@
 module pmap_timebase_checker
   import pmap_pkg::*;
 #(
-    parameter int unsigned INVALIDATE_DEPTH   = 4,
+    parameter int unsigned QUEUE_DEPTH        = 4,
     parameter int unsigned INVALIDATE_COUNT_W = 3
 ) (
     input logic                               clk,
@@ -131,17 +131,17 @@ module pmap_timebase_checker
 
   // invalidate queue
   queue_bounds :
-  assert property (33'(invalidate_count_q) <= 33'(INVALIDATE_DEPTH))
+  assert property (33'(invalidate_count_q) <= 33'(QUEUE_DEPTH))
   else $error("pmap_timebase: invalidate queue holds %0d entries", invalidate_count_q);
 
   queue_ready_rule :
   assert property (timebase_lookup_invalidate_ready
                    == (pipe_en && timebase_init_done
-                       && (33'(invalidate_count_q) < 33'(INVALIDATE_DEPTH))))
+                       && (33'(invalidate_count_q) < 33'(QUEUE_DEPTH))))
   else $error("pmap_timebase: invalidate ready does not follow the queue level");
 
   queue_no_overflow :
-  assert property (invalidate_push |-> (33'(invalidate_count_q) < 33'(INVALIDATE_DEPTH))
+  assert property (invalidate_push |-> (33'(invalidate_count_q) < 33'(QUEUE_DEPTH))
                    || invalidate_pop)
   else $error("pmap_timebase: invalidate queue overflow");
 
@@ -194,7 +194,7 @@ module pmap_timebase_checker
 endmodule
 
 bind pmap_timebase pmap_timebase_checker #(
-    .INVALIDATE_DEPTH  (INVALIDATE_DEPTH),
+    .QUEUE_DEPTH       (INVALIDATE_DEPTH),
     .INVALIDATE_COUNT_W(INVALIDATE_COUNT_W)
 ) u_pmap_timebase_checker (
     .clk                             (clk),

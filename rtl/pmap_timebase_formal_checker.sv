@@ -1,7 +1,7 @@
 module pmap_timebase_formal_checker
   import pmap_pkg::*;
 #(
-    parameter int unsigned INVALIDATE_DEPTH = 4
+    parameter int unsigned QUEUE_DEPTH = 4
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -27,7 +27,7 @@ module pmap_timebase_formal_checker
     input logic   [  BUCKET_W-1:0] write_clear_bucket_q            [WAYS]
 );
 
-  localparam int unsigned MODEL_DEPTH = INVALIDATE_DEPTH + 2;
+  localparam int unsigned MODEL_DEPTH = QUEUE_DEPTH + 2;
   localparam int unsigned COUNT_W = $clog2(MODEL_DEPTH + 1);
   localparam int unsigned CLEAR_W = BUCKET_W + 1;
   localparam logic [LOCATION_W-1:0] LAST_LOCATION = LOCATION_W'(TABLE_LOCATIONS - 1);
@@ -185,7 +185,7 @@ module pmap_timebase_formal_checker
 
   // invalidate queue order
   queue_within_depth :
-  assert property (32'(queue_count_q) <= INVALIDATE_DEPTH)
+  assert property (32'(queue_count_q) <= QUEUE_DEPTH)
   else $error("pmap_timebase: %0d invalidates held, past the queue depth", queue_count_q);
 
   queue_valid_pending :
@@ -208,12 +208,12 @@ module pmap_timebase_formal_checker
   cover property (pass_end && (epoch_q == epoch_t'(1)));
 
   queue_full_cover :
-  cover property (32'(queue_count_q) == INVALIDATE_DEPTH && queue_pop);
+  cover property (32'(queue_count_q) == QUEUE_DEPTH && queue_pop);
 
 endmodule
 
 bind pmap_timebase pmap_timebase_formal_checker #(
-    .INVALIDATE_DEPTH(INVALIDATE_DEPTH)
+    .QUEUE_DEPTH(INVALIDATE_DEPTH)
 ) u_pmap_timebase_formal_checker (
     .clk                             (clk),
     .rst_n                           (rst_n),

@@ -11,7 +11,6 @@ module pmap_timebase_formal
     input logic                  maint_ready
 );
 
-  localparam int unsigned INVALIDATE_DEPTH = 4;
   localparam int unsigned MODEL_DEPTH = INVALIDATE_DEPTH + 2;
   localparam int unsigned COUNT_W = $clog2(MODEL_DEPTH + 1);
   localparam int unsigned CLEAR_W = BUCKET_W + 1;

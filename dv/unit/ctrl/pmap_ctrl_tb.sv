@@ -116,8 +116,8 @@ module pmap_ctrl_tb;
   logic ingress_ctrl_admit_valid;
   logic ingress_ctrl_admit_port;
   count_event_t realigner_ctrl_event_s48;
-  logic timebase_ctrl_timeout_valid;
-  logic lookup_ctrl_takeover_valid;
+  logic lookup_ctrl_table_timeout_valid;
+  logic lookup_ctrl_stash_timeout_valid;
   logic lookup_ctrl_learn_valid;
   logic lookup_ctrl_learn_port;
   logic lookup_ctrl_no_room_valid;
@@ -126,57 +126,57 @@ module pmap_ctrl_tb;
   logic [LOCATION_W-1:0] timebase_sweep_ptr;
 
   pmap_ctrl dut (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .s_axil_awvalid             (s_axil_awvalid),
-      .s_axil_awready             (s_axil_awready),
-      .s_axil_awaddr              (s_axil_awaddr),
-      .s_axil_awprot              (s_axil_awprot),
-      .s_axil_wvalid              (s_axil_wvalid),
-      .s_axil_wready              (s_axil_wready),
-      .s_axil_wdata               (s_axil_wdata),
-      .s_axil_wstrb               (s_axil_wstrb),
-      .s_axil_bvalid              (s_axil_bvalid),
-      .s_axil_bready              (s_axil_bready),
-      .s_axil_bresp               (s_axil_bresp),
-      .s_axil_arvalid             (s_axil_arvalid),
-      .s_axil_arready             (s_axil_arready),
-      .s_axil_araddr              (s_axil_araddr),
-      .s_axil_arprot              (s_axil_arprot),
-      .s_axil_rvalid              (s_axil_rvalid),
-      .s_axil_rready              (s_axil_rready),
-      .s_axil_rdata               (s_axil_rdata),
-      .s_axil_rresp               (s_axil_rresp),
-      .irq                        (irq),
-      .pipe_en                    (pipe_en),
-      .init_done                  (init_done),
-      .ctrl_bank_active           (ctrl_bank_active),
-      .ctrl_carrier_table         (ctrl_carrier_table),
-      .ctrl_parser_table          (ctrl_parser_table),
-      .ctrl_class_table           (ctrl_class_table),
-      .ctrl_profile_table         (ctrl_profile_table),
-      .ctrl_format_table          (ctrl_format_table),
-      .ctrl_crc_regs              (ctrl_crc_regs),
-      .ctrl_crc_generate_start    (ctrl_crc_generate_start),
-      .crc_ctrl_generate_done     (crc_ctrl_generate_done),
-      .ctrl_ingress_maint_valid   (ctrl_ingress_maint_valid),
-      .ctrl_ingress_maint         (ctrl_ingress_maint),
-      .ingress_ctrl_maint_ready   (ingress_ctrl_maint_ready),
-      .ctx_ctrl_readout_valid     (ctx_ctrl_readout_valid),
-      .ctx_ctrl_readout_key       (ctx_ctrl_readout_key),
-      .ctx_ctrl_readout_state     (ctx_ctrl_readout_state),
-      .ctx_ctrl_readout_error     (ctx_ctrl_readout_error),
-      .ingress_ctrl_admit_valid   (ingress_ctrl_admit_valid),
-      .ingress_ctrl_admit_port    (ingress_ctrl_admit_port),
-      .realigner_ctrl_event_s48   (realigner_ctrl_event_s48),
-      .timebase_ctrl_timeout_valid(timebase_ctrl_timeout_valid),
-      .lookup_ctrl_takeover_valid (lookup_ctrl_takeover_valid),
-      .lookup_ctrl_learn_valid    (lookup_ctrl_learn_valid),
-      .lookup_ctrl_learn_port     (lookup_ctrl_learn_port),
-      .lookup_ctrl_no_room_valid  (lookup_ctrl_no_room_valid),
-      .lookup_ctrl_maint_result   (lookup_ctrl_maint_result),
-      .timebase_epoch             (timebase_epoch),
-      .timebase_sweep_ptr         (timebase_sweep_ptr)
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .s_axil_awvalid                 (s_axil_awvalid),
+      .s_axil_awready                 (s_axil_awready),
+      .s_axil_awaddr                  (s_axil_awaddr),
+      .s_axil_awprot                  (s_axil_awprot),
+      .s_axil_wvalid                  (s_axil_wvalid),
+      .s_axil_wready                  (s_axil_wready),
+      .s_axil_wdata                   (s_axil_wdata),
+      .s_axil_wstrb                   (s_axil_wstrb),
+      .s_axil_bvalid                  (s_axil_bvalid),
+      .s_axil_bready                  (s_axil_bready),
+      .s_axil_bresp                   (s_axil_bresp),
+      .s_axil_arvalid                 (s_axil_arvalid),
+      .s_axil_arready                 (s_axil_arready),
+      .s_axil_araddr                  (s_axil_araddr),
+      .s_axil_arprot                  (s_axil_arprot),
+      .s_axil_rvalid                  (s_axil_rvalid),
+      .s_axil_rready                  (s_axil_rready),
+      .s_axil_rdata                   (s_axil_rdata),
+      .s_axil_rresp                   (s_axil_rresp),
+      .irq                            (irq),
+      .pipe_en                        (pipe_en),
+      .init_done                      (init_done),
+      .ctrl_bank_active               (ctrl_bank_active),
+      .ctrl_carrier_table             (ctrl_carrier_table),
+      .ctrl_parser_table              (ctrl_parser_table),
+      .ctrl_class_table               (ctrl_class_table),
+      .ctrl_profile_table             (ctrl_profile_table),
+      .ctrl_format_table              (ctrl_format_table),
+      .ctrl_crc_regs                  (ctrl_crc_regs),
+      .ctrl_crc_generate_start        (ctrl_crc_generate_start),
+      .crc_ctrl_generate_done         (crc_ctrl_generate_done),
+      .ctrl_ingress_maint_valid       (ctrl_ingress_maint_valid),
+      .ctrl_ingress_maint             (ctrl_ingress_maint),
+      .ingress_ctrl_maint_ready       (ingress_ctrl_maint_ready),
+      .ctx_ctrl_readout_valid         (ctx_ctrl_readout_valid),
+      .ctx_ctrl_readout_key           (ctx_ctrl_readout_key),
+      .ctx_ctrl_readout_state         (ctx_ctrl_readout_state),
+      .ctx_ctrl_readout_error         (ctx_ctrl_readout_error),
+      .ingress_ctrl_admit_valid       (ingress_ctrl_admit_valid),
+      .ingress_ctrl_admit_port        (ingress_ctrl_admit_port),
+      .realigner_ctrl_event_s48       (realigner_ctrl_event_s48),
+      .lookup_ctrl_table_timeout_valid(lookup_ctrl_table_timeout_valid),
+      .lookup_ctrl_stash_timeout_valid(lookup_ctrl_stash_timeout_valid),
+      .lookup_ctrl_learn_valid        (lookup_ctrl_learn_valid),
+      .lookup_ctrl_learn_port         (lookup_ctrl_learn_port),
+      .lookup_ctrl_no_room_valid      (lookup_ctrl_no_room_valid),
+      .lookup_ctrl_maint_result       (lookup_ctrl_maint_result),
+      .timebase_epoch                 (timebase_epoch),
+      .timebase_sweep_ptr             (timebase_sweep_ptr)
   );
 
   initial clk = 1'b0;
@@ -201,7 +201,7 @@ module pmap_ctrl_tb;
     input ctx_ctrl_readout_valid, ctx_ctrl_readout_key, ctx_ctrl_readout_state;
     input ctx_ctrl_readout_error;
     input ingress_ctrl_admit_valid, ingress_ctrl_admit_port, realigner_ctrl_event_s48;
-    input timebase_ctrl_timeout_valid, lookup_ctrl_takeover_valid;
+    input lookup_ctrl_table_timeout_valid, lookup_ctrl_stash_timeout_valid;
     input lookup_ctrl_learn_valid, lookup_ctrl_learn_port;
     input lookup_ctrl_no_room_valid, lookup_ctrl_maint_result, timebase_epoch, timebase_sweep_ptr;
   endclocking
@@ -856,12 +856,12 @@ module pmap_ctrl_tb;
         pending_port_inc[mon.lookup_ctrl_learn_port][CNT_LEARN] = 1'b1;
       end
       if (mon.lookup_ctrl_no_room_valid) pending_irq_set[IRQ_NO_ROOM_BIT] = 1'b1;
-      // a cleared entry and a takeover count one each
-      if (mon.timebase_ctrl_timeout_valid) begin
+      // table and stash visits count one each
+      if (mon.lookup_ctrl_table_timeout_valid) begin
         pending_global_inc[GCNT_TIMEOUTS]++;
         pending_irq_set[IRQ_TIMEOUT_BIT] = 1'b1;
       end
-      if (mon.lookup_ctrl_takeover_valid) begin
+      if (mon.lookup_ctrl_stash_timeout_valid) begin
         pending_global_inc[GCNT_TIMEOUTS]++;
         pending_irq_set[IRQ_TIMEOUT_BIT] = 1'b1;
       end
@@ -1098,24 +1098,24 @@ module pmap_ctrl_tb;
       if (!events_on) begin
         ingress_ctrl_admit_valid = 1'b0;
         realigner_ctrl_event_s48 = '0;
-        timebase_ctrl_timeout_valid = 1'b0;
-        lookup_ctrl_takeover_valid = 1'b0;
+        lookup_ctrl_table_timeout_valid = 1'b0;
+        lookup_ctrl_stash_timeout_valid = 1'b0;
         lookup_ctrl_learn_valid = 1'b0;
         lookup_ctrl_no_room_valid = 1'b0;
       end else if (admit_every_cycle) begin
         ingress_ctrl_admit_valid = 1'b1;
         ingress_ctrl_admit_port = 1'b0;
         realigner_ctrl_event_s48 = '0;
-        timebase_ctrl_timeout_valid = 1'b1;
-        lookup_ctrl_takeover_valid = 1'($urandom);
+        lookup_ctrl_table_timeout_valid = 1'b1;
+        lookup_ctrl_stash_timeout_valid = 1'($urandom);
         lookup_ctrl_learn_valid = 1'b0;
         lookup_ctrl_no_room_valid = 1'b0;
       end else if (pipe_en || !hold_in_stall) begin
         ingress_ctrl_admit_valid = $urandom_range(0, 99) < event_percent;
         ingress_ctrl_admit_port = 1'($urandom);
         realigner_ctrl_event_s48 = random_event();
-        timebase_ctrl_timeout_valid = $urandom_range(0, 9) == 0;
-        lookup_ctrl_takeover_valid = $urandom_range(0, 9) == 0;
+        lookup_ctrl_table_timeout_valid = $urandom_range(0, 9) == 0;
+        lookup_ctrl_stash_timeout_valid = $urandom_range(0, 9) == 0;
         lookup_ctrl_learn_valid = $urandom_range(0, 4) == 0;
         lookup_ctrl_learn_port = 1'($urandom);
         lookup_ctrl_no_room_valid = $urandom_range(0, 19) == 0;
@@ -1637,8 +1637,8 @@ module pmap_ctrl_tb;
     ingress_ctrl_admit_valid = 1'b0;
     ingress_ctrl_admit_port = 1'b0;
     realigner_ctrl_event_s48 = '0;
-    timebase_ctrl_timeout_valid = 1'b0;
-    lookup_ctrl_takeover_valid = 1'b0;
+    lookup_ctrl_table_timeout_valid = 1'b0;
+    lookup_ctrl_stash_timeout_valid = 1'b0;
     lookup_ctrl_learn_valid = 1'b0;
     lookup_ctrl_learn_port = 1'b0;
     lookup_ctrl_no_room_valid = 1'b0;

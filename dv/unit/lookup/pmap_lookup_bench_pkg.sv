@@ -56,6 +56,8 @@ package pmap_lookup_bench_pkg;
   localparam int unsigned S19 = 19;
   localparam int unsigned LOOKUP_STAGES = S19 - S12;
   localparam int unsigned INVALIDATE_SLOT = 4;
+  localparam int unsigned FRAME = 1 << SLOT_FRAME_W;
+  localparam int unsigned TIMEOUT_EVENT_DELAY = 3;
   localparam int unsigned MAX_ERRORS = 20;
   localparam int unsigned RACE_FLOW = 0;
 
@@ -123,8 +125,8 @@ package pmap_lookup_bench_pkg;
     logic                  learn_valid;
     logic                  learn_port;
     logic                  no_room_valid;
-    logic                  timeout_valid;
-    logic                  takeover_valid;
+    logic                  table_timeout_valid;
+    logic                  stash_timeout_valid;
     maint_result_t         maint_result;
     logic                  invalidate_valid;
     maint_t                invalidate;
@@ -151,6 +153,10 @@ package pmap_lookup_bench_pkg;
     int unsigned     enable_percent                      = 78;
     int unsigned     wraps_needed                        = 0;
     int unsigned     epoch_offset                        = 0;
+    // invalidates on the sweep's half of the real maintenance slots instead of every fourth cycle
+    bit              maint_frame                         = 1'b0;
+    int unsigned     frame_count;
+    bit              frame_sweep_turn;
     int unsigned     epoch_wraps;
     int unsigned     last_epoch;
 
@@ -828,6 +834,9 @@ package pmap_lookup_bench_pkg;
     int unsigned count_readout;
     int unsigned count_readout_error;
     int unsigned count_timeout;
+    int unsigned count_counted;
+    int unsigned count_counted_queue_full;
+    int unsigned count_queue_refused;
     int unsigned count_invalidate_missed;
     int unsigned count_takeover;
     int unsigned count_insert_takeover;
@@ -889,6 +898,8 @@ package pmap_lookup_bench_pkg;
 
     expected_invalidate_t table_visit       [2];
     expected_invalidate_t stash_visit       [2];
+    bit                   table_counted     [TIMEOUT_EVENT_DELAY];
+    bit                   stash_counted     [TIMEOUT_EVENT_DELAY];
     expected_invalidate_t pending;
     expected_invalidate_t table_request;
     int unsigned          sent_invalidates  [$];
@@ -1005,8 +1016,8 @@ package pmap_lookup_bench_pkg;
       count_stash_learn += outcome.learned && (outcome.write_location >= STASH_BASE);
       count_stash_reused += outcome.learned && outcome.reused_location &&
           (outcome.write_location >= STASH_BASE);
-      count_takeover += outcome.takeover_event;
-      count_insert_takeover += outcome.takeover_event && (slot.request.op == REF_INSERT);
+      count_takeover += outcome.reused_location;
+      count_insert_takeover += outcome.reused_location && (slot.request.op == REF_INSERT);
       count_learn_after_invalidate += outcome.learned && outcome.after_invalidate;
       count_insert_present += outcome.present && (slot.request.op == REF_INSERT);
       count_result_empty += !outcome.placed &&
@@ -1027,7 +1038,7 @@ package pmap_lookup_bench_pkg;
       end
       last_decided_flow = slot.flow;
       if (slot.request.op == REF_INVALIDATE) begin
-        if (outcome.timeout_event) begin
+        if (outcome.invalidate_cleared) begin
           count_timeout++;
           count_stash_invalidate += (slot.request.ctx_id >= 32'h4000);
         end else begin
@@ -1124,30 +1135,33 @@ package pmap_lookup_bench_pkg;
       end
     endfunction
 
+    // timeouts are counted three enabled cycles after their visit, whatever the queue holds
     function void check_events();
       bit learn;
       bit no_room;
-      bit timeout;
-      bit takeover;
-      learn    = previous_valid && previous_outcome.learn_event;
-      no_room  = previous_valid && previous_outcome.no_room_event;
-      timeout  = previous_valid && previous_outcome.timeout_event;
-      takeover = previous_valid && previous_outcome.takeover_event;
+      learn   = previous_valid && previous_outcome.learn_event;
+      no_room = previous_valid && previous_outcome.no_room_event;
       if ((sample.learn_valid != learn) || (learn && (sample.learn_port != previous_port)) ||
-          (sample.no_room_valid != no_room) || (sample.timeout_valid != timeout) ||
-          (sample.takeover_valid != takeover)) begin
+          (sample.no_room_valid != no_room) ||
+          (sample.table_timeout_valid != table_counted[TIMEOUT_EVENT_DELAY-1]) ||
+          (sample.stash_timeout_valid != stash_counted[TIMEOUT_EVENT_DELAY-1])) begin
         report_error($sformatf(
-                     "events learn %0d no_room %0d timeout %0d takeover %0d, expected %0d %0d %0d %0d",
+                     "events learn %0d no_room %0d timeout %0d %0d, expected %0d %0d %0d %0d",
                      sample.learn_valid,
                      sample.no_room_valid,
-                     sample.timeout_valid,
-                     sample.takeover_valid,
+                     sample.table_timeout_valid,
+                     sample.stash_timeout_valid,
                      learn,
                      no_room,
-                     timeout,
-                     takeover
+                     table_counted[TIMEOUT_EVENT_DELAY-1],
+                     stash_counted[TIMEOUT_EVENT_DELAY-1]
                      ));
       end
+      count_counted += 32'(sample.table_timeout_valid) + 32'(sample.stash_timeout_valid);
+      count_counted_queue_full += 32'(sample.init_done && !sample.invalidate_ready &&
+                                      (sample.table_timeout_valid || sample.stash_timeout_valid));
+      count_queue_refused += 32'(sample.init_done && !sample.invalidate_ready &&
+                                 sample.invalidate_valid);
     endfunction
 
     // outcome of a control insert or delete, in the cycle after its decision whatever the enable
@@ -1190,6 +1204,7 @@ package pmap_lookup_bench_pkg;
     function void check_invalidate();
       expected_invalidate_t offered;
       expected_invalidate_t table_offer;
+      bit                   pending_leaving;
       table_offer   = table_request;
       table_request = table_visit[1];
       if (table_request.valid && invalidate_sent(table_request.ctx_id)) begin
@@ -1221,9 +1236,12 @@ package pmap_lookup_bench_pkg;
                      offered.expiry
                      ));
       end
-      if (stash_visit[1].valid && !invalidate_sent(stash_visit[1].ctx_id)) begin
+      // a visit that meets its own pending request leaving does not hold it again
+      pending_leaving = !table_offer.valid && pending.valid && sample.invalidate_ready;
+      if (stash_visit[1].valid && !invalidate_sent(stash_visit[1].ctx_id) &&
+          !(pending_leaving && (pending.ctx_id == stash_visit[1].ctx_id))) begin
         pending = stash_visit[1];
-      end else if (!table_offer.valid && pending.valid && sample.invalidate_ready) begin
+      end else if (pending_leaving) begin
         pending.valid = 1'b0;
       end
       if (offered.valid && sample.invalidate_ready) begin
@@ -1242,20 +1260,29 @@ package pmap_lookup_bench_pkg;
     function void expect_visits(input int unsigned pointer, input int unsigned epoch);
       int unsigned expiry;
       key_t        word;
+      bit          counted;
       table_visit[1] = table_visit[0];
       stash_visit[1] = stash_visit[0];
       table_visit[0] = '{default: 0};
       stash_visit[0] = '{default: 0};
+      for (int index = TIMEOUT_EVENT_DELAY - 1; index > 0; index--) begin
+        table_counted[index] = table_counted[index-1];
+        stash_counted[index] = stash_counted[index-1];
+      end
+      table_counted[0] = 1'b0;
+      stash_counted[0] = 1'b0;
       if (!sample.init_done) begin
         return;
       end
-      if (model.visit(pointer, epoch, expiry)) begin
+      if (model.visit(pointer, epoch, expiry, counted)) begin
+        table_counted[0] = counted;
         table_visit[0] = '{valid: 1, ctx_id: pointer, expiry: expiry};
         word = model.entry(pointer);
         note_timeout(pointer, word);
       end
       if ((pointer % STASH_STRIDE) == 0) begin
-        if (model.visit(STASH_BASE + pointer / STASH_STRIDE, epoch, expiry)) begin
+        if (model.visit(STASH_BASE + pointer / STASH_STRIDE, epoch, expiry, counted)) begin
+          stash_counted[0] = counted;
           stash_visit[0] = '{
               valid: 1,
               ctx_id: 32'h4000 | (pointer / STASH_STRIDE),
@@ -1422,6 +1449,10 @@ package pmap_lookup_bench_pkg;
         sent_invalidates.delete();
         table_visit = '{default: '{default: 0}};
         stash_visit = '{default: '{default: 0}};
+        table_counted = '{default: 0};
+        stash_counted = '{default: 0};
+        frame_count = 0;
+        frame_sweep_turn = 1'b0;
         enabled_after_init = 0;
         last_epoch = 0;
         race_phase = 0;
@@ -1431,6 +1462,10 @@ package pmap_lookup_bench_pkg;
         check_maint_result();
         if (sample.pipe_en) begin
           enabled_count++;
+          if ((frame_count == MAINT_SLOT_EVEN) || (frame_count == MAINT_SLOT_ODD)) begin
+            frame_sweep_turn = !frame_sweep_turn;
+          end
+          frame_count = (frame_count + 1) % FRAME;
           check_passed_on();
           check_writes();
           check_events();
@@ -1471,8 +1506,14 @@ package pmap_lookup_bench_pkg;
             enabled_after_init++;
           end
         end
-        // no sweep invalidate may take the slot the race packets need
-        next_invalidate_turn = ((cycle_count % INVALIDATE_SLOT) == 0) && !race_near();
+        // no sweep invalidate may take the slot the race packets need, except on the real
+        // frame, where the bound on the invalidate's wait is checked
+        if (maint_frame) begin
+          next_invalidate_turn = frame_sweep_turn &&
+              ((frame_count == MAINT_SLOT_EVEN) || (frame_count == MAINT_SLOT_ODD));
+        end else begin
+          next_invalidate_turn = ((cycle_count % INVALIDATE_SLOT) == 0) && !race_near();
+        end
       end
       next_pipe_en = next_enable();
     endfunction
@@ -1543,6 +1584,11 @@ package pmap_lookup_bench_pkg;
       if (epoch_wraps < wraps_needed) begin
         missing = {missing, " epoch_wrap"};
       end
+      if (count_counted == 0) missing = {missing, " counted_timeout"};
+      if (maint_frame && (count_queue_refused == 0)) missing = {missing, " full_queue"};
+      if (maint_frame && (count_counted_queue_full == 0)) begin
+        missing = {missing, " counted_with_full_queue"};
+      end
       if (missing != "") begin
         report_error($sformatf("cases never reached:%s", missing));
       end
@@ -1554,8 +1600,11 @@ package pmap_lookup_bench_pkg;
                count_learn, count_no_room, count_insert_no_room, count_stale);
         $write(" reused=%0d stash_learns=%0d stash_relearns=%0d forwarded=%0d", count_reused,
                count_stash_learn, count_stash_reused, count_ahead);
-        $write(" deletes=%0d inserts=%0d readouts=%0d timeouts=%0d stash_timeouts=%0d",
-               count_delete, count_insert, count_readout, count_timeout, count_stash_invalidate);
+        $write(" deletes=%0d inserts=%0d readouts=%0d timeouts=%0d cleared=%0d stash_cleared=%0d",
+               count_delete, count_insert, count_readout, count_counted, count_timeout,
+               count_stash_invalidate);
+        $write(" refused_invalidates=%0d timeouts_at_full_queue=%0d frame=%0d", count_queue_refused,
+               count_counted_queue_full, maint_frame);
         $write(" stale_invalidates=%0d drop_length=%0d drop_no_ctx=%0d drop_crc=%0d",
                count_invalidate_missed, count_drop_length, count_drop_no_ctx, count_drop_crc);
         $write(" ir_rewrites=%0d bypass=%0d adjacent_control=%0d", count_ir_rewrite, count_bypass,

@@ -281,8 +281,7 @@ package pmap_lookup_ref_pkg;
     key_t        write_word;
     bit          learn_event;
     bit          no_room_event;
-    bit          timeout_event;
-    bit          takeover_event;
+    bit          invalidate_cleared;
     bit          reused_location;
     bit          after_invalidate;
     bit          ahead_location;
@@ -329,8 +328,7 @@ package pmap_lookup_ref_pkg;
     outcome.write_word      = '0;
     outcome.learn_event     = 1'b0;
     outcome.no_room_event   = 1'b0;
-    outcome.timeout_event   = 1'b0;
-    outcome.takeover_event  = 1'b0;
+    outcome.invalidate_cleared = 1'b0;
     outcome.reused_location = 1'b0;
     outcome.after_invalidate = 1'b0;
     outcome.ahead_location  = 1'b0;
@@ -517,7 +515,7 @@ package pmap_lookup_ref_pkg;
           word = entry(target);
           if (key_valid(word) && (key_expiry(word) == request.expiry)) begin
             outcome.hit = 1'b1;
-            outcome.timeout_event = 1'b1;
+            outcome.invalidate_cleared = 1'b1;
             clear_entry(outcome, target);
             cleared_by_timeout[target] = 1'b1;
           end
@@ -544,11 +542,9 @@ package pmap_lookup_ref_pkg;
       return entry_index;
     endfunction
 
-    // A learning write over a valid entry counts the timeout of that entry, which has timed
-    // out, or the location would not be free. One already cleared by its invalidate counts nothing.
+    // a learning write over a valid entry takes over one that has timed out
     function void take_over(ref ref_outcome_t outcome, input int unsigned location);
       outcome.reused_location = key_valid(entry(location));
-      outcome.takeover_event = outcome.reused_location;
       outcome.after_invalidate = cleared_by_timeout.exists(location);
     endfunction
 
@@ -576,12 +572,14 @@ package pmap_lookup_ref_pkg;
       outcome.write_word = '0;
     endfunction
 
-    // a visit after the decisions of its cycle: the expiry it times out, if any
+    // a visit after the decisions of its cycle: the expiry it times out, if any, and whether
+    // it is the timing-out visit, the one in the expiry epoch, which counts
     function bit visit(input int unsigned location, input int unsigned epoch,
-                       output int unsigned expiry);
+                       output int unsigned expiry, output bit counted);
       key_t word;
-      word   = entry(location);
-      expiry = key_expiry(word);
+      word    = entry(location);
+      expiry  = key_expiry(word);
+      counted = key_valid(word) && (expiry == epoch);
       return key_valid(word) && (((epoch + EPOCH_MOD - expiry) % EPOCH_MOD) < MSB_EPOCH);
     endfunction
 

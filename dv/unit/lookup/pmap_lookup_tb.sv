@@ -54,8 +54,8 @@ module pmap_lookup_tb;
   logic                                                 lookup_ctrl_learn_valid;
   logic                                                 lookup_ctrl_learn_port;
   logic                                                 lookup_ctrl_no_room_valid;
-  logic                                                 lookup_ctrl_timeout_valid;
-  logic                                                 lookup_ctrl_takeover_valid;
+  logic                                                 lookup_ctrl_table_timeout_valid;
+  logic                                                 lookup_ctrl_stash_timeout_valid;
   maint_result_t                                        lookup_ctrl_maint_result;
 
   pmap_lookup u_dut (
@@ -94,8 +94,8 @@ module pmap_lookup_tb;
       .lookup_ctrl_learn_valid         (lookup_ctrl_learn_valid),
       .lookup_ctrl_learn_port          (lookup_ctrl_learn_port),
       .lookup_ctrl_no_room_valid       (lookup_ctrl_no_room_valid),
-      .lookup_ctrl_timeout_valid       (lookup_ctrl_timeout_valid),
-      .lookup_ctrl_takeover_valid      (lookup_ctrl_takeover_valid),
+      .lookup_ctrl_table_timeout_valid (lookup_ctrl_table_timeout_valid),
+      .lookup_ctrl_stash_timeout_valid (lookup_ctrl_stash_timeout_valid),
       .lookup_ctrl_maint_result        (lookup_ctrl_maint_result)
   );
 
@@ -163,8 +163,8 @@ module pmap_lookup_tb;
     observed.learn_valid      = lookup_ctrl_learn_valid;
     observed.learn_port       = lookup_ctrl_learn_port;
     observed.no_room_valid    = lookup_ctrl_no_room_valid;
-    observed.timeout_valid    = lookup_ctrl_timeout_valid;
-    observed.takeover_valid   = lookup_ctrl_takeover_valid;
+    observed.table_timeout_valid = lookup_ctrl_table_timeout_valid;
+    observed.stash_timeout_valid = lookup_ctrl_stash_timeout_valid;
     observed.maint_result     = lookup_ctrl_maint_result;
     observed.invalidate_valid = lookup_timebase_invalidate_valid;
     observed.invalidate       = lookup_timebase_invalidate;
@@ -208,6 +208,7 @@ module pmap_lookup_tb;
     bench.epoch_offset = epoch_offset;
     void'($value$plusargs("enable=%d", bench.enable_percent));
     void'($value$plusargs("wraps=%d", bench.wraps_needed));
+    void'($value$plusargs("maint_frame=%d", bench.maint_frame));
     bench.start(seed);
     for (int unsigned bank = 0; bank < 2; bank++) begin
       for (int unsigned profile = 0; profile < PROFILES; profile++) begin

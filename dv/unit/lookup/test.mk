@@ -13,11 +13,16 @@ LOOKUP_DEFINE_proof := +define+PMAP_PROOF
 
 # runs as config-seed; the proof build's 8-bit epoch wraps every 1,024 enabled cycles, and
 # layout-4 and full-2 see the epoch moved to just short of the 24-bit wrap
-LOOKUP_RUNS := proof-1 proof-2 proof-3 proof-4 layout-1 layout-2 layout-3 layout-4 full-1 full-2
+# layout-5 and layout-6 give the sweep only every other maintenance slot of the real frame, so the
+# invalidate queue runs full while timeouts are counted
+LOOKUP_RUNS := proof-1 proof-2 proof-3 proof-4 layout-1 layout-2 layout-3 layout-4 layout-5 layout-6 \
+  full-1 full-2
 LOOKUP_ARGS_proof-4 := +cycles=40000 +reset_at=36000 +enable=96 +wraps=20
 # layout-1 meets its first insert takeover and stash relearn only after 60,000 cycles
 LOOKUP_ARGS_layout-1 := +cycles=90000
 LOOKUP_ARGS_layout-4 := +epoch_offset=16777200 +wraps=1
+LOOKUP_ARGS_layout-5 := +maint_frame=1
+LOOKUP_ARGS_layout-6 := +maint_frame=1
 LOOKUP_ARGS_full-2 := +epoch_offset=16777214 +wraps=1
 
 $(LOOKUP_BUILD)/%/Vpmap_lookup_tb: $(LOOKUP_FILES) rtl/unit_lookup.f $(LOOKUP_DIR)/test.mk

@@ -1,7 +1,10 @@
 module pmap_timebase_tb;
   import pmap_pkg::*;
 
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = INVALIDATE_DEPTH;
+  localparam int unsigned FRAME = 1 << SLOT_FRAME_W;
+  // with the sweep on every other maintenance slot, one pop in every frame
+  localparam int unsigned QUEUE_WAIT_LIMIT = QUEUE_DEPTH * FRAME;
   localparam int unsigned RESETS = 3;
   // the proof build sweeps four locations, so its 8-bit epoch wraps every 1,024 enabled cycles
 `ifdef PMAP_PROOF
@@ -121,6 +124,14 @@ module pmap_timebase_tb;
   visit_t          model_visit_s1;
   visit_t          model_visit_s2;
   maint_t          model_queue               [              $];
+  int unsigned     model_queue_pushed        [              $];
+  int unsigned     model_queue_phase         [              $];
+
+  // maintenance frame of the ingress, counted in enabled cycles from reset
+  bit              frame_mode;
+  int unsigned     frame_phase;
+  int unsigned     frame_count;
+  bit              frame_sweep_turn;
 
   // statistics
   int unsigned     error_count;
@@ -135,6 +146,9 @@ module pmap_timebase_tb;
   int unsigned     queue_full_count;
   int unsigned     queue_push_count;
   int unsigned     queue_pop_count;
+  int unsigned     frame_full_count;
+  int unsigned     frame_pop_count;
+  int unsigned     frame_wait_max;
   int unsigned     dropped_request_count;
   int unsigned     reset_count;
   int unsigned     first_cycle_request_count;
@@ -157,13 +171,22 @@ module pmap_timebase_tb;
     model_visit_s1 = '{valid: 1'b0, location: 0, entry: '0};
     model_visit_s2 = '{valid: 1'b0, location: 0, entry: '0};
     model_queue.delete();
+    model_queue_pushed.delete();
+    model_queue_phase.delete();
+    frame_count = 0;
+    frame_sweep_turn = 1'b0;
   endtask
+
+  function automatic bit maint_slot(input int unsigned slot);
+    return (slot == MAINT_SLOT_EVEN) || (slot == MAINT_SLOT_ODD);
+  endfunction
 
   // outputs against the model, then the model takes the clock edge
   task automatic check_and_advance();
-    bit stash_due;
-    bit push;
-    bit pop;
+    bit          stash_due;
+    bit          push;
+    bit          pop;
+    int unsigned wait_cycles;
 
     if (timebase_init_done !== model_init_done) begin
       report($sformatf("init_done %b expected %b", timebase_init_done, model_init_done));
@@ -251,10 +274,15 @@ module pmap_timebase_tb;
     pop = (model_queue.size() != 0) && ingress_timebase_maint_ready && pipe_en;
     if (lookup_timebase_invalidate_valid && pipe_en && model_init_done && !push) begin
       queue_full_count++;
+      frame_full_count += frame_mode;
     end
 
     if (pipe_en) begin
       enabled_count++;
+      if (maint_slot(frame_count)) begin
+        frame_sweep_turn = !frame_sweep_turn;
+      end
+      frame_count = (frame_count + 1) % FRAME;
       if (!model_init_done) begin
         for (int unsigned way = 0; way < WAYS; way++) begin
           model_copy[way*BUCKETS+model_cleared] = '0;
@@ -292,9 +320,24 @@ module pmap_timebase_tb;
     if (pop) begin
       void'(model_queue.pop_front());
       queue_pop_count++;
+      if (frame_mode && (model_queue_phase[0] == frame_phase)) begin
+        frame_pop_count++;
+        wait_cycles = enabled_count - model_queue_pushed[0];
+        if (wait_cycles > frame_wait_max) begin
+          frame_wait_max = wait_cycles;
+        end
+        if (wait_cycles > QUEUE_WAIT_LIMIT) begin
+          report($sformatf("invalidate queued for %0d enabled cycles, limit %0d", wait_cycles,
+                           QUEUE_WAIT_LIMIT));
+        end
+      end
+      void'(model_queue_pushed.pop_front());
+      void'(model_queue_phase.pop_front());
     end
     if (push) begin
       model_queue.push_back(lookup_timebase_invalidate);
+      model_queue_pushed.push_back(enabled_count);
+      model_queue_phase.push_back(frame_mode ? frame_phase : 0);
       queue_push_count++;
     end
   endtask
@@ -362,7 +405,12 @@ module pmap_timebase_tb;
       end
     end
 
-    ingress_timebase_maint_ready = pipe_en && chance(ready_percent);
+    // in a frame phase control operations take every other maintenance slot
+    if (frame_mode) begin
+      ingress_timebase_maint_ready = pipe_en && maint_slot(frame_count) && frame_sweep_turn;
+    end else begin
+      ingress_timebase_maint_ready = pipe_en && chance(ready_percent);
+    end
     first_cycle_after_reset = 1'b0;
   endtask
 
@@ -404,6 +452,11 @@ module pmap_timebase_tb;
     queue_full_count = 0;
     queue_push_count = 0;
     queue_pop_count = 0;
+    frame_full_count = 0;
+    frame_pop_count = 0;
+    frame_wait_max = 0;
+    frame_mode = 1'b0;
+    frame_phase = 0;
     dropped_request_count = 0;
     reset_count = 0;
     first_cycle_request_count = 0;
@@ -441,11 +494,17 @@ module pmap_timebase_tb;
       #1;
 
       // traffic phases
+      // every fourth phase keeps the queue full against the real maintenance frame
       if (cycle % 2000 == 0) begin
         pipe_en_percent = chance(30) ? 40 + random_below(50) : 100 - random_below(5);
         write_percent   = random_below(60);
         request_percent = random_below(70);
         ready_percent   = chance(20) ? random_below(10) : 20 + random_below(80);
+        frame_mode      = (cycle / 2000) % 4 == 1;
+        if (frame_mode) begin
+          frame_phase++;
+          request_percent = 100;
+        end
       end
 
       // reset in mid-traffic, asserted away from the clock edge
@@ -469,19 +528,20 @@ module pmap_timebase_tb;
     if (error_count == 0 && clear_pass_count == RESETS + 1 && reset_count == RESETS &&
         stash_visit_count > 0 && valid_visit_count > 0 && collision_count > 0 &&
         queue_full_count > 0 && queue_pop_count > 0 && epoch_wrap_count >= min_epoch_wraps &&
-        first_cycle_request_count == RESETS + 1) begin
+        first_cycle_request_count == RESETS + 1 && frame_full_count > 0 && frame_pop_count > 0) begin
       $display(
-          "PASS timebase build=%s seed=%0d cycles=%0d enabled=%0d visits=%0d valid_visits=%0d collisions=%0d stash_visits=%0d clear_passes=%0d epoch=%0d epoch_wraps=%0d pushes=%0d pops=%0d full=%0d resets=%0d",
+          "PASS timebase build=%s seed=%0d cycles=%0d enabled=%0d visits=%0d valid_visits=%0d collisions=%0d stash_visits=%0d clear_passes=%0d epoch=%0d epoch_wraps=%0d pushes=%0d pops=%0d full=%0d resets=%0d frame_pops=%0d frame_full=%0d frame_wait_max=%0d limit=%0d",
           BUILD, seed_value, cycle_count, enabled_count, visit_count, valid_visit_count,
           collision_count, stash_visit_count, clear_pass_count, model_epoch, epoch_wrap_count,
-          queue_push_count, queue_pop_count, queue_full_count, reset_count);
+          queue_push_count, queue_pop_count, queue_full_count, reset_count, frame_pop_count,
+          frame_full_count, frame_wait_max, QUEUE_WAIT_LIMIT);
       $finish;
     end else begin
       $display(
-          "FAIL timebase build=%s seed=%0d errors=%0d clear_passes=%0d stash_visits=%0d valid_visits=%0d collisions=%0d full=%0d pops=%0d epoch_wraps=%0d first_cycle_requests=%0d",
+          "FAIL timebase build=%s seed=%0d errors=%0d clear_passes=%0d stash_visits=%0d valid_visits=%0d collisions=%0d full=%0d pops=%0d epoch_wraps=%0d first_cycle_requests=%0d frame_full=%0d frame_pops=%0d",
           BUILD, seed_value, error_count, clear_pass_count, stash_visit_count, valid_visit_count,
           collision_count, queue_full_count, queue_pop_count, epoch_wrap_count,
-          first_cycle_request_count);
+          first_cycle_request_count, frame_full_count, frame_pop_count);
       $fatal(1, "timebase failed");
     end
   end
