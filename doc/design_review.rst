@@ -41,12 +41,17 @@ specification and the test or run that covers it.
        A returning flow hits stale state, a key can match in two ways and the timeout is counted
        twice.
      - Data corruption
-     - The sweep sends a conditional invalidate through a maintenance slot, retries on later passes
-       once the earlier invalidate of the entry has reached its decision, and counts the timeout
-       when the invalidate executes. The lookup treats the entry as free from its timing-out visit
-       on.
-     - ``test-lookup`` (proof build run across the epoch wrap, each timeout counted when its
-       invalidate executes), ``make model``, ``top_epoch_wrap`` (proof build at the top)
+     - The sweep sends a conditional invalidate through a maintenance slot and retries on later
+       passes once the earlier invalidate of the entry has reached its decision. The timeout is
+       counted at its timing-out visit, because with the queue full an invalidate can wait several
+       passes, and every invalidate reaches its decision within ``INVALIDATE_DEPTH x 64 + 20``
+       (276) enabled cycles of entering the queue. The lookup treats the entry as free from its
+       timing-out visit on.
+     - ``test-lookup`` (proof build run across the epoch wrap, each timeout counted three enabled
+       cycles after its visit, and ``layout-5`` and ``layout-6`` with the invalidate queue full),
+       ``test-timebase`` (queue waits on the real frame), the ``invalidate_within_limit`` and
+       ``invalidate_once`` assertions of ``pmap_lookup_checker``, ``make model``,
+       ``top_epoch_wrap`` (proof build at the top)
    * - 4
      - Flow A hits just before the sweep visits its entry and its expiry write lands later. Packet B
        of the same flow, two cycles behind, reads the old expiry after the visit, finds the entry
