@@ -35,7 +35,9 @@ module pmap_lookup_checker
     input logic                                lookup_timebase_invalidate_valid,
     input maint_t                              lookup_timebase_invalidate,
     input logic                                timebase_lookup_invalidate_ready,
-    input maint_t                              lookup_ctx_maint_s19
+    input maint_t                              lookup_ctx_maint_s19,
+    input logic                                table_read_any,
+    input logic                                table_read_all
 );
 
   localparam int unsigned NEWEST = 0;
@@ -306,6 +308,18 @@ module pmap_lookup_checker
   assert property (pipe_en && (front_item_s18.op != OP_NONE) |-> &view_ok_s18)
   else $error("pmap_lookup: S18 view of ways %b misses a write", ~view_ok_s18);
 
+  // key-table reads only for an item at S16
+  table_read_for_item :
+  assert property ((table_read_any == table_read_all) &&
+                   (table_read_all == (front_item_s16.op != OP_NONE)))
+  else
+    $error(
+        "pmap_lookup: key-table read enables %b of %b with op %s at S16",
+        table_read_any,
+        table_read_all,
+        front_item_s16.op.name()
+    );
+
   // invalidate wait, from the queue to the decision
   // Every invalidate sent is on record until its decision, and the sweep
   // record allows one per context, so the context ID names it.
@@ -429,5 +443,7 @@ bind pmap_lookup pmap_lookup_checker u_pmap_lookup_checker (
     .lookup_timebase_invalidate_valid(lookup_timebase_invalidate_valid),
     .lookup_timebase_invalidate      (lookup_timebase_invalidate),
     .timebase_lookup_invalidate_ready(timebase_lookup_invalidate_ready),
-    .lookup_ctx_maint_s19            (lookup_ctx_maint_s19)
+    .lookup_ctx_maint_s19            (lookup_ctx_maint_s19),
+    .table_read_any                  (|u_table.read_enable_q),
+    .table_read_all                  (&u_table.read_enable_q)
 );

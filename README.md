@@ -135,6 +135,8 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | CRC-32 setting against `zlib.crc32` | equal | 730 images of every length from 0 to 72 bytes at the unit; 52 compressed packets at the top recomputed with zlib, with CRC-3, 7 and 8 recomputed independently | `test` (`test-crc`, `top_crc_widths`) |
 | CRC commit under compressed traffic | no false pass or fail | 131 packets on the old and 149 on the new constants, all passing on the primary decode, none lost | `test` (`top_crc_commit`) |
 | Timeout after the last touch | between `T` and `T + 1` sweeps | worst 65,524 cycles (3.9993 sweeps) at `T` = 3, every probe within its bound for `T` = 1, 2 and 3; a 60 s timeout stores its expiry as specified and still hits 4 epochs later | `test` (`top_timeout_bounds`) |
+| Timeout count after its timing-out visit | in the third enabled cycle, whatever the invalidate queue holds | exact in every enabled cycle of 12 lookup runs (7,486 to 8,857 timeouts per proof run, 211 to 783 in the layout and full runs). With the sweep on every other maintenance slot of the real frame the queue refused 1,021 and 524 invalidates, and 296 and 294 timeouts were counted while it was full | `test` (`test-lookup`) |
+| Invalidate from the queue to its decision | at most 276 enabled cycles | at most 255 of the 256 enabled cycles allowed in the queue, with the queue held full on the real frame, in 9 of 9 time base runs. The checker's limit held in every lookup run | `test` (`test-timebase`, `test-lookup`) |
 | Table fill at the first `REASON_PASS_NO_ROOM` | | 53.25% of 16,416 contexts, against 53.79% (standard deviation 1.04%) for four independent choices and a 32-entry stash; the packet the model names is the block's | `test` (`top_fill`) |
 | Throughput per port, both ports loaded, 64 to 1,518 bytes, growth 0 | 100 Gb/s | pass-through lowest 1.87 times the Ethernet packet rate and 1.43 times the bare byte rate (64 bytes: 278.8 Mpps against 148.8 and 195.3) | `throughput` |
 | Same, compression traffic | 100 Gb/s | lowest 1.87 times the Ethernet packet rate and 1.42 times the bare byte rate (64 bytes: 277.7 Mpps), every frame compressed | `throughput` |
