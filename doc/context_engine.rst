@@ -82,10 +82,11 @@ invalidates pass through without touching the state.
        an error returns zeros with ``ctx_ctrl_readout_error`` set.
 
 Drops that need no state are decided before the loop and leave no write. A compressed header whose
-UDP checksum runs past a known frame end, given the context's flag, is dropped with
+UDP checksum runs past a known frame end, given the key word's checksum flag, is dropped with
 ``REASON_DROP_FORMAT``. Otherwise a format or IR-DYN that does not suit the context is dropped with
 ``REASON_DROP_CTX_STATE``. A compressed format does not suit a context when it carries the timestamp
-or marker and the context is not UDP-RTP, or carries the IP ID and the context is IPv6.
+or marker and the context is not UDP-RTP, or carries the IP ID and the context is IPv6. An IR-DYN
+does not suit it when its kind, IP version or UDP checksum flag differs from the key word's.
 
 Forwarding and speculation
 --------------------------
@@ -232,8 +233,9 @@ high byte at distance 23 is the farthest it is asked for.
 The dynamic fields (DF, RTP padding, UDP checksum present, payload type, residue, stride, TOS and
 TTL) are resolved at S23 without speculation, because only an IR, an IR-DYN that passes or an
 insert changes them, and each of them knows its effect by its own S23. The newest such writer at
-S24 to S27 gives them, else the memory word does. The checksum flag also decides the drop of a
-header whose checksum runs past a known frame end.
+S24 to S27 gives them, else the memory word does. On a full context the state's checksum flag equals
+the key word's, because an IR writes both and an IR-DYN with another flag is dropped, so the image
+of a compressed packet may take either.
 
 Compressor loop
 ~~~~~~~~~~~~~~~
@@ -273,6 +275,9 @@ the type's fields follow. The first fitting format and its growth bit are formed
 registered fits, once over all fits and once over the fits that carry the offsets, and the offset
 repeat then picks one. A passed packet writes the row as it was found, a learned one its start
 state.
+
+A change of the UDP checksum flag moves any state to none, so IRs follow, because the far end
+takes that flag from an IR only.
 
 For IP-only and UDP the sequence number is the master one, ``SN = last SN + 1``. The start state
 holds last SN 0xFFFF, so the packet that starts a context gets SN 0 from the same rule.

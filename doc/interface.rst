@@ -795,8 +795,9 @@ A decompression flow is checked in the order below.
      - Drop, ``REASON_DROP_LENGTH``
    * - 6
      - The context cannot take an IR-DYN or compressed packet. That is a compressed format on a
-       context in the none or static-only state, or a format or IR-DYN whose kind, IP version or
-       carried fields do not suit the context's kind and IP version.
+       context in the none or static-only state, a format or IR-DYN whose kind, IP version or
+       carried fields do not suit the context's kind and IP version, or an IR-DYN whose UDP
+       checksum present flag differs from the context's.
      - Drop, ``REASON_DROP_CTX_STATE``
    * - 7
      - An IR-DYN or compressed packet fails its CRC on every candidate.
@@ -823,9 +824,15 @@ before it is written. A packet that fails is dropped with no key, touch or state
 * Compression: the header length is the parsed header from the first byte of the IP header to the
   parsed header end. The packet length is the IPv4 total length, or 40 plus the IPv6 payload length.
 * Decompression: the header length is that of the rebuilt IP, UDP and RTP headers. The packet length
-  is the rebuilt IP packet's length, from the carried or inferred IP length field.
+  is the rebuilt IP packet's length, from the carried or inferred IP length field. For a compressed
+  format without the length field the payload is inferred to start after the UDP checksum when the
+  context's UDP checksum present flag is set (`Inferred lengths`_).
 
-Both limits are inclusive. A limit of zero fails every packet.
+Both limits are inclusive. A limit of zero fails every packet. The check is exact, with and without
+the UDP checksum: a packet whose header or packet length equals its limit passes, and one a byte over
+is dropped. The UDP checksum present flag of a decompression context is held in its key word, which
+only an IR or a control insert writes, so the lookup makes the whole check at its decision (S19)
+from the newest key word, ahead of the touch.
 
 Removal of faulty packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -907,11 +914,11 @@ after the region, further parsed layers included, travel unchanged.
      - Fields
    * - Static
      - IP version, protocol or next header, source and destination address, IPv6 flow label, UDP
-       ports, RTP SSRC. Sent in IR only, held in the key word.
+       ports, RTP SSRC, UDP checksum present (the checksum is nonzero). Sent in IR, held in the key
+       word. An IR-DYN repeats the UDP checksum present flag.
    * - Dynamic
-     - TOS or traffic class, TTL or hop limit, IPv4 DF flag, UDP checksum present (the checksum is
-       nonzero), RTP padding bit, RTP payload type, timestamp stride and residue. Sent in IR and
-       IR-DYN, held in the context state.
+     - TOS or traffic class, TTL or hop limit, IPv4 DF flag, RTP padding bit, RTP payload type,
+       timestamp stride and residue. Sent in IR and IR-DYN, held in the context state.
    * - Sequence
      - Sequence number, scaled timestamp, the timestamp and IP ID offsets. LSB-coded or implied.
    * - Per packet
@@ -1134,8 +1141,8 @@ The image always includes ``DTS`` and ``DID``, whether or not the format carries
 IP ID. A decompressor that missed a change of either offset therefore fails the CRC instead of
 rebuilding a wrong timestamp or IP ID. For an IR every field comes from the IR itself, so its CRC
 does not depend on any context. For IR-DYN and compressed packets the static fields come from the
-context's key word. A compressed packet takes the dynamic tail and the UDP checksum present flag
-from the context state.
+context's key word. A compressed packet takes the dynamic tail from the context state and the UDP
+checksum present flag from the key word.
 
 The last twelve bytes of every image sit at fixed distances from its end (the flags byte last), so
 the part of a compressed packet's CRC that depends on the context state is a fixed linear map of the
@@ -1210,8 +1217,11 @@ packet's update is used. It then goes through the steps below like any other pac
 For each packet, in the order the packets were admitted and as if one at a time:
 
 #. Compute ``SN``, ``TS_scaled``, residue, ``DTS`` and ``DID`` from the packet.
-#. A dynamic change is a difference between the packet's dynamic fields (residue included) and the
-   context's. It sets the update repeat to ``L`` and moves a full context to static-only.
+#. A dynamic change is a difference between the packet's dynamic fields (residue included) or its
+   UDP checksum present flag and the context's. It sets the update repeat to ``L`` and moves a full
+   context to static-only. A change of the UDP checksum present flag moves the context to none
+   instead, so ``L`` IRs follow, because the far end holds that flag in its key word and only an IR
+   rewrites it.
 #. An offset change is a difference in ``DTS`` or ``DID``. It sets the offset repeat to ``L``.
 #. A refresh is due when the refresh count is zero and the packet interval ``N`` is not zero, or when
    the time interval ``T`` is not zero and ``(tod_sample[31:16] - last_refresh_time) mod 2^16 >= T``.
@@ -1439,6 +1449,9 @@ first word. An IPv4 address is in the last word of its four, with the others zer
      - 23
      - IPv6.
    * - 0
+     - 24
+     - UDP checksum present (decompression). Zero in a compression key.
+   * - 0
      - 31
      - Valid. Ignored on insert.
    * - 1
@@ -1480,7 +1493,8 @@ Every bit not listed is zero. A compression key matches on profile, mode, kind, 
 protocol and both addresses, on the ports for UDP kinds, on the SSRC for UDP-RTP and on the flow
 label for IPv6. The ingress port and direction are not part of the key, so one context serves a flow
 on both ports. A decompression key matches on mode, carrier and CID only, and the rest of its word
-holds the flow's static fields, profile, kind and version as the last IR or insert wrote them.
+holds the flow's static fields (the UDP checksum present flag among them), profile, kind and version
+as the last IR or insert wrote them.
 
 Lookup and learning
 ~~~~~~~~~~~~~~~~~~~
