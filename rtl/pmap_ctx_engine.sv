@@ -41,6 +41,7 @@ module pmap_ctx_engine
   localparam int unsigned FORWARD_MEMORY = CTX_FORWARD_DEPTH;
   localparam int unsigned KEY_KIND_LSB = 21;
   localparam int unsigned KEY_IPV6_BIT = 23;
+  localparam int unsigned KEY_CHECKSUM_BIT = 24;
   localparam int unsigned KEY_PROFILE_LSB = 16;
   localparam int unsigned LENGTH_BYTES = 2;
 
@@ -143,16 +144,19 @@ module pmap_ctx_engine
   // s20: a format or IR-DYN that does not suit the context's kind and version
   logic [1:0] key_kind_s20;
   logic       key_ipv6_s20;
+  logic       key_checksum_s20;
   logic       mismatch_s20;
 
   assign key_kind_s20 = key_stage[CTX_FIRST_STAGE][KEY_KIND_LSB+:2];
   assign key_ipv6_s20 = key_stage[CTX_FIRST_STAGE][KEY_IPV6_BIT];
+  assign key_checksum_s20 = key_stage[CTX_FIRST_STAGE][KEY_CHECKSUM_BIT];
 
   always_comb begin
     mismatch_s20 = 1'b0;
     if (slot[CTX_FIRST_STAGE].op == CTX_OP_DECOMP_DYN) begin
       mismatch_s20 = (2'(fields_stage[CTX_FIRST_STAGE].dynamic.kind) != key_kind_s20) ||
-          (fields_stage[CTX_FIRST_STAGE].dynamic.ipv6 != key_ipv6_s20);
+          (fields_stage[CTX_FIRST_STAGE].dynamic.ipv6 != key_ipv6_s20) ||
+          (fields_stage[CTX_FIRST_STAGE].dynamic.checksum_present != key_checksum_s20);
     end else if (slot[CTX_FIRST_STAGE].op == CTX_OP_DECOMP_COMP) begin
       mismatch_s20 = ((fields_stage[CTX_FIRST_STAGE].carries_ts ||
                        fields_stage[CTX_FIRST_STAGE].carries_marker) &&
@@ -223,7 +227,7 @@ module pmap_ctx_engine
       default: dynamic_after_s23 = dynamic_before_s23;
     endcase
     format_drop_s23 = (slot_s23.op == CTX_OP_DECOMP_COMP) && fields_s23.checksum_end_error &&
-        dynamic_before_s23.checksum_present;
+        key_stage[CTX_DATA_STAGE][KEY_CHECKSUM_BIT];
     prep_missing_s23 = (slot_s23.op == CTX_OP_COMPRESS) && !compress_ctx_prep_s23.valid;
 
     slot_s24_next = slot_s23;

@@ -37,6 +37,7 @@ module pmap_ctx_engine_formal_checker
   localparam int unsigned KEY_PROFILE_LSB = 16;
   localparam int unsigned KEY_KIND_LSB = 21;
   localparam int unsigned KEY_IPV6_BIT = 23;
+  localparam int unsigned KEY_CHECKSUM_BIT = 24;
   localparam int unsigned PROFILE_FAILURE_LSB = 16;
 
   typedef logic [INDEX_W-1:0] index_t;
@@ -53,6 +54,7 @@ module pmap_ctx_engine_formal_checker
     logic [PROFILE_W-1:0] profile;
     decomp_kind_e         key_kind;
     logic                 key_ipv6;
+    logic                 key_checksum;
     index_t               index;
   } operation_t;
 
@@ -300,6 +302,7 @@ module pmap_ctx_engine_formal_checker
     op_s19.profile = lookup_ctx_result_s19.key[KEY_PROFILE_LSB+:PROFILE_W];
     op_s19.key_kind = decomp_kind_e'(lookup_ctx_result_s19.key[KEY_KIND_LSB+:KIND_W]);
     op_s19.key_ipv6 = lookup_ctx_result_s19.key[KEY_IPV6_BIT];
+    op_s19.key_checksum = lookup_ctx_result_s19.key[KEY_CHECKSUM_BIT];
   end
 
   // s20 to s25, with the inputs each later stage takes
@@ -461,7 +464,8 @@ module pmap_ctx_engine_formal_checker
         end
         PACKET_IR_DYN: begin
           mismatch = (fields_s25.dynamic.kind != op_s25.key_kind) ||
-              (fields_s25.dynamic.ipv6 != op_s25.key_ipv6);
+              (fields_s25.dynamic.ipv6 != op_s25.key_ipv6) ||
+              (fields_s25.dynamic.checksum_present != op_s25.key_checksum);
           expect_checked = 1'b1;
           if (mismatch) begin
             expect_drop   = 1'b1;
@@ -491,8 +495,9 @@ module pmap_ctx_engine_formal_checker
           mismatch = ((fields_s25.carries_ts || fields_s25.carries_marker) &&
                       (op_s25.key_kind != KIND_RTP)) ||
               (fields_s25.carries_ip_id && op_s25.key_ipv6);
-          expect_checked = held_known || (mismatch && !fields_s25.checksum_end_error);
-          if (fields_s25.checksum_end_error && held.checksum_present) begin
+          expect_checked = held_known || mismatch ||
+              (fields_s25.checksum_end_error && op_s25.key_checksum);
+          if (fields_s25.checksum_end_error && op_s25.key_checksum) begin
             expect_drop   = 1'b1;
             expect_reason = REASON_DROP_FORMAT;
           end else if (mismatch) begin

@@ -880,8 +880,9 @@ package pmap_ctx_engine_ref_pkg;
     return state;
   endfunction
 
-  // one packet of a decompressor context; key_kind and key_ipv6 are the context's
+  // one packet of a decompressor context; key_kind, key_ipv6 and key_checksum are the context's
   function automatic word_t decomp_step(word_t found_word, int key_kind, bit key_ipv6,
+                                        bit key_checksum,
                                         int failure_limit, crc_config_t setting,
                                         decomp_packet_t packet, bit dyn_crc_ok, int ip_length,
                                         int udp_checksum, output decomp_outcome_t outcome);
@@ -902,7 +903,8 @@ package pmap_ctx_engine_ref_pkg;
         return decomp_pack(sent_state(packet));
       end
       TYPE_IR_DYN: begin
-        if ((packet.kind != key_kind) || (packet.ipv6 != key_ipv6)) begin
+        if ((packet.kind != key_kind) || (packet.ipv6 != key_ipv6) ||
+            (packet.checksum_present != key_checksum)) begin
           outcome.dropped = 1;
           outcome.reason  = REASON_CTX_STATE;
           return found_word;
@@ -920,7 +922,7 @@ package pmap_ctx_engine_ref_pkg;
       end
       default: begin
         logic [31:0] mask;
-        if (packet.checksum_end_error && held.checksum_present) begin
+        if (packet.checksum_end_error && key_checksum) begin
           outcome.dropped = 1;
           outcome.reason  = REASON_FORMAT;
           return found_word;

@@ -321,6 +321,7 @@ module pmap_ctx_engine_tb;
     int          ttl;
     bit          df;
     bit          checksum_present;
+    bit          key_checksum;
     bit          padding;
     int          payload_type;
     logic [31:0] residue;
@@ -366,6 +367,7 @@ module pmap_ctx_engine_tb;
     key[20:19] = 2'(mode);
     key[22:21] = 2'(contexts[pool].kind);
     key[23] = contexts[pool].ipv6;
+    key[24] = (mode == MODE_DECOMPRESS) && contexts[pool].key_checksum;
     key[31] = 1'b1;
     key[32+:32] = 32'(pool * 32'h0101_0101);
     return key;
@@ -800,6 +802,11 @@ module pmap_ctx_engine_tb;
         if (chance(10)) contexts[pool].stride = pick(0, 65535);
       end
       sent_fields(packet, pool, packet_type);
+      // an IR-DYN must repeat the checksum flag of the key word, and a few do not
+      if (packet_type == TYPE_IR_DYN) begin
+        packet.checksum_present = chance(6) ? !contexts[pool].key_checksum :
+            contexts[pool].key_checksum;
+      end
       if ((packet_type == TYPE_IR_DYN) && chance(6)) begin
         packet.kind = pick(0, 2);
         packet.ipv6 = !packet.ipv6;
@@ -820,6 +827,7 @@ module pmap_ctx_engine_tb;
       if (packet_type == TYPE_IR) begin
         contexts[pool].kind = packet.kind;
         contexts[pool].ipv6 = packet.ipv6;
+        contexts[pool].key_checksum = packet.checksum_present;
       end
     end
 
@@ -838,6 +846,7 @@ module pmap_ctx_engine_tb;
         found,
         contexts[pool].kind,
         contexts[pool].ipv6,
+        contexts[pool].key_checksum,
         profile.failure_limit,
         setting,
         packet,
