@@ -61,6 +61,7 @@ module pmap_ctx_engine_comp
   typedef struct packed {
     logic [FORMATS-1:0] fit;
     logic               dynamic_change;
+    logic               checksum_change;
     logic               offset_change;
     logic               count_zero;
     ctx_value_t         sn;
@@ -278,30 +279,32 @@ module pmap_ctx_engine_comp
     pmap_ctx_engine_comp_row #(
         .FIT(1'b1)
     ) u_row (
-        .packet            (packet_s24),
-        .row_body          (candidate_body_s24[candidate]),
-        .row_next_body     (candidate_next_s24[candidate]),
-        .row_fit           (candidate_outcome_s24[candidate].fit),
-        .row_dynamic_change(candidate_outcome_s24[candidate].dynamic_change),
-        .row_offset_change (candidate_outcome_s24[candidate].offset_change),
-        .row_count_zero    (candidate_outcome_s24[candidate].count_zero),
-        .row_sn            (candidate_outcome_s24[candidate].sn),
-        .row_did           (candidate_outcome_s24[candidate].did)
+        .packet             (packet_s24),
+        .row_body           (candidate_body_s24[candidate]),
+        .row_next_body      (candidate_next_s24[candidate]),
+        .row_fit            (candidate_outcome_s24[candidate].fit),
+        .row_dynamic_change (candidate_outcome_s24[candidate].dynamic_change),
+        .row_checksum_change(candidate_outcome_s24[candidate].checksum_change),
+        .row_offset_change  (candidate_outcome_s24[candidate].offset_change),
+        .row_count_zero     (candidate_outcome_s24[candidate].count_zero),
+        .row_sn             (candidate_outcome_s24[candidate].sn),
+        .row_did            (candidate_outcome_s24[candidate].did)
     );
   end
 
   pmap_ctx_engine_comp_row #(
       .FIT(1'b0)
   ) u_start_row (
-      .packet            (packet_s24),
-      .row_body          (start_body_s24),
-      .row_next_body     (start_next_s24),
-      .row_fit           (start_outcome_s24.fit),
-      .row_dynamic_change(start_outcome_s24.dynamic_change),
-      .row_offset_change (start_outcome_s24.offset_change),
-      .row_count_zero    (start_outcome_s24.count_zero),
-      .row_sn            (start_outcome_s24.sn),
-      .row_did           (start_outcome_s24.did)
+      .packet             (packet_s24),
+      .row_body           (start_body_s24),
+      .row_next_body      (start_next_s24),
+      .row_fit            (start_outcome_s24.fit),
+      .row_dynamic_change (start_outcome_s24.dynamic_change),
+      .row_checksum_change(start_outcome_s24.checksum_change),
+      .row_offset_change  (start_outcome_s24.offset_change),
+      .row_count_zero     (start_outcome_s24.count_zero),
+      .row_sn             (start_outcome_s24.sn),
+      .row_did            (start_outcome_s24.did)
   );
 
   // s24: typed fields, time test and restart test of the found-state candidates
@@ -613,6 +616,12 @@ module pmap_ctx_engine_comp
         step_typed.state = MACHINE_STATIC;
       end
     end
+
+    // The far end keeps the checksum flag in its key word, which only an IR writes.
+    if (effective_s25.outcome.checksum_change) begin
+      step_typed.state = MACHINE_NONE;
+    end
+
     if (effective_s25.outcome.offset_change) begin
       step_typed.offset_repeat = packet_s25.loss_window;
     end

@@ -12,6 +12,7 @@ module pmap_ctx_engine_comp_row
     output ctx_comp_body_t                 row_next_body,
     output logic             [FORMATS-1:0] row_fit,
     output logic                           row_dynamic_change,
+    output logic                           row_checksum_change,
     output logic                           row_offset_change,
     output logic                           row_count_zero,
     output ctx_value_t                     row_sn,
@@ -81,6 +82,8 @@ module pmap_ctx_engine_comp_row
       (packet.df != row_body.df) || (packet.checksum_present != row_body.checksum_present) ||
       (packet.padding != row_body.padding) || (packet.payload_type != row_body.payload_type) ||
       (!packet.master && (packet.residue != row_body.residue));
+
+  assign row_checksum_change = packet.checksum_present != row_body.checksum_present;
 
   assign row_offset_change = packet.master ?
       (!packet.ipv6 && (packet.ip_id != row_body.ip_id_next)) :

@@ -422,6 +422,8 @@ package pmap_ctx_engine_ref_pkg;
       state.update_repeat = profile.loss_window;
       if (state.state == STATE_FULL) state.state = STATE_STATIC;
     end
+    // the far end learns the checksum flag from an IR only
+    if (packet.checksum_present != state.checksum_present) state.state = STATE_NONE;
     offset_change = (dts != state.dts) || (did != state.did);
     if (offset_change) state.offset_repeat = profile.loss_window;
 
