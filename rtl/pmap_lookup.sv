@@ -238,7 +238,8 @@ module pmap_lookup
       ctrl_profile_table[front_item_s18.bank],
       front_item_s19.probe.profile,
       front_item_s19.probe.kind,
-      front_item_s19.probe.ipv6
+      front_item_s19.probe.ipv6,
+      front_item_s19.probe.checksum_present
   );
 
   logic            [WAYS-1:0] ahead_same_bucket_s19;

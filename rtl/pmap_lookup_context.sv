@@ -4,13 +4,16 @@ module pmap_lookup_context
 (
     input  profile_raw_t          [1:0][PROFILES-1:0] ctrl_profile_table,
     input  logic                                      bank,
+    // the checksum flag of an IR is not a length
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lookup_decomp_length_t                     decomp_length,
+    /* verilator lint_on UNUSEDSIGNAL */
     output lookup_length_pass_t                       context_length_pass
 );
 
   // The length check of a decompressed packet depends on the context it hits,
-  // so it is made here for every profile, kind and ip version, and the hit only
-  // selects one result.
+  // so it is made here for every profile, kind, ip version and udp checksum
+  // flag, and the hit only selects one result.
   /* verilator lint_off UNUSEDSIGNAL */
   lookup_profile_t [PROFILES-1:0] profile;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -24,22 +27,27 @@ module pmap_lookup_context
   always_comb begin
     for (int unsigned kind = 0; kind < KINDS; kind++) begin
       for (int unsigned ipv6 = 0; ipv6 < 2; ipv6++) begin
-        logic        [7:0] header_length;
-        packet_len_t       packet_length;
+        for (int unsigned checksum = 0; checksum < 2; checksum++) begin
+          logic        [7:0] header_length;
+          packet_len_t       packet_length;
 
-        header_length = rebuilt_header_length(KIND_W'(kind), ipv6[0]);
-        if (decomp_length.carried) begin
-          packet_length = (ipv6 != 0) ?
-              packet_len_t'(IPV6_HEADER_BYTES) + packet_len_t'(decomp_length.ip_length) :
-              packet_len_t'(decomp_length.ip_length);
-        end else begin
-          packet_length = packet_len_t'(header_length) +
-              packet_len_t'(decomp_length.payload_length);
-        end
+          header_length = rebuilt_header_length(KIND_W'(kind), ipv6[0]);
+          if (decomp_length.carried) begin
+            packet_length = (ipv6 != 0) ?
+                packet_len_t'(IPV6_HEADER_BYTES) + packet_len_t'(decomp_length.ip_length) :
+                packet_len_t'(decomp_length.ip_length);
+          end else if (checksum != 0) begin
+            packet_length = packet_len_t'(header_length) +
+                packet_len_t'(decomp_length.payload_length_checksum);
+          end else begin
+            packet_length = packet_len_t'(header_length) +
+                packet_len_t'(decomp_length.payload_length);
+          end
 
-        for (int unsigned index = 0; index < PROFILES; index++) begin
-          context_length_pass[index][kind][ipv6] = length_fits(
-              profile[index].max_header, profile[index].max_packet, header_length, packet_length);
+          for (int unsigned index = 0; index < PROFILES; index++) begin
+            context_length_pass[index][kind][ipv6][checksum] = length_fits(
+                profile[index].max_header, profile[index].max_packet, header_length, packet_length);
+          end
         end
       end
     end

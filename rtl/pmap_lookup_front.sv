@@ -161,11 +161,12 @@ module pmap_lookup_front
   packet_len_t packet_length_s15;
 
   always_comb begin
-    ir_word_s15         = fields_s15;
-    ir_word_s15.mode    = MODE_DECOMPRESS;
-    ir_word_s15.profile = class_lookup_ctrl_s15.profile;
-    ir_word_s15.kind    = comp_ir_class_s15[2:1];
-    ir_word_s15.ipv6    = comp_ir_class_s15[0];
+    ir_word_s15                  = fields_s15;
+    ir_word_s15.mode             = MODE_DECOMPRESS;
+    ir_word_s15.profile          = class_lookup_ctrl_s15.profile;
+    ir_word_s15.kind             = comp_ir_class_s15[2:1];
+    ir_word_s15.ipv6             = comp_ir_class_s15[0];
+    ir_word_s15.checksum_present = decomp_lookup_length_s15.checksum_present;
     if ((ir_word_s15.kind != KIND_UDP) && (ir_word_s15.kind != KIND_RTP)) begin
       ir_word_s15.src_port = '0;
       ir_word_s15.dst_port = '0;

@@ -64,6 +64,7 @@ package pmap_lookup_pkg;
     logic [1:0]           mode;
     logic [KIND_W-1:0]    kind;
     logic                 ipv6;
+    logic                 checksum_present;
     logic [CARRIER_W-1:0] carrier;
     logic [7:0]           protocol;
     logic [CID_W-1:0]     cid;
@@ -105,11 +106,14 @@ package pmap_lookup_pkg;
     logic [STASH_W-1:0] index;
   } lookup_location_t;
 
-  // packet length inputs of a decompressed packet that is not an IR
+  // packet length inputs of a decompressed packet that is not an IR, without and with
+  // the udp checksum of a compressed format, and the checksum flag an IR writes
   typedef struct packed {
     logic        carried;
     logic [15:0] ip_length;
     frame_len_t  payload_length;
+    frame_len_t  payload_length_checksum;
+    logic        checksum_present;
   } lookup_decomp_length_t;
 
   // operation record from S16 to S19
@@ -140,9 +144,10 @@ package pmap_lookup_pkg;
     timeout_t timeout;
   } lookup_context_t;
 
-  // length check of an operation against every profile, kind and ip version
+  // length check of an operation against every profile, kind, ip version and
+  // udp checksum flag
   localparam int unsigned KINDS = 1 << KIND_W;
-  typedef logic [PROFILES-1:0][KINDS-1:0][1:0] lookup_length_pass_t;
+  typedef logic [PROFILES-1:0][KINDS-1:0][1:0][1:0] lookup_length_pass_t;
 
   // Each way of the key table is split into groups of at most 1,024 rows, and
   // every group has its own registered read and write addresses, so that no
@@ -227,6 +232,7 @@ package pmap_lookup_pkg;
     sw[20:19]     = word.mode;
     sw[22:21]     = word.kind;
     sw[23]        = word.ipv6;
+    sw[24]        = word.checksum_present;
     sw[31]        = word.valid;
     sw[32+:8]     = word.carrier;
     sw[40+:8]     = word.protocol;
@@ -245,18 +251,19 @@ package pmap_lookup_pkg;
 
   function automatic lookup_word_t word_from_sw(input key_sw_t sw);
     lookup_word_t word;
-    word.expiry   = sw[KEY_EXPIRY_WORD*32+:EPOCH_W];
-    word.profile  = sw[18:16];
-    word.mode     = sw[20:19];
-    word.kind     = sw[22:21];
-    word.ipv6     = sw[23];
-    word.valid    = sw[31];
-    word.carrier  = sw[32+:8];
-    word.protocol = sw[40+:8];
-    word.cid      = sw[48+:CID_W];
-    word.src_port = sw[64+:16];
-    word.dst_port = sw[80+:16];
-    word.ssrc     = sw[96+:32];
+    word.expiry           = sw[KEY_EXPIRY_WORD*32+:EPOCH_W];
+    word.profile          = sw[18:16];
+    word.mode             = sw[20:19];
+    word.kind             = sw[22:21];
+    word.ipv6             = sw[23];
+    word.checksum_present = sw[24];
+    word.valid            = sw[31];
+    word.carrier          = sw[32+:8];
+    word.protocol         = sw[40+:8];
+    word.cid              = sw[48+:CID_W];
+    word.src_port         = sw[64+:16];
+    word.dst_port         = sw[80+:16];
+    word.ssrc             = sw[96+:32];
     for (int unsigned index = 0; index < 4; index++) begin
       word.src_addr[(3-index)*32+:32] = sw[(4+index)*32+:32];
       word.dst_addr[(3-index)*32+:32] = sw[(8+index)*32+:32];
@@ -422,9 +429,10 @@ package pmap_lookup_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic lookup_context_t context_of(
       input lookup_length_pass_t length_pass, input profile_raw_t [PROFILES-1:0] profiles,
-      input logic [PROFILE_W-1:0] profile, input logic [KIND_W-1:0] kind, input logic ipv6);
+      input logic [PROFILE_W-1:0] profile, input logic [KIND_W-1:0] kind, input logic ipv6,
+      input logic checksum_present);
     lookup_context_t context_info;
-    context_info.length_pass = length_pass[profile][kind][ipv6];
+    context_info.length_pass = length_pass[profile][kind][ipv6][checksum_present];
     context_info.timeout     = profile_timeout(profiles[profile]);
     return context_info;
   endfunction

@@ -157,7 +157,8 @@ module pmap_lookup_stash
       ctrl_profile_table[front_item_s18.bank],
       first_word_s18.profile,
       first_word_s18.kind,
-      first_word_s18.ipv6
+      first_word_s18.ipv6,
+      first_word_s18.checksum_present
   );
 
   always_ff @(posedge clk) begin

@@ -257,7 +257,8 @@ module pmap_lookup_table
         ctrl_profile_table[front_item_s18.bank],
         table_overlay_word_s18[way].profile,
         table_overlay_word_s18[way].kind,
-        table_overlay_word_s18[way].ipv6
+        table_overlay_word_s18[way].ipv6,
+        table_overlay_word_s18[way].checksum_present
       );
     end
   end

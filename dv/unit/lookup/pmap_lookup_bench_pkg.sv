@@ -532,6 +532,9 @@ package pmap_lookup_bench_pkg;
         slot.request.op = REF_DECOMP_IR;
         slot.request.key = flow_key(flow, 1'b1);
         slot.request.header_length = header_bytes(flow.kind, flow.ipv6);
+        // flags and lengths come from noise bits already drawn, so the random stream is unchanged
+        slot.decomp_length.checksum_present = (flow.kind != 0) && slot.phv.comp[200];
+        set_field(slot.request.key, 0, 24, 1, 128'(slot.decomp_length.checksum_present));
         slot.ir_fail = chance(8);
         slot.request.ir_fail = slot.ir_fail;
       end else begin
@@ -543,9 +546,13 @@ package pmap_lookup_bench_pkg;
         slot.decomp_length.carried = chance(60);
         slot.decomp_length.ip_length = 16'(chance(90) ? below(1500) : random32());
         slot.decomp_length.payload_length = frame_len_t'(chance(90) ? below(1400) : random32());
+        slot.decomp_length.payload_length_checksum = slot.phv.comp[201] ?
+            slot.decomp_length.payload_length - frame_len_t'(2) :
+            frame_len_t'(slot.phv.comp[229:216]);
         slot.request.length_carried = slot.decomp_length.carried;
         slot.request.ip_length = 32'(slot.decomp_length.ip_length);
         slot.request.payload_length = 32'(slot.decomp_length.payload_length);
+        slot.request.payload_length_checksum = 32'(slot.decomp_length.payload_length_checksum);
       end
       return slot;
     endfunction
@@ -618,6 +625,9 @@ package pmap_lookup_bench_pkg;
         set_field(key, 0, 0, 16, 128'(random32()));
         set_field(key, 0, 31, 1, 128'(random32()));
         set_field(key, EXPIRY_WORD, 0, 32, 128'(random32()));
+      end
+      if (flow.decomp && (flow.kind != 0) && flow.cid[0]) begin
+        set_field(key, 0, 24, 1, 128'(1));
       end
       if (!flow.decomp && (flow.kind == 0) && chance(50)) begin
         set_field(key, 2, 0, 32, 128'(random32()));
@@ -865,6 +875,7 @@ package pmap_lookup_bench_pkg;
       set_field(key, 0, 19, 2, 128'(word.mode));
       set_field(key, 0, 21, 2, 128'(word.kind));
       set_field(key, 0, 23, 1, 128'(word.ipv6));
+      set_field(key, 0, 24, 1, 128'(word.checksum_present));
       set_field(key, 0, 31, 1, 128'(word.valid));
       set_field(key, 1, 0, 8, 128'(word.carrier));
       set_field(key, 1, 8, 8, 128'(word.protocol));

@@ -96,7 +96,7 @@ package pmap_lookup_ref_pkg;
     /* verilator no_inline_task */
     key_t mask;
     mask = '0;
-    set_field(mask, 0, 16, 8, '1);
+    set_field(mask, 0, 16, 9, '1);
     set_field(mask, 0, 31, 1, '1);
     set_field(mask, 1, 0, 31, '1);
     for (int unsigned word = 2; word < 12; word++) begin
@@ -260,6 +260,7 @@ package pmap_lookup_ref_pkg;
     bit          length_carried;
     int unsigned ip_length;
     int unsigned payload_length;
+    int unsigned payload_length_checksum;
     int unsigned ctx_id;
     int unsigned expiry;
   } ref_request_t;
@@ -305,6 +306,7 @@ package pmap_lookup_ref_pkg;
     request.length_carried = 1'b0;
     request.ip_length      = 0;
     request.payload_length = 0;
+    request.payload_length_checksum = 0;
     request.ctx_id         = 0;
     request.expiry         = 0;
     return request;
@@ -461,7 +463,7 @@ package pmap_lookup_ref_pkg;
               context_length = key_ipv6(word) ? 40 + request.ip_length : request.ip_length;
             end else begin
               context_length = header_bytes(key_kind(word), key_ipv6(word)) +
-                  request.payload_length;
+                  (word[24] ? request.payload_length_checksum : request.payload_length);
             end
             if (!within_limits(
                     context_profile, header_bytes(key_kind(word), key_ipv6(word)), context_length
