@@ -502,9 +502,19 @@ module pmap_decompress_unpack
     fields_s14.checksum_end_error = packet_s14 && (type_s14 == PACKET_COMPRESSED) &&
         past_end_checksum_s14;
 
+    // payload without and with the udp checksum
     length_s14.carried = fields_s14.carries_length;
     length_s14.ip_length = fields_s14.ip_length;
     length_s14.payload_length = middle_s14.frame.frame_length - frame_len_t'(end_s14);
+    length_s14.payload_length_checksum =
+        middle_s14.frame.frame_length - frame_len_t'(end_checksum_s14);
+
+    // A checksum past the frame end is a malformed header, dropped at S23 ahead of the length
+    // check, so the lookup gets the payload without the checksum rather than a wrapped one.
+    if (past_end_checksum_s14) begin
+      length_s14.payload_length_checksum = length_s14.payload_length;
+    end
+    length_s14.checksum_present = (type_s14 == PACKET_IR) && fields_s14.dynamic.checksum_present;
   end
 
   // s15 outputs

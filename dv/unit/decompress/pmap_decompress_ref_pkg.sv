@@ -503,6 +503,8 @@ package pmap_decompress_ref_pkg;
     bit             carried;
     logic [15:0]    ip_length;
     frame_len_t     payload_length;
+    frame_len_t     payload_length_checksum;
+    bit             ir_checksum_present;
   } unpacked_t;
 
   // the model reads only the fields the specification names
@@ -704,6 +706,12 @@ package pmap_decompress_ref_pkg;
     result.carried = fields.carries_length;
     result.ip_length = fields.ip_length;
     result.payload_length = ctrl.frame_length - frame_len_t'(header_end);
+    // a checksum past the end leaves the payload as without it, whatever the packet type
+    result.payload_length_checksum = ((header_end + 2 > HDR_BYTES) ||
+                                      (ctrl.length_known &&
+                                       (header_end + 2 > 32'(ctrl.frame_length)))) ?
+        result.payload_length : ctrl.frame_length - frame_len_t'(header_end + 2);
+    result.ir_checksum_present = (packet_type == 2'd2) && fields.dynamic.checksum_present;
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

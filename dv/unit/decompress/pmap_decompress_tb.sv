@@ -760,14 +760,18 @@ module pmap_decompress_tb;
     end
     if ((unpack_length_s15.carried != slot.expected.carried) ||
         (unpack_length_s15.ip_length != slot.expected.ip_length) ||
-        (unpack_length_s15.payload_length != slot.expected.payload_length)) begin
+        (unpack_length_s15.payload_length != slot.expected.payload_length) ||
+        (unpack_length_s15.payload_length_checksum != slot.expected.payload_length_checksum) ||
+        (unpack_length_s15.checksum_present != slot.expected.ir_checksum_present)) begin
       fail($sformatf(
-           "unpack slot %0d lookup length %p expected carried %0b length %0d payload %0d",
+           "unpack slot %0d lookup length %p expected carried %0b length %0d payload %0d %0d flag %0b",
            index,
            unpack_length_s15,
            slot.expected.carried,
            slot.expected.ip_length,
-           slot.expected.payload_length
+           slot.expected.payload_length,
+           slot.expected.payload_length_checksum,
+           slot.expected.ir_checksum_present
            ));
       return;
     end
