@@ -141,7 +141,7 @@ module pmap_ctx_engine
     end
   end
 
-  // s20: a format or IR-DYN that does not suit the context's kind and version
+  // s20: a format or IR-DYN that does not suit the context's key word
   logic [1:0] key_kind_s20;
   logic       key_ipv6_s20;
   logic       key_checksum_s20;
