@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and worked concrete
 cases through it. Rows 1 to 10 are the faults of that review and rows 11 to 15 those of a second
-review of the fixed plan. Each row gives the failing case, its severity, the fix now in the
-specification and the test or run that covers it.
+review of the fixed plan. Later rows come from later changes of the design. Each row gives the
+failing case, its severity, the fix now in the specification and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -165,3 +165,17 @@ specification and the test or run that covers it.
        compares.
      - ``test-ctx_engine`` (IR-DYN and flag changes ahead of compressed packets),
        ``test-decompress_image``, ``top_ctx_loopback``
+   * - 17
+     - A compressed packet without a length field, at its class's maximum packet length, hits a
+       context that carries the UDP checksum. The lookup checks the length at S19 without the two
+       checksum bytes, because the flag is held in the context state read at S21, and drops the
+       packet with ``REASON_DROP_LENGTH``. The state cannot be waited for, because the touch is
+       decided at S19 and an IR-DYN one to three slots ahead could change the flag with a CRC verdict
+       that comes at its own S23.
+     - Missed requirement
+     - The UDP checksum present flag is a static field of the decompression key word, written only
+       by an IR or a control insert. The lookup checks the length with and without the checksum
+       bytes at S17, and the newest key word picks one. An IR-DYN with another flag is dropped, and
+       a compressor that sees the flag change sends IRs.
+     - ``test-lookup`` (length check by the key word's flag), ``test-decompress`` (both payload
+       lengths), ``test-ctx_engine`` (IR-DYN flag mismatch, IRs after a flag change)
