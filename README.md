@@ -127,7 +127,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Proofs | | 21 SymbiYosys tasks in 6 min 6 s at two at a time on a loaded machine: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (112 s) and the decompressor loop against a sequential reference times out at 300 s (known issue) | `formal` |
 | Coverage | 90% of lines and branches | 99.3% of lines (980 of 987) and 99.8% of branches (1,154 of 1,156), every unit at or above 90%, 24 of 24 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 51 drawn (29 in control logic), 48 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
-| Elaboration | no latch, loop, undriven or multiply driven net | clean, 86,797 generic cells before mapping | `elab` |
+| Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,371 generic cells before mapping | `elab` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 3,110,122 cells (280,960 sequential), 1,536 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 6.810 ns, inside the lookup through a net of 139 loads, and 114,559 failing endpoints in four units (table below) | `synth` |
 
 Per unit, the worst setup path ending inside each instance of `pmap_top` comes from `make synth`
@@ -230,9 +230,6 @@ with buffering, 30% of the period on the unit's own ports).
   limit. They meet the Ethernet packet rate. (`make throughput`)
 - The count-based refresh fires when the packet count reaches `N`, so after a commit that lowers
   `N` below a context's count that context is refreshed by count only after the 16-bit count wraps.
-- Whether a compressed header carries the UDP checksum is known only from the context, so the
-  decompressor's maximum-length check, made before the context is read, can be off by those two
-  bytes, and the header length is settled inside the update loop.
 - The specification does not say how long a timing-out visit waits for the maintenance slot of its
   invalidate, so the transaction model accepts a read of `GCNT_TIMEOUTS` or `IRQ_STATUS` with or
   without the timeouts whose visit lies within about 128 enabled cycles (more where invalidates
