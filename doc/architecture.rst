@@ -148,7 +148,7 @@ Memories
      - Layout build
    * - Key table, one per way
      - 1R1W
-     - 4 groups of 1,024 x key word
+     - 4,096 x key word
      - 256 x key word
    * - Context state
      - 1R1W
@@ -171,10 +171,50 @@ Memories
      - carrier 256 x 32, parser 16 x 128, classifier 16 x 512, profile 8 x 256, format 16 x 128,
        CRC 4 x 128
      - same
+   * - CRC constants, both banks
+     - flops
+     - 50 x 576 columns, 50 x 5 tail bits and 4 x 32 initial value bits per bank
+     - same
 
-Each way of the key table is split into groups of at most 1,024 rows. Each group has its own read
-and write address registers, loaded a cycle ahead from the same sources, so that no address flop
-drives more than 56 macros.
+Each way of the key table is one ``pmap_ram_1r1w`` with one copy of its read and write enable and
+address per 1,024 buckets (``WAY_ADDRESS_COPIES``), so that no address flop drives more than 56
+macros. The newest in-flight word is held in the register copies below, each loaded from the S19
+decision in the same enabled cycle. The table and the stash also take the epoch at S18 from copies
+of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Copy
+     - Count
+     - Consumers
+   * - Key word (``write_word_q``)
+     - one per 2,048 buckets of each way (``WAY_WORD_COPIES``)
+     - Key-table write data
+   * - Valid and expiry (``lookup_timebase_copy_wr_data``)
+     - one per 2,048 buckets of each way
+     - Sweep-copy write data in the time base
+   * - Table write (``newest_write``)
+     - one
+     - S17 key compare and S18 overlay of the key table
+   * - Stash writes (``write``, ``compare_write``)
+     - two
+     - Stash entries, and the S17 and S18 stash compares
+   * - In-flight entry (``inflight_data``)
+     - one
+     - S19 decision, older in-flight entries, sweep-copy write enable and address
+
+The CRC constant store holds, for each bank, one column row of 576 bits for every bit of every
+width (3 + 7 + 8 + 32 = 50 rows), with CRC-3 in rows 0 to 2, CRC-7 in rows 3 to 9, CRC-8 in rows 10
+to 17 and CRC-32 in rows 18 to 49 (``CRC_ROW_BASE``). Row ``r`` of a width is the CRC bit ``r``
+contributed by each bit of the aligned 72-byte image. The generator shifts one byte of every row
+per cycle, so a run takes 72 cycles. Each CRC lane decodes its request's bank and width into one of
+eight constant sets at its first stage. At its second stage every set ANDs its rows with its own
+copy of the image, which is zero unless the set is in use, and the rows are ORed per CRC bit ahead
+of the XOR trees. CRC bits above the requested width therefore come out zero. The column helper
+multiplexes the stored rows of the requested bank and width over the last 24 bytes of the image,
+which are all it can reach, and returns zero columns above the width.
 
 Every array over 4,096 bits goes through ``pmap_ram_1r1w``. Its simulation model has a two-cycle
 read latency and returns old data on a read of the address written in the same cycle. With
@@ -230,8 +270,8 @@ What runs where
        ``dv/tests/cases``. In CI.
    * - ``make elab``
      - Yosys (``read_slang``)
-     - Reads the whole design and reports latches, loops and undriven or multiply driven nets. In
-       CI.
+     - Reads the whole design and reports latches, loops, undriven or multiply driven nets, and x
+       constants from out-of-range reads that feed logic. In CI.
    * - ``make model``
      - rumur
      - Murphi model of the lookup and context pipeline in ``dv/model``. Outside CI.

@@ -29,6 +29,10 @@ and state words and the response to a further command write are predicted only a
 ``CTX_STATUS.done`` has been read, because an insert or delete finishes at its S19 cycle and a
 readout later still.
 
+The model keeps each compressor context's ``TS_scaled`` windows over all 32 bits beside its state
+word and judges every width against them. A readout of the state word is predicted from the
+layout of the interface specification, which holds the low 16 bits of those windows.
+
 Built tests
 -----------
 
@@ -162,7 +166,9 @@ Built tests
        ``k_sn`` from 2 to 16 and ``k_ts`` of 4, 8, 16 and 32. Sequence jumps and silences make the
        compressor choose every width its profile allows and none below its smallest. The packet
        type and format of every packet are checked against an implementation of the width rule
-       in the traffic generator, and the loopback rebuilds every packet.
+       in the traffic generator, which judges ``TS_scaled`` over 32 bits, and the loopback rebuilds
+       every packet. A silence of 70,000 strides needs ``k_ts`` of 32 and one of 40,000 strides
+       fits 16.
    * - ``top_length_formats``
      - Compress then decompress at every size from 150 to 260 bytes, sizes up to 1,518 bytes and
        padded 64-byte frames, with ingress gaps and backpressure. A format without a length is
@@ -259,6 +265,35 @@ Built tests
        lies outside their interval, and the far end fails the CRC of that packet and of every
        packet after it. The test requires every packet to be rebuilt, as the requirements do, and
        fails today (known issue).
+   * - ``top_ts_jumps`` (``test-top-ts-jumps``)
+     - Four voice flows with a stride of one, on profiles whose masks offer ``k_ts`` of 0 alone,
+       then 4 and 8 as well, then 16 (with a loss window of 1), then 32. Each flow's ``TS_scaled``
+       jumps beyond its regular step by 2^16 - 1, 2^16, 2^16 + 1, 2 x 2^16, 3 x 2^16, 2^20,
+       0x7FFF0000, 0x12345678, 40,000 and 70,000 strides, each followed by regular packets. A jump
+       by a multiple of 2^16 leaves ``DTS`` unchanged, so a format without the timestamp would be
+       rebuilt with a wrong ``TS_scaled`` that passes the CRC. The packet type and format of every
+       packet are checked against the width rule of the traffic generator (the jump goes out whole
+       or as an IR-DYN where no offered width covers it), and the loopback rebuilds every packet
+       byte for byte. It fails today (known issue).
+   * - ``top_refresh_commit`` (``test-top-refresh-commit``)
+     - Three voice flows on the refreshing carrier, in five phases separated by commits of ``N``
+       with no packet in flight: 16, then 6, 40, 0 and 5. The first phase leaves the flows at
+       counts 3, 6 and 9, so the commit of 6 lands above, at and below them. Every packet must be
+       an IR exactly when the count rule of the specification, run in the test from the phase's
+       ``N``, says so (the model predicts the same bytes). A count at or above a lowered ``N``
+       gives an IR refresh and restarts at zero, which is due again, so such a context sends two
+       IRs in a row. Every packet is rebuilt at the far end. It fails today (known issue).
+   * - ``top_decomp_length`` (``test-top-decomp-length``)
+     - Voice flows with and without the UDP checksum loop from two compressing carriers into
+       decompressing carriers whose profiles hold the limits: 150 bytes for short frames, whose
+       length the far end infers, and 300 bytes for long frames, which carry it. After two IRs
+       within the limit every flow cycles through IP packets of limit - 1, limit, limit + 1 and
+       limit + 2 bytes. Commits move the header limit from 41 to 40, 39, 38 and back to 40 against
+       the rebuilt header of 40 bytes. Every packet within both limits is rebuilt byte for byte,
+       every other one is dropped at the far end, and ``CNT_DROP_LENGTH`` on port 1 must equal
+       their number with no CRC or context drop. Each context is read out, a sweep later one
+       packet of one byte over the limit is dropped, and the readout must be unchanged (the touch
+       included), after which the next packet is rebuilt. It fails today (known issue).
    * - ``top_timeout_bounds``
      - Flows of profiles with timeouts of 1, 2 and 3 epochs are touched 40 cycles before and 12
        cycles after the sweep passes their entry, so their timing-out visits fall just over ``T``
@@ -334,20 +369,44 @@ Built tests
        entry can give. A depth of 13 reaches four same-context operations behind the first one
        at S25, so every forwarding distance is exercised. Unbounded, abc pdr did not finish the
        none-state proof within ten minutes.
+   * - ``formal lsb_roundtrip``, ``test-formal-sva``, ``test-formal-sva-ts-jumps``
+     - The LSB round trip, proved complete by k-induction. For every SN and ``TS_scaled`` value,
+       both blocks of both windows, every ``k_sn``, ``k_ts`` and offset a format entry can give,
+       the IP ID carried or implied and every reference inside the conservative range, the
+       engine's own preparation (``pmap_ctx_engine_comp_prep``) and fit (``pmap_ctx_engine_fit``)
+       give the fit, and the decompressor's own ``pmap_decompress_prepare`` and
+       ``pmap_decompress_decode`` rebuild the fields from the compressor's low bits. Two
+       properties of ``pmap_lsb_roundtrip_checker`` hold: a value the fit accepts comes back equal
+       (``SN``, ``TS_scaled``, ``DTS`` and the IP ID), and the fit equals the width rule of the
+       specification over 16 bits for ``SN`` and 32 bits for ``TS_scaled``, the implied timestamp
+       judged at width 16 with ``p = 32,768``. Covers reach an ``SN`` wrap at the top and the
+       bottom edge of the interval, a carried and an implied timestamp whose high half differs
+       from the reference's, and an implied IP ID. The same checker runs in ``test-formal-sva``
+       on random windows near a 16-bit and a 32-bit wrap. There the timestamp stays within 32,000
+       of the reference and the window ends, and a value below the interval of a 16-bit field is
+       moved up into it, because the context engine keeps 16-bit timestamp windows (known issue).
+       The run fails if it judges a timestamp 2^15 or more from its reference, or below such an
+       interval. ``test-formal-sva-ts-jumps`` runs the
+       same binaries with ``+ts_jumps``, which widens the spread to 20,000, moves one timestamp in
+       ten by a multiple of 2^16 and leaves values below the interval, and requires such cases to
+       be judged. It fails today (known issue).
+   * - ``formal ctx_engine_comp_forward``, ``test-formal-sva``
+     - Every compression result (state, packet type, format, ``SN`` and ``DID``) and every readout
+       of a compressor context equals that of a sequential model written from the specification,
+       which applies the operations one at a time at S25, for any stream of compression packets,
+       learns, inserts, deletes and readouts on the five contexts of the proof build, with stalls
+       and passes for growth. The model keeps whole-width windows and the count refresh at or
+       past ``N``. The readout is compared in the layout of the specification, except the ends of
+       an empty current block. The tables hold still, a context keeps the bank and profile it was
+       learned with, and the preparation is formed as the compressor's front end forms it
+       (eligible formats suit the kind, the offsets a format carries are its own, ``DTS`` and
+       ``DID`` follow the packet's fields). The proof tries compressed formats 0 to 3, because the
+       rule is the same for every index. It is bounded to depth 10, which judges two operations
+       issued back to back after reset, so the second takes the state of the one at S25 ahead of
+       it. Forwarding from S26 to S28 is judged by the same checker in ``test-formal-sva`` only,
+       because depth 11 did not finish within 40 minutes. Task ``bmc_ip`` has IP-only and UDP
+       flows and ``bmc_rtp`` adds UDP-RTP. The properties live in
+       ``pmap_ctx_engine_comp_formal_checker``, bound to the engine in ``test-formal-sva``, whose
+       random profiles there refresh every 0 to 5 packets and, for one profile, in time.
    * - ``make model``
      - Murphi models of the lookup and context pipeline and of the timeout rule.
-
-Planned tests
--------------
-
-These cases are stated as stimulus and expected outcome and are not built yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Test
-     - Stimulus and expected outcome
-   * - Proofs at four contexts
-     - The compressor's forwarding equals a sequential model, and the LSB round trip inside the
-       interval, each also bound as concurrent assertions.

@@ -60,7 +60,7 @@ bucket hash, and the 24-bit epoch allows timeouts up to 8,388,607 sweeps (239 s)
 
 ## Build and test
 
-The test command, which `.ci/run` calls after installing scapy:
+The test command, which `.ci/run` calls after installing ccache and scapy:
 
 ```
 make lint test elab formal mutants coverage
@@ -70,12 +70,29 @@ make lint test elab formal mutants coverage
 |---|---|
 | `lint` | Verilator `-Wall` and slang `-Weverything` on the full and the layout build (waivers with reasons in `rtl/pmap_lint.vlt` and the Makefile) |
 | `test` | every unit test and the top-level tests on fixed seeds, with the bound checkers, random initial state and random backpressure |
-| `elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net, or an x constant from an out-of-range read that feeds logic rather than an unused select branch |
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `formal` | SymbiYosys proofs at small sizes |
 | `coverage` | line and branch coverage of the RTL over every unit and top-level run, and the test plan's cover points, against 90% per unit (exclusions with reasons in `dv/coverage/exclusions.tsv`) |
 | `model` | the Murphi models of the lookup and context pipeline (outside CI, needs the `rumur` package) |
 | `synth`, `synth-unit UNIT=<module>`, `place-unit UNIT=<module>`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
+
+Every testbench is built once, with line and branch coverage of the RTL and the test plan's cover
+points. `dv/coverage/rtl_only.vlt` leaves the testbenches, memory models and bound checkers
+uninstrumented. A passing test run keeps its coverage data in `build/coverage/data`, and a failing
+run leaves none. `make coverage` merges that data and first makes every run that has none, so it also
+works alone on a clean tree. Mutant copies are built without coverage and share one compiler cache
+(`build/ccache`, used when `ccache` is installed), so the Verilator runtime and the unchanged files of a
+unit are compiled once.
+
+| Variable | Default | Use |
+|---|---|---|
+| `JOBS` | `nproc` | parallel test targets, top-level runs, proofs, mutants and coverage runs |
+| `BUILD_JOBS` | 2 | compile jobs of one testbench build |
+| `VERILATOR_OPT` | `OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2` | C++ optimization of the testbenches (the proof build of `tb_top` is compiled at `-O0`) |
+
+`.ci/run` installs ccache and scapy, runs the test command and prints its own wall time and CPU time
+(user and system time of every process it started) at the end.
 
 `make synth` synthesizes the full 16,384-context build and times it as one design. The flow's
 synthesis runs once per partition: each unit instance of `pmap_top`, the top's own logic, the
@@ -108,13 +125,13 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Figure | Specification | Measured | Make target |
 |---|---|---|---|
 | Admission to first egress beat | exactly 48 enabled cycles | 48 for every packet of every top-level run, compressed, decompressed, passed and dropped, with backpressure, resets, commits and a 5,000-cycle egress stall (bound checker `pmap_top_checker` and the scoreboard) | `test` (`test-top`) |
-| Compress, loop back and decompress, UDP-RTP over IPv4 | headers equal the originals | 1,600 of 1,600 frames rebuilt byte for byte on each of two seeds | `test` (`top_ctx_loopback`) |
+| Compress, loop back and decompress, UDP-RTP over IPv4 | headers equal the originals | 1,600 of 1,600 frames rebuilt byte for byte on each of two seeds. Both runs fail on the format of one packet after the RTP timestamp wraps (known issue) | `test` (`top_ctx_loopback`) |
 | Same, every profile over IPv4 and IPv6, both directions, random backpressure | headers equal the originals | every frame rebuilt on two seeds, IPv4 options passed with `REASON_PASS_PROFILE`, all eleven IPv6 extension headers with `REASON_PASS_EXTENSION` | `test` (`top_ctx_kinds`, `top_profiles`) |
 | Every profile, mode and CRC width on both ports at once | headers equal the originals | 1,536 of 1,536 frames per port and seed checked, every looped frame rebuilt, on two seeds | `test` (`top_mixed`) |
-| Packets after random loss bursts of 1 to 15 packets | at least 99% reconstructed | 965 of 965 and 1,001 of 1,001 (UDP-RTP over IPv4); over the mix of every profile 643 of 643, 591 of 591 and 588 of 588 (100%). With a loss window of 4 the mix gives 95.0% and the test fails, so the check can fail | `test` (`top_ctx_loss_bursts`, `top_mixed_loss`) |
-| Count-based refresh | on exactly the configured packet | every packet `j` after learning with `j` a multiple of `N` is an IR, and no other after the first `L`, in all six profiles | `test` (`top_ctx_refresh_count`) |
+| Packets after random loss bursts of 1 to 15 packets | at least 99% reconstructed | 965 of 965 and 1,001 of 1,001 (UDP-RTP over IPv4); over the mix of every profile 643 of 643, 591 of 591 and 588 of 588 (100%). With a loss window of 4 the mix gives 95.0% and the test fails, so the check can fail. Both `top_ctx_loss_bursts` runs fail on the format of the same packet as `top_ctx_loopback` (known issue) | `test` (`top_ctx_loss_bursts`, `top_mixed_loss`) |
+| Count-based refresh | on exactly the configured packet | every packet `j` after learning with `j` a multiple of `N` is an IR, and no other after the first `L`, in all six profiles. After a commit that sets `N` below, to or above a live context's count, every packet's kind is the model's | `test` (`top_ctx_refresh_count`, `top_refresh_commit`) |
 | Time-based refresh | first packet at or after `T` | 12 packets at the interval refreshed and 12 one tick of `tod[31:16]` before it not, across its wrap | `test` (`top_refresh_time`) |
-| LSB widths and loss window | every width a format offers | the compressor chose every width its profile allows and none below the smallest, checked against an independent implementation of the width rule | `test` (`top_lsb_widths`) |
+| LSB widths and loss window | every width a format offers | fails today: after a silence of 70,000 strides the compressor sends 16 bits of `TS_scaled` where the width rule over 32 bits needs the whole value (known issue) | `test` (`test-top-lsb-widths`) |
 | CRC-32 setting against `zlib.crc32` | equal | 730 images of every length from 0 to 72 bytes at the unit; 52 compressed packets at the top recomputed with zlib, with CRC-3, 7 and 8 recomputed independently | `test` (`test-crc`, `top_crc_widths`) |
 | CRC commit under compressed traffic | no false pass or fail | 131 packets on the old and 149 on the new constants, all passing on the primary decode, none lost | `test` (`top_crc_commit`) |
 | Timeout after the last touch | between `T` and `T + 1` sweeps | worst 65,524 cycles (3.9993 sweeps) at `T` = 3, every probe within its bound for `T` = 1, 2 and 3; a 60 s timeout stores its expiry as specified and still hits 4 epochs later | `test` (`top_timeout_bounds`) |
@@ -124,10 +141,12 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Same, decompression traffic | 100 Gb/s | lowest 1.44 times the Ethernet packet rate (102 bytes: 196.3 against 136.0 Mpps) and 1.17 times the bare byte rate, judged on the compressed ingress frames, every frame rebuilt | `throughput` |
 | Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
-| Proofs | | 21 SymbiYosys tasks in 6 min 6 s at two at a time on a loaded machine: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (112 s) and the decompressor loop against a sequential reference times out at 300 s (known issue) | `formal` |
-| Coverage | 90% of lines and branches | 99.3% of lines (980 of 987) and 99.8% of branches (1,154 of 1,156), every unit at or above 90%, 24 of 24 cover points hit, 48 points excluded with reasons | `coverage` |
-| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 51 drawn (29 in control logic), 48 killed, 1 proved equivalent by eqy on every run, 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
-| Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,371 generic cells before mapping | `elab` |
+| Proofs | | 26 SymbiYosys tasks in a clean-clone CI run on 8 cores: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (207 s), and the decompressor loop against a sequential reference times out at 300 s (known issue); the compressor loop and the LSB round trip below | `formal` |
+| LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | fails at depth 6 of k-induction (complete) in 9 s on a timestamp jump of 2^16 (known issue), 5 of 5 covers reached in 9 s | `formal` (`lsb_roundtrip`, run alone) |
+| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 117 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 70 s. With UDP-RTP flows it fails in 97 s, where `TS_scaled` drops from 0x97B7 to 0 and is sent in 16 bits (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
+| Coverage | 90% of lines and branches | 99.3% of lines (1,005 of 1,012) and 99.8% of branches (1,178 of 1,180), every unit at or above 90%, 31 of 31 cover points hit, 50 points excluded with reasons (one of them only while a run is a known failure, see known issues) | `coverage` |
+| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 57 drawn (32 in control logic), 53 killed, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
+| Elaboration | no latch, loop, undriven or multiply driven net | clean, 86,631 generic cells before mapping | `elab` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 3,110,122 cells (280,960 sequential), 1,536 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 6.810 ns, inside the lookup through a net of 139 loads, and 114,559 failing endpoints in four units (table below) | `synth` |
 
 Per unit, the worst setup path ending inside each instance of `pmap_top` comes from `make synth`
@@ -155,6 +174,19 @@ with buffering, 30% of the period on the unit's own ports).
 | `u_egress` | 29,810 | 0.854 | 0 | port `m1_axis_tready` to a skid entry | |
 | `u_action_select` (pipe delay) | 18 | 0.450 | 0 | `u_egress/egress_pipe_en[0]` to `valid_q[1]` | |
 
+The `u_crc` row above was measured when every CRC lane still took 32 constant rows for each width
+and bank and selected one set of eight. The lanes now take only the 50 rows per bank that the
+constant store holds and select among them. The two partition runs of `make synth`
+(`make build/synth/pmap_crc_lane/pmap_crc_lane.v build/synth/pmap_crc/pmap_crc.v`, cell counts
+from yosys `stat`) give the unit as it is now. The whole design has not been linked and timed again.
+
+| Partition | Cells | Sequential cells |
+|---|---|---|
+| `pmap_crc_lane`, each of the three lanes | 70,854 | 942 |
+| `pmap_crc` (constant generator and column helper, without the three lane black boxes) | 398,884 | 63,918 |
+| `u_crc` in all | 611,446 | 66,744 |
+| `u_crc` before, full run of `make synth` | 1,316,847 | not measured |
+
 ## Known issues
 
 - The forwarding proof of the context engine's decompressor loop (`formal ctx_engine_forward`,
@@ -162,45 +194,66 @@ with buffering, 30% of the period on the unit's own ports).
   alike, the step that checks the second operation at S25 runs for minutes, also with whole-field
   formats (`k_sn` 16, `k_ts` 32) and also with every CRC column but those of SN and DTS set to
   zero, so the cause is not yet known. The same property
-  passes as bound assertions in `test-formal-sva` (six runs of 911 to 1,299 readouts and 54 to 91
-  repairs each). A forwarding compare planted on a copy so that the stash entry aliases table
+  passes as bound assertions in `test-formal-sva` (six runs of 1,049 to 1,137 readouts and 57 to
+  80 repairs each). A forwarding compare planted on a copy so that the stash entry aliases table
   location 0 fails that simulation, and it also failed a depth-14 run of an earlier version of the
   proof harness.
 
-- The compressor's width rule judges `TS_scaled` on its low 16 bits, so a timestamp that moves by
-  2^16 scaled units or more (about 8 s of silence for an unscaled 8 kHz timestamp) can be sent as 16
-  bits outside its interval, and a format without the timestamp is not checked against `TS_scaled`
-  at all. The far end then fails the CRC of that packet and of every later one until a refresh, or,
-  with a jump of a multiple of 2^16 and a format without the timestamp, rebuilds a wrong timestamp
-  that passes the CRC. The rule needs a check of the whole 32-bit distance in the specification,
-  the context engine and the model. `test-top-ts-wide-jump` shows it and fails today.
+- The specification judges `TS_scaled` over its whole 32 bits, but the compressor's windows hold
+  its low 16 bits, because the four window ends at 32 bits need 64 more bits of the 256-bit context
+  state word and the word has 5 spare. A jump by a multiple of 2^16 that leaves the low bits in
+  place can only be seen with the high 16 bits of at least one reference, so a wider state word is
+  the fix. Until then a timestamp that moves by 2^16 scaled units or more (about 8 s of silence for
+  an unscaled 8 kHz timestamp, or the wrap of the RTP timestamp) can be sent in 16 bits or fewer
+  outside its interval, or in a format without the timestamp that the far end rebuilds to a wrong
+  value that passes the CRC. A format without the timestamp is judged at width 16 with offset
+  32,768 against the low bits, so it is refused whenever the low bits alone show that the far end
+  would decode it wrongly. The model judges `TS_scaled` over 32 bits, and `test-top-ts-wide-jump`,
+  `test-top-lsb-widths` and `test-top-ts-jumps` fail. In `top_ts_jumps` a jump of 2 x 2^16 or
+  3 x 2^16 strides leaves in format 2, which carries no timestamp, where the model sends an IR-DYN
+  (profiles without `k_ts` 32) or format 15 (`k_ts` 32), and the far end rebuilds an RTP timestamp
+  that differs from the original in its second byte with the CRC passing. Jumps of 2^16 - 1 and
+  0x12345678 strides leave with 16 bits or fewer and are dropped at the far end. The runs
+  `top_ctx_loopback:1`, `top_ctx_loopback:2`, `top_ctx_decomp_errors:1`, `top_counters:1` and both
+  `top_ctx_loss_bursts` runs fail for the same reason on one packet of the voice case (`ctx_voice[251]`). Its flow's RTP timestamp
+  wrapped 17 packets earlier, so `TS_scaled` fell from 26,843,529 to 28 while the conservative range
+  still holds values from before the wrap, and the compressor sends format 9 without the timestamp
+  where the model sends format 14 with `TS_scaled` whole.
 - Timing is not closed at 575 MHz. `make synth` times the full design whole before placement at
   6.810 ns, with 114,559 failing endpoints in four units, on the RTL before the context store split
-  its write data per 8 banks. Every worst path among them starts at the lookup's newest in-flight
-  word (`inflight_data`, also driven out as `lookup_timebase_copy_wr_data`), whose bits reach the
-  data pins of every key-table and sweep-copy macro and the S17 and S18 compares through nets of 139
-  to 146 loads: to `u_stash/stash_decide_context_s19` inside the lookup (6.810 ns, 21 cells), to the
-  time base's sweep-copy macros (6.040 ns, 3 cells), to the image's
-  `decompress_crc_base_request_s20` (5.990 ns, 12 cells) and to the engine's `key_kind_s20`
-  (5.742 ns, 7 cells). Placement buffers such nets, so these figures locate them and do not give
-  the placed paths. Kept copies of that word per macro group, as the key-table addresses already
-  have (or the `DATA_COPIES` parameter of `pmap_ram_1r1w`, which the context store uses), are the
-  fix in the RTL and have not been made. `make pnr` and the netlist-level reset test have not
-  been run.
+  its write data per 8 banks and before the lookup's in-flight word copies below. Every worst path
+  among them started at the lookup's newest in-flight word (`inflight_data`, then also driven out
+  as the sweep-copy write data), whose bits reached the data pins of every key-table and sweep-copy
+  macro and the S17 and S18 compares through nets of 139 to 146 loads: to
+  `u_stash/stash_decide_context_s19` inside the lookup (6.810 ns, 21 cells), to the time base's
+  sweep-copy macros (6.040 ns, 3 cells), to the image's `decompress_crc_base_request_s20`
+  (5.990 ns, 12 cells) and to the engine's `key_kind_s20` (5.742 ns, 7 cells). That word is now
+  held in register copies per macro group and per consumer (`doc/architecture.rst`, Memories), and
+  each way of the key table is one `pmap_ram_1r1w` that takes its address and word copies through
+  the `COPIES` and `DATA_COPIES` parameters, as the context store does. `make synth` has not been
+  rerun since. `make pnr` and the netlist-level reset test have not been run.
+  `make synth-unit UNIT=pmap_lookup` (full size, before placement) gives 228,223 cells (31,194
+  sequential, 896 `fakeregfile_128x64` macros). Its worst register-to-register path is 2.457 ns,
+  from a key-table read address copy (`u_table.read_bucket_q`) back to its own enable through one
+  unbuffered inverter of 57 loads (the address pins of 56 macros), a net that placement buffers.
+  In its netlist no in-flight word register drives more than 14 loads, the key-table word copies
+  drive 17, and the stash's entry copy 37. The worst port path is `lookup_ctx_result_s19`, 565 ps
+  past its 30% output budget (below).
 - Placed at the layout size (`make place-unit UNIT=pmap_lookup`, second attempt after the S18
-  rework), the lookup's S18 paths meet the period with little margin (1.715 ns into
-  `table_decide_word_s19`, 1.670 ns into `table_decide_context_s19`), the S19 decision reaches
-  `inflight_data` in 1.603 ns, and no path is left from `timebase_epoch` or `timebase_sweep_ptr` to
-  `lookup_ctx_result_s19`. Four paths still miss. The sweep's record of sent invalidates is loaded
-  31 ps late (1.770 ns from `inflight_data` through the visit overlay, the expiry compare and the
-  request select). The sweep visit input reaches the `lookup_timebase_invalidate` outputs
-  combinationally (2.825 ns against 1.217 ns with the 30% port budgets). The `lookup_ctx_result_s19`
-  outputs are not registered and arrive at 1.623 ns from the `crc_lookup_ir_fail_s19` input, so the
-  consumers at S19 get less than a full cycle. The `timebase_epoch` input reaches the S18 stash
-  candidates 22 ps late, a path of the unit run only. Registering the sweep's request, choosing the
-  invalidate record's ID in parallel with the request select, and an S18 epoch copy are the next
-  steps. `make synth-unit UNIT=pmap_lookup` has not been rerun alone, and the lookup's figures in the
-  full build are those of `make synth` above.
+  rework, on the RTL before the in-flight word copies), the lookup's S18 paths met the period with
+  little margin (1.715 ns into `table_decide_word_s19`, 1.670 ns into `table_decide_context_s19`)
+  and the S19 decision reached `inflight_data` in 1.603 ns. Four paths missed, and three of them
+  have since been changed in the RTL. The sweep's record of sent invalidates (1.770 ns from
+  `inflight_data` through the visit overlay, the expiry compare and the request select) now takes
+  its ID from the registered requests. The sweep visit input reached the
+  `lookup_timebase_invalidate` outputs combinationally (2.825 ns against 1.217 ns with the 30% port
+  budgets), and the table request is now registered and offered in the next enabled cycle. The
+  `timebase_epoch` input reached the S18 stash candidates 22 ps late, and the table and the stash
+  now read the epoch at S18 from copies of their own. The fourth path remains. The
+  `lookup_ctx_result_s19` outputs are not registered and arrive at 1.623 ns from the
+  `crc_lookup_ir_fail_s19` input, so the engine and the image at S19 get less than a full cycle.
+  Registering them moves the first stage of both consumers and the stage budget, and has not been
+  done. The lookup has not been placed again since these changes.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is picked by one-hot ends. Every
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
@@ -217,10 +270,6 @@ with buffering, 30% of the period on the unit's own ports).
   engine has not been placed.
 - `pmap_ingress` (1.484 ns) and `pmap_compress` (1.457 ns) are within 15% of the period before
   placement in `make synth` and have not been placed.
-- The lookup splits each way of its key table into groups of separate `pmap_ram_1r1w` instances,
-  each with its own registered address, while the context store passes address and data copies to
-  one instance through the wrapper's `COPIES` and `DATA_COPIES` parameters. The two mechanisms cut
-  the same kind of fan-out, and the lookup could use the wrapper's parameters too.
 - The compressor and decompressor packages still define their own enums for the header kind, the
   packet type and the CRC width index with the same codes, and each builds the sequence and dynamic
   tail of the CRC image with its own function. The format entry decode and the static part of the
@@ -228,8 +277,12 @@ with buffering, 30% of the period on the unit's own ports).
 - Frames of 65 and 66 bytes with a 64-byte growth allowance miss the bare byte rate of 100 Gb/s
   (188.0 and 188.7 Mpps against 192.3 and 189.4), the band the specification lists as a known
   limit. They meet the Ethernet packet rate. (`make throughput`)
-- The count-based refresh fires when the packet count reaches `N`, so after a commit that lowers
-  `N` below a context's count that context is refreshed by count only after the 16-bit count wraps.
+- Whether a compressed header carries the UDP checksum is known only from the context, so the
+  decompressor's maximum-length check, made before the context is read, can be off by those two
+  bytes, and the header length is settled inside the update loop. `test-top-decomp-length` fails
+  today: with the checksum carried and the length inferred from the frame, IP packets of 149 and
+  150 bytes against a packet limit of 150 are dropped at the far end, where the model rebuilds
+  them. Packets without the checksum, and packets that carry the length, are judged exactly.
 - The specification does not say how long a timing-out visit waits for the maintenance slot of its
   invalidate, so the transaction model accepts a read of `GCNT_TIMEOUTS` or `IRQ_STATUS` with or
   without the timeouts whose visit lies within about 128 enabled cycles (more where invalidates
@@ -238,7 +291,30 @@ with buffering, 30% of the period on the unit's own ports).
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
-- A CI run is long: 50 minutes on the 8-core machine with no other
-  load, of which lint and test took about 20, elaboration and the proofs 11 (5 of them in the
-  forwarding proof that times out), mutants 10 and coverage 10. Most of it is spent in the
-  top-level testbench builds.
+- The LSB round-trip proof (`formal lsb_roundtrip`) fails, as it must while the compressor's
+  windows hold only the low 16 bits of `TS_scaled` and the specification judges it over 32 bits.
+  A timestamp that moves from 0x7FFF7FFF to 0x80008000 (SN 0x07DF to 0x07E0, `k_sn` 8) is sent
+  in a format without the timestamp, and the far end rebuilds 0x7FFF8000. With `k_ts` 16 and an
+  offset of -1, 0x00010000 against a reference of 0xFFFFFFFF comes back as 0x00000000. The
+  compressor forwarding proof with UDP-RTP flows (`formal ctx_engine_comp_forward:bmc_rtp`) keeps
+  whole-width windows in its model and is listed for the same reason. The 16-bit windows also
+  accept a value below the interval of a 16-bit field, however small the move, and the far end
+  then rebuilds it 2^16 higher. `test-formal-sva` keeps the timestamps of its round-trip cases
+  within 32,000 of their windows and moves a value below the interval of a 16-bit field up into it,
+  and it passes. `test-formal-sva-ts-jumps` runs the same binaries with `+ts_jumps`, which restores
+  a spread of 20,000, moves one timestamp in ten by a multiple of 2^16 and leaves values below the
+  interval. It is listed, and each of its six runs stops within its first 400 cycles, where the
+  width-rule property finds a value that the fit accepts and the rule refuses. Three are sent with
+  `k_ts` 16 below the field's interval (layout build, seed 1, `TS_scaled` 0x76BBF9C0 against a range
+  from 0x76BBFA0D and an offset of -105), and three go without the timestamp after a jump of about
+  2^16 or more (proof build, seed 2, 0x0001000D against a reference of 0x00000007).
+- A clean-clone `.ci/run` with an empty HOME took 50 min 41 s of wall time and 221 min 40 s of CPU
+  time (user 12,508 s, system 792 s) on the 8-core machine, against aims of 45 minutes and 150
+  minutes. On two cores that CPU time is close to two hours of wall time. The top-level builds, the
+  unit builds with coverage, the mutant builds and the proofs (the forwarding proof that times out
+  holds a job for its 300 s limit) are the largest parts. That run stopped in its last step, the
+  coverage report, on a module-to-unit mapping mended since, and the report alone takes seconds.
+- The branch of `pmap_top` that drops a malformed compressed header ahead of the lookup is reached
+  only by `top_ctx_decomp_errors`, which is a known failure on the wrapped timestamp, so it is
+  excluded from coverage with that reason until the run passes again. The drop is still checked by
+  `test-decompress` and by that run's other checks.
