@@ -239,6 +239,9 @@ module pmap_ctx_engine_comp_formal_checker
         held.machine = MACHINE_STATIC;
       end
     end
+    if (prep.dynamic.checksum_present != held.checksum_present) begin
+      held.machine = MACHINE_NONE;
+    end
     if ((dts != held.dts) || (did != held.did)) begin
       held.offset_repeat = loss_window;
     end
