@@ -184,4 +184,6 @@ failing case, its severity, the fix now in the specification and the test or run
        bytes at S17, and the newest key word picks one. An IR-DYN with another flag is dropped, and
        a compressor that sees the flag change sends IRs.
      - ``test-lookup`` (length check by the key word's flag), ``test-decompress`` (both payload
-       lengths), ``test-ctx_engine`` (IR-DYN flag mismatch, IRs after a flag change)
+       lengths), ``test-ctx_engine`` (IR-DYN flag mismatch, IRs after a flag change),
+       ``test-top-decomp-length`` (packets one below, at and over the limit, with and without the
+       checksum)
