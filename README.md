@@ -145,7 +145,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | fails at depth 6 of k-induction (complete) in 9 s on a timestamp jump of 2^16 (known issue), 5 of 5 covers reached in 9 s | `formal` (`lsb_roundtrip`, run alone) |
 | Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 117 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 70 s. With UDP-RTP flows it fails in 97 s, where `TS_scaled` drops from 0x97B7 to 0 and is sent in 16 bits (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
 | Coverage | 90% of lines and branches | 99.3% of lines (1,005 of 1,012) and 99.8% of branches (1,178 of 1,180), every unit at or above 90%, 31 of 31 cover points hit, 50 points excluded with reasons (one of them only while a run is a known failure, see known issues) | `coverage` |
-| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 57 drawn (32 in control logic), 53 killed, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
+| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 61 drawn (34 in control logic). Of the first 57, 53 killed, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Rows 58 to 61 were run alone through `dv/mutants/mutate.py run` and killed | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,208 generic cells before mapping | `elab` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 3,110,122 cells (280,960 sequential), 1,536 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 6.810 ns, inside the lookup through a net of 139 loads, and 114,559 failing endpoints in four units (table below) | `synth` |
 
