@@ -277,12 +277,6 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
 - Frames of 65 and 66 bytes with a 64-byte growth allowance miss the bare byte rate of 100 Gb/s
   (188.0 and 188.7 Mpps against 192.3 and 189.4), the band the specification lists as a known
   limit. They meet the Ethernet packet rate. (`make throughput`)
-- The decompressor's maximum-length check now takes the UDP checksum present flag from the key
-  word and is exact in the unit tests (`test-lookup`, `test-decompress`, `test-ctx_engine`), but
-  `test-top-decomp-length` has not yet been run against a transaction model that holds the flag in
-  the key word. It stays in the known failures until it passes. Before the change it failed on IP
-  packets of 149 and 150 bytes against a packet limit of 150, with the checksum carried and the
-  length inferred from the frame, which the block dropped and the model rebuilt.
 - The specification does not say how long a timing-out visit waits for the maintenance slot of its
   invalidate, so the transaction model accepts a read of `GCNT_TIMEOUTS` or `IRQ_STATUS` with or
   without the timeouts whose visit lies within about 128 enabled cycles (more where invalidates
