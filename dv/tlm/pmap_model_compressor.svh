@@ -304,6 +304,9 @@
         s.update_repeat = profile.loss_window;
         if (s.state == CONTEXT_FULL) s.state = CONTEXT_STATIC;
       end
+
+      // The far end takes the checksum flag from an IR only, so a change of it restarts the IRs.
+      if (s.checksum_present != f.checksum_present) s.state = CONTEXT_NONE;
       if (s.dts != f.dts || s.did != f.did) s.offset_repeat = profile.loss_window;
       refresh_due = (profile.refresh_packets != 0 &&
                      (s.refresh_count == 0 || int'(s.refresh_count) >= profile.refresh_packets)) ||

@@ -265,7 +265,7 @@
       f = fields_from_key(stored_key);
       profile = profile_of(outcome.bank, int'(stored_key[KEY_PROFILE+:3]));
       region = region_length(f.kind, f.ipv6);
-      if (packet_type == PACKET_COMPRESSED && s.checksum_present) begin
+      if (packet_type == PACKET_COMPRESSED && f.checksum_present) begin
         header_length += 2;
         if (length_known && comp_offset + header_length > frame_length) begin
           not_predicted(outcome, "UDP checksum bytes past the frame end");
@@ -289,6 +289,10 @@
         if (int'(comp[3][7:6]) != f.kind || comp[3][5] != f.ipv6 ||
             (f.kind == KIND_IP_ONLY && comp[3][4])) begin
           drop_with(outcome, REASON_DROP_CTX_STATE, "IR-DYN of another kind or version");
+          return;
+        end
+        if (comp[3][4] != f.checksum_present) begin
+          drop_with(outcome, REASON_DROP_CTX_STATE, "IR-DYN UDP checksum flag differs from the key");
           return;
         end
         f.marker = f.kind == KIND_RTP && comp[2][5];
@@ -360,8 +364,7 @@
       received = take_bits(comp, position, width);
 
       f.marker = format.carries_marker && comp[2][5];
-      f.checksum_present = s.checksum_present;
-      f.udp_checksum = s.checksum_present ?
+      f.udp_checksum = f.checksum_present ?
           bytes_word(comp, COMMON_BYTES + field_bytes + (format.carries_length ? 2 : 0)) : 16'h0;
       f.padding = s.padding;
       f.df = s.df;
