@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Write the timestamp jump, refresh commit and decompression length cases in dv/tests/cases/.
+"""Write the timestamp jump, refresh commit, decompression length and checksum flag cases in
+dv/tests/cases/.
 
 The frames come from scapy through the flow classes of gen_traffic.py. The jump case also gets an
 expectation file with the packet type and format each frame must take, from the width rule of
@@ -125,6 +126,61 @@ def ctx_decomp_length():
     return case
 
 
+# checksum flag case: flag changes at the phase starts, TOS changes in the middle of each phase,
+# twins on a compressing carrier that is not fed back, and the loss window of the profile
+FLAG_CARRIER_TWIN = 44
+FLAG_PHASE_PACKETS = 12
+FLAG_PHASES = 3
+FLAG_TOS_CHANGE = 6
+FLAG_WINDOW = 2
+UDP_CHECKSUM_AT = 26
+
+
+def flag_offset(number, index):
+    """IP packet length against the far end's limit. IRs and IR-DYNs stay within it, the first
+    compressed packet after the IRs of a flag change sits at the limit and the next one over it."""
+    position = number % FLAG_PHASE_PACKETS
+    if number < FLAG_WINDOW or position < FLAG_WINDOW:
+        return -(position % 2)
+    if FLAG_TOS_CHANGE <= position < FLAG_TOS_CHANGE + FLAG_WINDOW:
+        return -(position % 2)
+    if position == FLAG_WINDOW:
+        return 0
+    if position == FLAG_WINDOW + 1:
+        return 1
+    return (-1, 0, 1, 2)[(number + index) % 4]
+
+
+def ctx_decomp_flag():
+    case = Case("ctx_decomp_flag", 43,
+                "IPv4/UDP/RTP flows on the two length carriers whose UDP checksum flag changes at "
+                "packets 12 and 24, with a TOS change at packets 6 and 18, and a twin of each on "
+                "carrier 44 with the flag the other way; the IP packet lengths sit one below, at, "
+                "one and two above the far end's limit")
+    rng = case.rng
+    flows = []
+    for carrier in LENGTH_CARRIERS:
+        flows += [(RtpFlow(rng, carrier, 0, 0, 160), True),
+                  (RtpFlow(rng, carrier, 8, 0, 160), False)]
+    for phase in range(FLAG_PHASES):
+        twins = []
+        for index, (flow, first_flag) in enumerate(flows):
+            flag = first_flag != (phase % 2 == 1)
+            limit = LENGTH_CARRIERS[flow.carrier]
+            for position in range(FLAG_PHASE_PACKETS):
+                number = phase * FLAG_PHASE_PACKETS + position
+                if position == FLAG_TOS_CHANGE:
+                    flow.tos ^= 0x20
+                flow.payload_bytes = limit + flag_offset(number, index) - 40
+                frame = flow.frame()
+                cleared = frame[:UDP_CHECKSUM_AT] + bytes(2) + frame[UDP_CHECKSUM_AT + 2:]
+                case.add(0, flow.carrier, 0, rng.choice((0, 0, 1)), frame if flag else cleared)
+                twins.append(cleared if flag else frame)
+        for frame in twins:
+            case.add(0, FLAG_CARRIER_TWIN, 0, rng.choice((0, 0, 1)), frame)
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", default="dv/tests/cases", help="output folder")
@@ -132,7 +188,7 @@ def main():
     os.makedirs(options.out, exist_ok=True)
     gen_traffic.COMMAND = COMMAND
     gen_traffic_profiles.COMMAND = COMMAND
-    for build in (ctx_ts_jumps, ctx_refresh_commit, ctx_decomp_length):
+    for build in (ctx_ts_jumps, ctx_refresh_commit, ctx_decomp_length, ctx_decomp_flag):
         case = build()
         path = case.write(options.out)
         print(f"{path}: {len(case.lines)} frames")

@@ -400,3 +400,169 @@
     read_port_counter(1, CNT_DROP_NO_CTX, value);
     check(value == 0, $sformatf("port 1 CNT_DROP_NO_CTX %0d", value));
   endtask
+
+  // The length carriers' flows change their UDP checksum flag at packets 12 and 24, and their
+  // twins on carrier 44 hold it the other way. A twin's IR-DYN under its flow's CID therefore
+  // passes its CRC at the far end and differs from the key word only in that flag.
+  localparam int unsigned CARRIER_FLAG_TWIN = 44;
+  localparam int unsigned FLAG_FLOWS = 4;
+  localparam int unsigned FLAG_PHASES = 3;
+  localparam int unsigned FLAG_PHASE_PACKETS = 12;
+  localparam int unsigned FLAG_TOS_CHANGE = 6;
+  localparam int unsigned FLAG_KEY_CHECKSUM = 24;
+  localparam int unsigned FLAG_KEY_EXPIRY_WORD = 13;
+
+  function automatic bit flag_of(pmap_frame frame);
+    return frame_word(frame, 26) != 16'h0;
+  endfunction
+
+  task automatic test_decomp_flag();
+    pmap_frame frames[$];
+    ctx_packet packets[$];
+    ctx_packet probes[$];
+    int phase_of[$];
+    int per_phase;
+    int dropped;
+    int rebuilt;
+    logic [31:0] value;
+    ctx_start("ctx_decomp_flag", frames);
+    program_lengths();
+    write_carrier(CARRIER_FLAG_TWIN, carrier_word(1'b1, MODE_COMPRESS, PROFILE_REPAIR,
+                                                  PARSE_START_STRICT, COMPRESS_GROWTH));
+    commit_tables();
+    for (int p = 0; p < PORTS; p++) set_port_traffic(p, 10, 3, 90, 4);
+    ctx_stream = 1'b1;
+    per_phase = int'(2 * FLAG_FLOWS * FLAG_PHASE_PACKETS);
+    check(frames.size() == int'(FLAG_PHASES) * per_phase,
+          $sformatf("case of %0d frames, expected %0d", frames.size(),
+                    int'(FLAG_PHASES) * per_phase));
+
+    for (int phase = 0; phase < FLAG_PHASES; phase++) begin
+      int first;
+      first = phase * per_phase;
+      for (int i = first; i < first + per_phase && i < frames.size(); i++) begin
+        packets.push_back(ctx_send(frames[i], frames[i]));
+        packets[i].index = i;
+        phase_of.push_back(phase);
+      end
+      tx_enable = '{1'b1, 1'b1};
+      drain(400000);
+      if (phase == FLAG_PHASES - 1 || packets.size() < first + per_phase) continue;
+
+      // each twin's IR-DYN under its flow's CID, with a readout around it
+      for (int n = 0; n < FLAG_FLOWS; n++) begin
+        ctx_packet flow;
+        ctx_packet twin;
+        ctx_packet probe;
+        ctx_packet last;
+        pmap_frame frame;
+        logic [31:0] readout_before[$];
+        logic [31:0] readout_after[$];
+        byte unsigned data[$];
+        byte unsigned bytes[];
+        int far;
+        int id;
+        int flow_index;
+        flow_index = first + n * int'(FLAG_PHASE_PACKETS) + int'(FLAG_TOS_CHANGE);
+        flow = packets[flow_index];
+        twin = packets[flow_index+per_phase/2];
+        last = null;
+        for (int index = flow_index - int'(FLAG_TOS_CHANGE) + int'(FLAG_PHASE_PACKETS) - 1;
+             index >= flow_index - int'(FLAG_TOS_CHANGE) && last == null; index--) begin
+          ctx_packet packet;
+          packet = packets[index];
+          if (packet.peer != null && packet.peer.delivered &&
+              packet.peer.meta.mode == MODE_DECOMPRESS)
+            last = packet;
+        end
+        if (!flow.delivered || !twin.delivered || twin.packet_type() != int'(PMAP_PACKET_IR_DYN) ||
+            last == null) begin
+          fail($sformatf("no IR-DYN to take from %s for %s", twin.name(), flow.name()));
+          continue;
+        end
+        check(flag_of(flow.original) != flag_of(twin.original),
+              $sformatf("%s and its twin %s have one UDP checksum flag", flow.name(), twin.name()));
+        id = int'(last.peer.meta.ctx_id);
+        context_words(id, readout_before);
+        check(readout_before[0][FLAG_KEY_CHECKSUM] == flag_of(flow.original),
+              $sformatf("context %0d of %s holds UDP checksum flag %0b in its key word", id,
+                        flow.name(), readout_before[0][FLAG_KEY_CHECKSUM]));
+
+        data = twin.out;
+        set_cid(data, flow.wire_cid());
+        bytes = new[data.size()];
+        foreach (data[i]) bytes[i] = data[i];
+        far = flow.frame.carrier == CARRIER_LENGTH_SHORT ? int'(CARRIER_LENGTH_FAR_SHORT) :
+            int'(CARRIER_LENGTH_FAR_LONG);
+        frame = new(1, far, 1'b1, 0, bytes, twin.original.case_name, twin.original.case_index);
+        probe = ctx_send(frame, twin.original);
+        probes.push_back(probe);
+        tx_enable = '{1'b1, 1'b1};
+        drain(20000);
+        check(probe.released && probe.dropped,
+              $sformatf("IR-DYN of %s with flag %0b on context %0d (key flag %0b): released %0b dropped %0b",
+                        twin.name(), flag_of(twin.original), id, flag_of(flow.original),
+                        probe.released, probe.dropped));
+
+        // only the touch may move
+        context_words(id, readout_after);
+        foreach (readout_after[w])
+          if (w != FLAG_KEY_EXPIRY_WORD)
+            check(readout_after[w] == readout_before[w],
+                  $sformatf("context %0d word %0d is %08h after the IR-DYN of %s, %08h before", id,
+                            w, readout_after[w], twin.name(), readout_before[w]));
+      end
+    end
+    void'(ctx_check_compressed(packets));
+
+    // IRs after every flag change, on the flows and their twins
+    foreach (packets[i]) begin
+      int position;
+      position = (i % per_phase) % int'(FLAG_PHASE_PACKETS);
+      if (phase_of[i] == 0 || position >= int'(REPAIR_WINDOW) || !packets[i].delivered) continue;
+      check(packets[i].packet_type() == int'(PMAP_PACKET_IR),
+            $sformatf("%s is packet %0d after a UDP checksum flag change and has type %0d",
+                      packets[i].name(), position, packets[i].packet_type()));
+    end
+
+    // every fed packet against the limits
+    dropped = 0;
+    rebuilt = 0;
+    foreach (packets[i]) begin
+      ctx_packet packet;
+      int limit;
+      int length;
+      packet = packets[i];
+      if (!packet.delivered || packet.peer == null) continue;
+      limit = packet.frame.carrier == CARRIER_LENGTH_SHORT ? LENGTH_LIMIT_SHORT :
+          LENGTH_LIMIT_LONG;
+      length = int'(frame_word(packet.original, 2));
+      if (length > limit) begin
+        dropped++;
+        check(packet.peer.released && packet.peer.dropped,
+              $sformatf("%s (IP packet %0d, limit %0d, checksum flag %0b) was not dropped at the far end",
+                        packet.name(), length, limit, flag_of(packet.original)));
+      end else begin
+        rebuilt++;
+        if (!ctx_reconstructed(packet)) begin
+          ctx_report_peer(packet);
+          fail($sformatf("%s (IP packet %0d, limit %0d, checksum flag %0b) was not rebuilt",
+                         packet.name(), length, limit, flag_of(packet.original)));
+        end
+      end
+    end
+    $display("INFO checksum flag: %0d dropped for length, %0d rebuilt, %0d IR-DYN probes",
+             dropped, rebuilt, probes.size());
+    check(dropped > 0 && rebuilt > 0, "the flows did not reach both sides of the limit");
+
+    read_port_counter(1, CNT_DROP_LENGTH, value);
+    check(value == 32'(dropped), $sformatf("port 1 CNT_DROP_LENGTH %0d, expected %0d", value,
+                                           dropped));
+    read_port_counter(1, CNT_DROP_CTX_STATE, value);
+    check(value == 32'(probes.size()),
+          $sformatf("port 1 CNT_DROP_CTX_STATE %0d, expected %0d", value, probes.size()));
+    read_port_counter(1, CNT_DROP_CRC, value);
+    check(value == 0, $sformatf("port 1 CNT_DROP_CRC %0d", value));
+    read_port_counter(1, CNT_DROP_NO_CTX, value);
+    check(value == 0, $sformatf("port 1 CNT_DROP_NO_CTX %0d", value));
+  endtask

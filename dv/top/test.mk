@@ -108,9 +108,11 @@ test-top-reuse: $(TOP_TB_BINARY)
 	  bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD)
 
 # A run that fails today has a target of its own, so dv/known_failures.txt can name it alone.
-TESTS += test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-decomp-length
+TESTS += test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-decomp-length \
+  test-top-decomp-flag
 
-.PHONY: test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-decomp-length
+.PHONY: test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-decomp-length \
+  test-top-decomp-flag
 test-top-ts-wide-jump: $(TOP_TB_BINARY)
 	@COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh \
 	  $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_ts_wide_jump 1
@@ -123,6 +125,9 @@ test-top-ts-jumps: $(TOP_TB_BINARY)
 
 test-top-decomp-length: $(TOP_TB_BINARY)
 	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_decomp_length 1
+
+test-top-decomp-flag: $(TOP_TB_BINARY)
+	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_decomp_flag 1
 
 test-top-timeouts: $(TOP_TB_BINARY)
 	@printf '%s\n' $(TOP_TIMEOUT_RUNS) | tr ':' ' ' | \
