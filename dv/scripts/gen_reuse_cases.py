@@ -213,6 +213,47 @@ def bounds_case():
     return case
 
 
+# the flows that time out together, and the span of way 0 buckets they share
+QUEUE_FLOWS = 16
+QUEUE_SPAN = 32
+QUEUE_LIVE_PACKETS = 64
+
+
+def queue_case():
+    """Voice flows of the edge carrier with distinct way 0 buckets inside 32 consecutive
+    positions, one packet each, so they time out within 32 cycles of one pass. Then a flow of the
+    compressing carrier whose way 0 bucket lies half a table away, which carries the traffic
+    around the timeouts."""
+    case = Case("timeout_queue", 50, f"{QUEUE_FLOWS} voice flows of the edge carrier with distinct "
+                f"way 0 buckets in {QUEUE_SPAN} consecutive positions, one packet each, then "
+                f"{QUEUE_LIVE_PACKETS} packets of a voice flow of the compressing carrier half a "
+                "table away; the expected context of each frame is in timeout_queue_expect.txt")
+    rng = case.rng
+    first = RtpFlow(rng, CARRIER_EDGE, 0, 24, 160)
+    base = min(way_buckets(first, PROFILE_EDGE)[0], BUCKETS - QUEUE_SPAN)
+    flows = {}
+    flow = first
+    while len(flows) < QUEUE_FLOWS:
+        bucket = way_buckets(flow, PROFILE_EDGE)[0]
+        if base <= bucket < base + QUEUE_SPAN and bucket not in flows:
+            flows[bucket] = flow
+        flow = RtpFlow(rng, CARRIER_EDGE, 0, 24, 160)
+    expected = []
+    for bucket in sorted(flows):
+        case.add(0, CARRIER_EDGE, 0, 0, flows[bucket].frame(1))
+        expected.append(bucket)
+    while True:
+        live = RtpFlow(rng, CARRIER_COMPRESS, 0, 24, 160)
+        bucket = way_buckets(live, PROFILE_VOICE)[0]
+        if abs(bucket - base) >= BUCKETS // 4:
+            break
+    for number in range(QUEUE_LIVE_PACKETS):
+        case.add(0, live.carrier, 0, 0, live.frame(1 if number == 0 else 0))
+        expected.append(bucket)
+    case.expected = expected
+    return case
+
+
 def write_expected(case, folder):
     path = os.path.join(folder, case.name + "_expect.txt")
     with open(path, "w", encoding="ascii") as out:
@@ -231,7 +272,7 @@ def main():
     os.makedirs(options.out, exist_ok=True)
     assert way_hash(0, b"123456789") == zlib.crc32(b"123456789")
     for case in reuse_cases() + [cid_reuse_case(), back_to_back_case(), stash_case(),
-                                 two_timeouts_case(), race_case(), bounds_case()]:
+                                 two_timeouts_case(), race_case(), bounds_case(), queue_case()]:
         path = case.write(options.out)
         print(f"{path}: {len(case.lines)} frames")
         if hasattr(case, "expected"):

@@ -40,11 +40,25 @@ package pmap_model_context_pkg;
     epoch_count_t sweep_epoch;
     int unsigned sweep_pointer;
 
-    // entries with the valid bit set, and the timeouts whose invalidate may still be on its way
+    // entries with the valid bit set
     bit          valid_entry[int];
     longint      sweep_now;
-    longint      invalidate_visit[$];
-    longint      invalidate_deadline[$];
+
+    // Timeouts that no read has seen yet, as the sweep position of their count event. The count
+    // and the interrupt status bit move when a read or a clear passes that event.
+    longint      timeout_event[$];
+    bit          timeout_status_seen;
+
+    // timed-out entries whose invalidate may still be on its way, and the recent visits that may
+    // hold places in the invalidate queue
+    longint      expired_visit[int];
+    key_word_t   expired_key[int];
+    bit          expired_queued[int];
+    longint      invalidate_recent[$];
+
+    // a readout of a timed-out entry that may come before or after its invalidate
+    bit          readout_open;
+    key_word_t   readout_old_key;
 
     // context operation registers and the operation waiting for its maintenance slot
     logic        [31:0] operation_key  [CTX_KEY_WORDS];
@@ -91,8 +105,14 @@ package pmap_model_context_pkg;
       journal.delete();
       timeouts_modelled = 1'b0;
       sweep_now = 0;
-      invalidate_visit.delete();
-      invalidate_deadline.delete();
+      timeout_event.delete();
+      timeout_status_seen = 1'b0;
+      expired_visit.delete();
+      expired_key.delete();
+      expired_queued.delete();
+      invalidate_recent.delete();
+      readout_open = 1'b0;
+      readout_old_key = '0;
     endfunction
 
     // table access
@@ -133,6 +153,11 @@ package pmap_model_context_pkg;
       key_table[index] = value;
       if (value[KEY_VALID]) valid_entry[index] = 1'b1;
       else valid_entry.delete(index);
+      if (value[KEY_VALID] && !trial) begin
+        expired_visit.delete(index);
+        expired_key.delete(index);
+        expired_queued.delete(index);
+      end
     endfunction
 
     function void write_state(int index, state_word_t value);
@@ -175,52 +200,64 @@ package pmap_model_context_pkg;
     endfunction
 
     // The sweep view in sweep positions since epoch 0, pointer 0. Every entry whose timing-out
-    // visit lies in the past is invalidated and counted. The invalidate waits for a maintenance
-    // slot, every 32 cycles and shared with control operations, and then rides the pipeline to
-    // its lookup stage, so the count shows within a bounded time after the visit and reads in
-    // that time may see it or not.
-    localparam longint INVALIDATE_SLOT_WAIT = 64;
-    localparam longint INVALIDATE_TRAVEL = 64;
+    // visit lies in the past is free from then on and counted at the visit. Its invalidate waits
+    // in a queue of four places and decides within INVALIDATE_BOUND positions of the visit, unless
+    // the queue may have been full, when it waits for a later pass.
+    localparam longint TIMEOUT_EVENT_DELAY = 3;
+    localparam int INVALIDATE_PLACES = 4;
+    localparam longint INVALIDATE_BOUND = 276;
+    localparam longint INVALIDATE_EARLIEST = 20;
 
     function void sweep_to(longint position);
       int expired[$];
+      longint visit_of[int];
       sweep_epoch = epoch_count_t'(position / longint'(TABLE_LOCATIONS));
       sweep_pointer = int'(position % longint'(TABLE_LOCATIONS));
       timeouts_modelled = 1'b1;
       if (trial) return;
       sweep_now = position;
-      while (invalidate_deadline.size() != 0 && invalidate_deadline[0] < position) begin
-        void'(invalidate_visit.pop_front());
-        void'(invalidate_deadline.pop_front());
-      end
-      foreach (valid_entry[index]) if (timed_out(index)) expired.push_back(index);
-      foreach (expired[i]) begin
-        key_word_t cleared;
+      foreach (valid_entry[index]) begin
         longint visit_epoch;
-        longint visit;
         epoch_count_t last_visit;
-        last_visit = sweep_position(expired[i]) < int'(sweep_pointer) ? sweep_epoch :
+        int at;
+        if (!timed_out(index)) continue;
+        last_visit = sweep_position(index) < int'(sweep_pointer) ? sweep_epoch :
             sweep_epoch - epoch_count_t'(1);
         visit_epoch = position / longint'(TABLE_LOCATIONS) -
-            (sweep_position(expired[i]) < int'(sweep_pointer) ? 0 : 1) -
-            longint'(epoch_count_t'(last_visit - key_table[expired[i]][KEY_EXPIRY+:EPOCH_BITS]));
-        visit = visit_epoch * longint'(TABLE_LOCATIONS) + longint'(sweep_position(expired[i]));
-        begin
-          longint deadline;
-          deadline = visit + INVALIDATE_SLOT_WAIT;
-          if (invalidate_deadline.size() != 0 &&
-              invalidate_deadline[$] - INVALIDATE_TRAVEL + INVALIDATE_SLOT_WAIT > deadline)
-            deadline = invalidate_deadline[$] - INVALIDATE_TRAVEL + INVALIDATE_SLOT_WAIT;
-          if (deadline + INVALIDATE_TRAVEL >= position) begin
-            invalidate_visit.push_back(visit);
-            invalidate_deadline.push_back(deadline + INVALIDATE_TRAVEL);
-          end
-        end
+            (sweep_position(index) < int'(sweep_pointer) ? 0 : 1) -
+            longint'(epoch_count_t'(last_visit - key_table[index][KEY_EXPIRY+:EPOCH_BITS]));
+        visit_of[index] = visit_epoch * longint'(TABLE_LOCATIONS) + longint'(sweep_position(index));
+        at = expired.size();
+        while (at > 0 && visit_of[expired[at-1]] > visit_of[index]) at--;
+        expired.insert(at, index);
+      end
+
+      foreach (expired[i]) begin
+        key_word_t cleared;
+        longint visit;
+        int at;
+        int index;
+        index = expired[i];
+        visit = visit_of[index];
+        while (invalidate_recent.size() != 0 && invalidate_recent[0] <= visit - INVALIDATE_BOUND)
+          void'(invalidate_recent.pop_front());
+        expired_key[index] = key_table[index];
+        expired_visit[index] = visit;
+        expired_queued[index] = invalidate_recent.size() < INVALIDATE_PLACES;
+        invalidate_recent.push_back(visit);
         cleared = '0;
-        write_key(expired[i], cleared);
+        write_key(index, cleared);
         global_counter[GCNT_TIMEOUTS]++;
         irq_status[IRQ_TIMEOUT_BIT] = 1'b1;
+        at = timeout_event.size();
+        while (at > 0 && timeout_event[at-1] > visit + TIMEOUT_EVENT_DELAY) at--;
+        timeout_event.insert(at, visit + TIMEOUT_EVENT_DELAY);
       end
+    endfunction
+
+    function bit timeout_address(logic [AXIL_ADDR_W-1:0] address);
+      return address == REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS) ||
+          address == REG_IRQ_STATUS;
     endfunction
 
     function reg_expect_t read_register(logic [AXIL_ADDR_W-1:0] address);
@@ -237,7 +274,7 @@ package pmap_model_context_pkg;
         result.known = operation_pending == 0 && !operation_in_flight;
         result.data  = operation_result;
       end else if (offset >= 0 && offset < 4 * int'(CTX_KEY_WORDS) && offset % 4 == 0) begin
-        result.known = operation_pending == 0 && !operation_in_flight &&
+        result.known = operation_pending == 0 && !operation_in_flight && !readout_open &&
             (offset / 4 != KEY_EXPIRY / 32 || timeouts_modelled);
         result.data  = operation_key[offset/4];
       end
@@ -246,40 +283,74 @@ package pmap_model_context_pkg;
         result.known = operation_pending == 0 && !operation_in_flight && readout_done;
         result.data  = operation_state[offset/4];
       end
-      if (invalidate_visit.size() != 0 &&
-          (address == REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS) ||
-           address == REG_IRQ_STATUS))
-        result.known = 1'b0;
+
+      // settled by timeout_read_ok at the cycle the read samples
+      if (timeouts_modelled && timeout_address(address)) result.known = 1'b0;
       return result;
     endfunction
 
-    // A read of the timeout count or the interrupt status while invalidates may be on their way
-    // sees every older timeout and any number of the pending ones. Other reads the model does
-    // not know are not checked here.
-    function int timeouts_pending();
-      return invalidate_visit.size();
+    // Every timeout whose count event lies at least two cycles before the sample cycle is seen,
+    // and none later. An event in cycle e counts at the end of cycle e + 1, so a sample at the
+    // sweep position after it sees it only where the pipeline stood still in between, which the
+    // caller gives as not fresh.
+    function void settle_timeouts(longint position, bit fresh);
+      while (timeout_event.size() != 0 && position - longint'(fresh) >= timeout_event[0] + 1) begin
+        void'(timeout_event.pop_front());
+        timeout_status_seen = 1'b1;
+      end
     endfunction
 
-    function bit timeout_read_ok(logic [AXIL_ADDR_W-1:0] address, logic [31:0] data);
-      logic [31:0] count;
+    function int timeouts_pending();
+      return timeout_event.size();
+    endfunction
+
+    // a read the model left open, at the sweep position of its sample cycle
+    function bit timeout_read_ok(logic [AXIL_ADDR_W-1:0] address, logic [31:0] data,
+                                 longint position, bit fresh);
       logic [31:0] status;
-      if (invalidate_visit.size() == 0) return 1'b1;
-      count = global_counter[GCNT_TIMEOUTS];
-      status = 32'(irq_status);
+      int offset;
+      settle_timeouts(position, fresh);
       if (address == REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS))
-        return data <= count && count - data <= 32'(invalidate_visit.size());
+        return data == global_counter[GCNT_TIMEOUTS] - 32'(timeout_event.size());
       if (address == REG_IRQ_STATUS) begin
-        status[IRQ_TIMEOUT_BIT] = data[IRQ_TIMEOUT_BIT];
+        status = 32'(irq_status);
+        status[IRQ_TIMEOUT_BIT] = timeout_status_seen;
         return data == status;
       end
+      offset = int'(address) - int'(REG_CTX_KEY_BASE);
+      if (readout_open && offset >= 0 && offset < 4 * int'(CTX_KEY_WORDS) && offset % 4 == 0)
+        return data == '0 || data == readout_old_key[32*(offset/4)+:32];
       return 1'b1;
     endfunction
 
     function string timeout_read_range(logic [AXIL_ADDR_W-1:0] address);
-      if (address == REG_IRQ_STATUS)
-        return $sformatf("%08h with the timeout bit either way", irq_status);
-      return $sformatf("%0d to %0d", global_counter[GCNT_TIMEOUTS] - invalidate_visit.size(),
-                       global_counter[GCNT_TIMEOUTS]);
+      logic [31:0] status;
+      int offset;
+      if (address == REG_IRQ_STATUS) begin
+        status = 32'(irq_status);
+        status[IRQ_TIMEOUT_BIT] = timeout_status_seen;
+        return $sformatf("%08h", status);
+      end
+      offset = int'(address) - int'(REG_CTX_KEY_BASE);
+      if (readout_open && offset >= 0 && offset < 4 * int'(CTX_KEY_WORDS) && offset % 4 == 0)
+        return $sformatf("zero or %08h", readout_old_key[32*(offset/4)+:32]);
+      return $sformatf("%0d with %0d timeouts still to count",
+                       global_counter[GCNT_TIMEOUTS] - 32'(timeout_event.size()),
+                       timeout_event.size());
+    endfunction
+
+    // A clear of the count or of IRQ_TIMEOUT executes in its own cycle. Timeouts counted before
+    // it are lost, and those counted in it or later stay.
+    function void timeout_write_done(logic [AXIL_ADDR_W-1:0] address, logic [31:0] data,
+                                     logic [3:0] strobe, longint position, bit fresh);
+      if (!timeouts_modelled) return;
+      settle_timeouts(position, fresh);
+      if (address == REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS) && strobe != 0)
+        global_counter[GCNT_TIMEOUTS] = 32'(timeout_event.size());
+      if (address == REG_IRQ_STATUS && strobe[IRQ_TIMEOUT_BIT/8] && data[IRQ_TIMEOUT_BIT]) begin
+        timeout_status_seen = 1'b0;
+        irq_status[IRQ_TIMEOUT_BIT] = timeout_event.size() != 0;
+      end
     endfunction
 
     function bit live(int index);
@@ -393,6 +464,17 @@ package pmap_model_context_pkg;
       end
       key = key_table[index];
       state = state_table[index];
+
+      // the old word until the invalidate can have decided, zero once it must have
+      if (expired_visit.exists(index) && !key[KEY_VALID]) begin
+        longint since;
+        since = sweep_now - expired_visit[index];
+        if (since <= INVALIDATE_EARLIEST) key = expired_key[index];
+        else if (since <= INVALIDATE_BOUND || !expired_queued[index]) begin
+          readout_open = 1'b1;
+          readout_old_key = expired_key[index];
+        end
+      end
       return 1'b1;
     endfunction
 
@@ -402,7 +484,15 @@ package pmap_model_context_pkg;
       reg_expect_t result;
       logic [31:0] enable;
       int offset;
+      logic [COUNTER_W-1:0] count;
+      logic status;
+      count = global_counter[GCNT_TIMEOUTS];
+      status = irq_status[IRQ_TIMEOUT_BIT];
       result = super.write_register(address, data, strobe);
+      if (timeouts_modelled) begin
+        global_counter[GCNT_TIMEOUTS] = count;
+        irq_status[IRQ_TIMEOUT_BIT] = status;
+      end
       for (int b = 0; b < 4; b++) enable[8*b+:8] = {8{strobe[b]}};
       offset = int'(address) - int'(REG_CTX_KEY_BASE);
       if (address != REG_CTX_CMD && address != REG_CTX_ID &&
@@ -433,6 +523,7 @@ package pmap_model_context_pkg;
       state_word_t state;
       bit found;
       for (int w = 0; w < int'(CTX_KEY_WORDS); w++) key[32*w+:32] = operation_key[w];
+      readout_open = 1'b0;
       case (operation_pending)
         1: void'(control_insert(key, bank_active));
         2: void'(control_delete(key));

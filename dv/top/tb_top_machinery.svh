@@ -91,6 +91,8 @@
   longint        axil_accept_cycle;
   longint        axil_execute_enabled;
   longint        axil_sample_enabled;
+  bit            axil_execute_fresh;
+  bit            axil_sample_fresh;
   longint        axil_started;
 
   // tag of the last packet at S0; a tag skipped since is a maintenance operation, unless it
@@ -654,6 +656,7 @@
         if (axil_address_done && axil_data_done) begin
           axil_accept_cycle = cycle;
           axil_execute_enabled = enabled_cycle;
+          axil_execute_fresh = probe_pipe_en;
           if (axil_current.address == REG_COMMIT && axil_current.data[0] &&
               axil_current.strobe[0] && !model.shadow_locked) begin
             commit_window = 1'b1;
@@ -678,6 +681,7 @@
         if (axil_arvalid && axil_arready) begin
           axil_accept_cycle = cycle;
           axil_sample_enabled = enabled_cycle;
+          axil_sample_fresh = probe_pipe_en;
           axil_arvalid <= 1'b0;
           axil_rready <= 1'b1;
           axil_state = AXIL_READ_RESPONSE;
@@ -798,6 +802,9 @@
     logic [31:0] unused;
     want = model.write_register(address, data, strobe);
     axil_access(1'b1, address, data, strobe, resp, unused);
+    if (sweep_known)
+      model.timeout_write_done(address, data, strobe, sweep_at(axil_execute_enabled),
+                               axil_execute_fresh);
     if (want.known)
       check(resp == want.resp, $sformatf("write %04h = %08h strobe %h answered %02b, expected %02b",
                                          address, data, strobe, resp, want.resp));
@@ -827,7 +834,8 @@
     if (want.known)
       check(data == want.data, $sformatf("read %04h returned %08h, expected %08h", address, data,
                                          want.data));
-    else if (!model.timeout_read_ok(address, data))
+    else if (!model.timeout_read_ok(address, data, sweep_at(axil_sample_enabled),
+                                    axil_sample_fresh))
       fail($sformatf("read %04h returned %08h, the model allows %s", address, data,
                      model.timeout_read_range(address)));
 

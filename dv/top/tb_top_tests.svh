@@ -587,6 +587,7 @@
       return 1'b1;
       "top_reset_ctx", "top_learn_reuse", "top_cid_reuse", "top_decomp_back_to_back",
       "top_timeout_bounds", "top_timeout_race", "top_two_timeouts", "top_stash_timeout",
+      "top_timeout_queue",
       "top_epoch_wrap":
       return 1'b1;
       "top_ctx_ops", "top_readout_race", "top_full_bucket", "top_counters", "top_fill":
@@ -654,6 +655,7 @@
   `PMAP_TOP_TEST("top_timeout_race", test_timeout_race)
   `PMAP_TOP_TEST("top_two_timeouts", test_two_timeouts)
   `PMAP_TOP_TEST("top_stash_timeout", test_stash_timeout)
+  `PMAP_TOP_TEST("top_timeout_queue", test_timeout_queue)
   `PMAP_TOP_TEST("top_epoch_wrap", test_epoch_wrap)
 
 `undef PMAP_TOP_TEST

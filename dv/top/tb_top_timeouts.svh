@@ -552,11 +552,11 @@
 
     wraps = sweep_at(enabled_cycle) / (longint'(WRAP_EPOCHS) * SWEEP);
     check(wraps >= 2, $sformatf("the run passed %0d epoch wraps, expected at least two", wraps));
-    check(model.timeouts_pending() == 0, "timeouts still pending at the end of the run");
     axil_read(REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS), value);
-    check(value == model.global_counter[GCNT_TIMEOUTS] && value != 0,
-          $sformatf("GCNT_TIMEOUTS %0d at the end, the model counts %0d", value,
-                    model.global_counter[GCNT_TIMEOUTS]));
+    check(value == model.global_counter[GCNT_TIMEOUTS] - 32'(model.timeouts_pending()) &&
+          value != 0,
+          $sformatf("GCNT_TIMEOUTS %0d at the end, the model counts %0d with %0d still to come",
+                    value, model.global_counter[GCNT_TIMEOUTS], model.timeouts_pending()));
     learned = 0;
     no_room = 0;
     foreach (packets[i]) begin
@@ -565,4 +565,179 @@
     end
     $display("INFO epoch wrap: %0d enabled cycles, %0d epoch wraps, %0d timeouts, %0d IRs, %0d passed for no room",
              enabled_cycle - start, wraps, value, learned, no_room);
+  endtask
+
+  // The edge flows of timeout_queue time out within 32 positions of one pass, so their
+  // invalidates overrun the queue of four while context readouts wait for maintenance slots and
+  // the egress stalls. Every read of GCNT_TIMEOUTS and IRQ_STATUS is checked against the model at
+  // the cycle it samples.
+  localparam int unsigned QUEUE_FLOWS = 16;
+  localparam int unsigned QUEUE_CERTAIN = 4;
+  localparam longint QUEUE_LEAD = 400;
+  localparam longint QUEUE_DRAIN = 600;
+  localparam longint QUEUE_NEAR = 8;
+  localparam int unsigned QUEUE_LIVE_GAP = 10;
+
+  task automatic test_timeout_queue();
+    pmap_frame frames[$];
+    ctx_packet timing_out[$];
+    ctx_packet live[$];
+    ctx_packet again;
+    int expected[$];
+    longint visit[$];
+    longint first_visit;
+    longint last_visit;
+    longint middle_visit;
+    logic [31:0] count_before;
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] operation;
+    pmap_model_fields_pkg::key_word_t key;
+    int descriptor;
+    string line;
+    int live_id;
+    int near;
+    int readouts;
+    bit cleared;
+
+    ctx_start("timeout_queue", frames);
+    set_profile_timeouts('{PROFILE_EDGE, PROFILE_VOICE}, '{EDGE_TIMEOUT, LONG_TIMEOUT});
+    descriptor = $fopen({case_folder, "/timeout_queue_expect.txt"}, "r");
+    if (descriptor == 0) begin
+      fail("cannot read timeout_queue_expect.txt");
+      return;
+    end
+    while ($fgets(line, descriptor) != 0) begin
+      int index;
+      int id;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %d", index, id) == 2) expected.push_back(id);
+    end
+    $fclose(descriptor);
+    if (expected.size() != frames.size() || frames.size() <= QUEUE_FLOWS) begin
+      fail($sformatf("timeout_queue holds %0d frames and %0d expectations", frames.size(),
+                     expected.size()));
+      return;
+    end
+
+    // learn half a pass away from the timing-out positions
+    for (int p = 0; p < PORTS; p++) set_port_traffic(p, 0, 0, 100, 0);
+    while (sweep_at(enabled_cycle) % SWEEP != (longint'(expected[0]) + SWEEP / 2) % SWEEP &&
+           !finished)
+      @(posedge clk);
+    for (int i = 0; i <= QUEUE_FLOWS; i++) begin
+      ctx_packet packet;
+      packet = ctx_send(frames[i], frames[i]);
+      packet.index = i;
+      if (i < QUEUE_FLOWS) timing_out.push_back(packet);
+      else live.push_back(packet);
+    end
+    tx_enable = '{1'b1, 1'b1};
+    drain(100000);
+    live_id = expected[QUEUE_FLOWS];
+    foreach (timing_out[i]) begin
+      check(timing_out[i].delivered && timing_out[i].packet_type() == int'(PMAP_PACKET_IR) &&
+            int'(timing_out[i].meta.ctx_id) == expected[i],
+            $sformatf("%s learned context %0d as type %0d, the hashes give an IR in %0d",
+                      timing_out[i].name(), timing_out[i].meta.ctx_id,
+                      timing_out[i].packet_type(), expected[i]));
+      visit.push_back(timeout_visit(decision_of(timing_out[i]), context_position(expected[i]),
+                                    EDGE_TIMEOUT));
+    end
+    first_visit = visit[0];
+    last_visit = visit[0];
+    foreach (visit[i]) begin
+      if (visit[i] < first_visit) first_visit = visit[i];
+      if (visit[i] > last_visit) last_visit = visit[i];
+    end
+    middle_visit = visit[QUEUE_FLOWS/2];
+    check(last_visit - first_visit < 64,
+          $sformatf("the timing-out visits span %0d cycles", last_visit - first_visit));
+    axil_read(REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS), count_before);
+    axil_write(REG_IRQ_STATUS, 32'(1) << IRQ_TIMEOUT_BIT);
+
+    // IRQ_CTX_DONE is set here once, so the reads below need not time it against the readouts
+    context_readout(live_id, key);
+
+    // traffic, egress stalls and readouts around the visits
+    wait_polling(first_visit - QUEUE_LEAD);
+    for (int p = 0; p < PORTS; p++) set_port_traffic(p, 10, 3, 60, 6);
+    for (int i = QUEUE_FLOWS + 1; i < frames.size(); i++) begin
+      ctx_packet packet;
+      packet = ctx_send(clone_frame(frames[i], i % 2, frames[i].carrier, QUEUE_LIVE_GAP),
+                        frames[i]);
+      packet.index = i;
+      live.push_back(packet);
+    end
+    near = 0;
+    readouts = 0;
+    cleared = 1'b0;
+    while (enabled_cycle < last_visit + QUEUE_DRAIN && !finished) begin
+      axil_write(REG_CTX_ID, 32'(live_id));
+      axil_write(REG_CTX_CMD, CTX_OP_READOUT);
+      readouts++;
+      do begin
+        axil_read(REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS), value);
+        foreach (visit[i])
+          if (axil_sample_enabled >= visit[i] && axil_sample_enabled - visit[i] <= QUEUE_NEAR) begin
+            near++;
+            break;
+          end
+        axil_read(REG_IRQ_STATUS, status);
+        if (!cleared && enabled_cycle >= middle_visit) begin
+          axil_write(REG_IRQ_STATUS, 32'(1) << IRQ_TIMEOUT_BIT);
+          cleared = 1'b1;
+        end
+        axil_read(REG_CTX_STATUS, operation);
+      end while (!operation[CTX_STATUS_DONE_BIT] && !finished);
+      if (model.operation_pending != 0) begin
+        model.run_pending_operation();
+        operations_unadmitted++;
+      end
+      model.operation_seen_done();
+    end
+    for (int p = 0; p < PORTS; p++) set_port_traffic(p, 0, 0, 100, 0);
+    drain(100000);
+    $display("INFO timeout queue: visits from cycle %0d to %0d, %0d readouts, %0d counter reads within %0d cycles after a visit",
+             first_visit, last_visit, readouts, near, QUEUE_NEAR);
+    check(near >= 4, $sformatf("only %0d counter reads fell within %0d cycles after a visit", near,
+                               QUEUE_NEAR));
+
+    // each counted once, at its visit, the interrupt set again after the clear
+    axil_read(REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS), value);
+    check(value == count_before + QUEUE_FLOWS,
+          $sformatf("GCNT_TIMEOUTS went from %0d to %0d over %0d timeouts", count_before, value,
+                    QUEUE_FLOWS));
+    axil_read(REG_IRQ_STATUS, status);
+    check(cleared && status[IRQ_TIMEOUT_BIT],
+          "IRQ_TIMEOUT clear after the timeouts that followed its clear");
+
+    // the first four invalidates found room, so their entries read zero by now
+    for (int i = 0; i < QUEUE_FLOWS; i++) begin
+      context_readout(expected[i], key);
+      if (i < QUEUE_CERTAIN)
+        check(key[31:0] == '0, $sformatf("context %0d reads %08h past its invalidate's bound",
+                                          expected[i], key[31:0]));
+    end
+
+    // the invalidates sent again a pass later count nothing, and a free location is learned
+    wait_polling(last_visit + SWEEP + QUEUE_DRAIN);
+    axil_read(REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS), value);
+    check(value == count_before + QUEUE_FLOWS,
+          $sformatf("GCNT_TIMEOUTS %0d a pass later, expected %0d", value,
+                    count_before + QUEUE_FLOWS));
+    again = ctx_send(frames[QUEUE_FLOWS-1], frames[QUEUE_FLOWS-1]);
+    drain(100000);
+    check(again.delivered && again.packet_type() == int'(PMAP_PACKET_IR) &&
+          int'(again.meta.ctx_id) == expected[QUEUE_FLOWS-1],
+          $sformatf("%s after its timeout took context %0d as type %0d, expected an IR in %0d",
+                    again.name(), again.meta.ctx_id, again.packet_type(),
+                    expected[QUEUE_FLOWS-1]));
+    axil_read(REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS), value);
+    check(value == count_before + QUEUE_FLOWS,
+          $sformatf("GCNT_TIMEOUTS %0d after a learn into a timed-out location", value));
+    foreach (live[i])
+      check(live[i].delivered && live[i].meta.mode == MODE_COMPRESS,
+            $sformatf("%s of the live flow left with mode %s", live[i].name(),
+                      live[i].meta.mode.name()));
   endtask

@@ -99,7 +99,8 @@ TOP_TIMEOUT_RUNS := \
   top_timeout_bounds:1 \
   top_timeout_race:1 \
   top_two_timeouts:1 \
-  top_stash_timeout:1
+  top_stash_timeout:1 \
+  top_timeout_queue:1
 
 .PHONY: test-top-reuse test-top-timeouts
 test-top-reuse: $(TOP_TB_BINARY)
