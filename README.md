@@ -283,10 +283,6 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
   today: with the checksum carried and the length inferred from the frame, IP packets of 149 and
   150 bytes against a packet limit of 150 are dropped at the far end, where the model rebuilds
   them. Packets without the checksum, and packets that carry the length, are judged exactly.
-- The specification does not say how long a timing-out visit waits for the maintenance slot of its
-  invalidate, so the transaction model accepts a read of `GCNT_TIMEOUTS` or `IRQ_STATUS` with or
-  without the timeouts whose visit lies within about 128 enabled cycles (more where invalidates
-  queue). Outside that window the count is checked exactly, from a sweep placed by the reset.
 - `top_fill` runs in the full build only. For the layout build (1,028 contexts) an outside Monte
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
