@@ -629,6 +629,84 @@ module tb_model;
     check(good == 1, "no IR or IR-DYN followed the failures");
   endfunction
 
+  // a frame of the long IPv4 voice flow with another TOS and, if asked, no UDP checksum
+  function automatic pmap_frame changed(pmap_frame source, bit no_checksum, string name);
+    pmap_frame frame;
+    byte unsigned data[];
+    byte unsigned header[$];
+    bit [15:0] sum;
+    data = source.data;
+    data[1] ^= 8'h20;
+    data[10] = 8'h00;
+    data[11] = 8'h00;
+    for (int i = 0; i < 20; i++) header.push_back(data[i]);
+    sum = ipv4_checksum(header);
+    data[10] = sum[15:8];
+    data[11] = sum[7:0];
+    if (no_checksum) begin
+      data[26] = 8'h00;
+      data[27] = 8'h00;
+    end
+    frame = new(source.port, source.carrier, source.direction, 0, data, name, source.case_index);
+    return frame;
+  endfunction
+
+  // The UDP checksum flag is a static field of the decompression key word. An IR-DYN whose flag
+  // differs from it is dropped, and a compressor that sees the flag change sends IRs.
+  function automatic void checksum_flag();
+    pmap_frame frames[$];
+    pmap_frame flow[$];
+    pmap_frame variant;
+    pmap_expect compressed;
+    pmap_expect outcome;
+    byte unsigned data[];
+    byte unsigned shortened[];
+    int index;
+    loss_window = 4;
+    model = new();
+    program_tables();
+    void'(read_case(case_folder, "model_flows", frames));
+    foreach (frames[i])
+      if (frames[i].data.size() > int'(WINDOW_BYTES) &&
+          (flow.size() == 0 || flow_of(frames[i]) == flow_of(flow[0])))
+        flow.push_back(frames[i]);
+    check(flow.size() >= 8 && {flow[0].data[26], flow[0].data[27]} != 16'h0,
+          "model_flows holds too few long frames with a UDP checksum");
+    if (flow.size() < 8) return;
+    for (int i = 0; i < 6; i++) begin
+      compressed = model.predict(flow[i], model.bank_active);
+      outcome = model.predict(carry(compressed.data, "flag", i), model.bank_active);
+      check(outcome.meta.mode == MODE_DECOMPRESS && outcome.data == flow[i].data,
+            $sformatf("long frame %0d: %s", i, outcome.describe()));
+    end
+    index = int'(outcome.meta.ctx_id);
+    check(model.key_table[index][KEY_CHECKSUM], "key word without the UDP checksum flag");
+
+    // an IR-DYN without the flag is refused, the one sent is taken
+    compressed = model.predict(changed(flow[6], 1'b0, "tos"), model.bank_active);
+    check(compressed.data[2][7:6] == 2'(PACKET_IR_DYN), {"TOS change: ", compressed.note});
+    data = compressed.data;
+    shortened = new[data.size() - 2];
+    foreach (shortened[i]) shortened[i] = i < 24 ? data[i] : data[i+2];
+    shortened[3][4] = 1'b0;
+    outcome = model.predict(carry(shortened, "flag", 6), model.bank_active);
+    check(outcome.drop && outcome.meta.reason == REASON_DROP_CTX_STATE,
+          {"IR-DYN whose flag differs from the key word: ", outcome.describe()});
+    outcome = model.predict(carry(data, "flag", 6), model.bank_active);
+    check(outcome.meta.mode == MODE_DECOMPRESS && outcome.meta.crc_outcome == CRC_PASS,
+          {"IR-DYN with the key word's flag: ", outcome.describe()});
+
+    // the flag goes, so IRs follow and rewrite the key word
+    variant = changed(flow[7], 1'b1, "none");
+    compressed = model.predict(variant, model.bank_active);
+    check(compressed.data[2][7:6] == 2'(PACKET_IR), {"UDP checksum flag change: ",
+                                                      compressed.note});
+    outcome = model.predict(carry(compressed.data, "flag", 7), model.bank_active);
+    check(outcome.meta.mode == MODE_DECOMPRESS && outcome.data == variant.data &&
+          !model.key_table[index][KEY_CHECKSUM],
+          {"IR after the flag change: ", outcome.describe()});
+  endfunction
+
   // an IR that would need a beat more than a carrier without growth reserves
   function automatic void growth();
     pmap_frame frames[$];
@@ -679,6 +757,7 @@ module tb_model;
     misfits();
     timeouts_and_operations();
     decompressor_drops();
+    checksum_flag();
     growth();
     if (errors == 0 && checks > 0) $display("PASS model_roundtrip: %0d checks", checks);
     else $display("FAIL model_roundtrip: %0d errors in %0d checks", errors, checks);
