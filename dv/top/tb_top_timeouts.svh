@@ -546,7 +546,7 @@
     tx_enable = '{1'b1, 1'b1};
     while (!quiet() && !finished) wait_polling(enabled_cycle + 20 * longint'(POLL_INTERVAL));
 
-    // the longer timeout runs out and its invalidate lands before the exact count
+    // the longer timeout runs out before the exact count
     wait_polling(enabled_cycle + 40 * longint'(POLL_INTERVAL));
     check_sweep();
 
