@@ -294,6 +294,17 @@ Built tests
        their number with no CRC or context drop. Each context is read out, a sweep later one
        packet of one byte over the limit is dropped, and the readout must be unchanged (the touch
        included), after which the next packet is rebuilt. It fails today (known issue).
+   * - ``top_decomp_flag`` (``test-top-decomp-flag``)
+     - Voice flows on the two length carriers change their UDP checksum flag at packets 12 and 24
+       and their TOS at packets 6 and 18. The two packets after each flag change must be IRs, the
+       first compressed packet after them sits exactly at the packet limit and the next one a byte
+       over it, and the others cycle through limit - 1 to limit + 2. A twin of each flow on
+       carrier 44 holds the flag the other way, so its IR-DYN, given the flow's CID, passes its CRC
+       at the far end and differs from the key word only in the flag. After the first two phases
+       each twin's IR-DYN is sent to its flow's context and must be dropped with
+       ``REASON_DROP_CTX_STATE``, with a readout before and after that differs only in the expiry
+       and shows the flag in key word bit 24. Every packet within the limit is rebuilt byte for
+       byte, every other one is dropped, and the port 1 counters must match.
    * - ``top_timeout_bounds``
      - Flows of profiles with timeouts of 1, 2 and 3 epochs are touched 40 cycles before and 12
        cycles after the sweep passes their entry, so their timing-out visits fall just over ``T``
@@ -319,6 +330,16 @@ Built tests
        one epoch, which take stash entries 0 to 3 (contexts from the four way hashes in Python).
        Each times out between one and two sweeps after its touch, a readout shows all four
        cleared, and the freed entries are learned again from the lowest.
+   * - ``top_timeout_queue``
+     - Sixteen flows with a timeout of one epoch whose way 0 buckets lie within 32 positions
+       (contexts from the four way hashes in Python) time out within 32 cycles of one pass, so
+       their invalidates overrun the queue of four. Around the visits a voice flow runs with the
+       egress ready 60% of the time, context readouts keep a control operation waiting for most
+       maintenance slots, ``GCNT_TIMEOUTS`` and ``IRQ_STATUS`` are read between them, each read is
+       checked against the model at the cycle it samples, and ``IRQ_TIMEOUT`` is cleared in the
+       middle of the visits. The count must rise by exactly sixteen, the first four entries must
+       read zero once their invalidates' bound has passed, a pass later the count must not have
+       moved, and a flow whose invalidate was refused learns its location anew as an IR.
    * - ``top_epoch_wrap`` (``make test-top-proof``, proof build)
      - Voice flows with timeouts of 2 and 100 epochs compete for the five contexts of the proof
        build through more than two epoch wraps, idle for random spans and once for exactly one
