@@ -578,6 +578,17 @@
   localparam longint QUEUE_NEAR = 8;
   localparam int unsigned QUEUE_LIVE_GAP = 10;
 
+  // a read of GCNT_TIMEOUTS, counted when it samples within QUEUE_NEAR cycles after a visit
+  task automatic read_timeouts_near(longint visit[$], ref int near);
+    logic [31:0] value;
+    axil_read(REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS), value);
+    foreach (visit[i])
+      if (axil_sample_enabled >= visit[i] && axil_sample_enabled - visit[i] <= QUEUE_NEAR) begin
+        near++;
+        break;
+      end
+  endtask
+
   task automatic test_timeout_queue();
     pmap_frame frames[$];
     ctx_packet timing_out[$];
@@ -669,6 +680,7 @@
       packet.index = i;
       live.push_back(packet);
     end
+    tx_enable = '{1'b1, 1'b1};
     near = 0;
     readouts = 0;
     cleared = 1'b0;
@@ -676,19 +688,19 @@
       axil_write(REG_CTX_ID, 32'(live_id));
       axil_write(REG_CTX_CMD, CTX_OP_READOUT);
       readouts++;
+      operation = '0;
       do begin
-        axil_read(REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS), value);
-        foreach (visit[i])
-          if (axil_sample_enabled >= visit[i] && axil_sample_enabled - visit[i] <= QUEUE_NEAR) begin
-            near++;
-            break;
-          end
+        read_timeouts_near(visit, near);
         axil_read(REG_IRQ_STATUS, status);
         if (!cleared && enabled_cycle >= middle_visit) begin
           axil_write(REG_IRQ_STATUS, 32'(1) << IRQ_TIMEOUT_BIT);
           cleared = 1'b1;
         end
-        axil_read(REG_CTX_STATUS, operation);
+
+        // among the visits the count is read twice as often and the status waits
+        if (enabled_cycle + QUEUE_NEAR >= first_visit && enabled_cycle <= last_visit + QUEUE_NEAR)
+          read_timeouts_near(visit, near);
+        else axil_read(REG_CTX_STATUS, operation);
       end while (!operation[CTX_STATUS_DONE_BIT] && !finished);
       if (model.operation_pending != 0) begin
         model.run_pending_operation();
