@@ -309,6 +309,7 @@ package pmap_model_context_pkg;
                                  longint position, bit fresh);
       logic [31:0] status;
       int offset;
+      if (position > sweep_now) sweep_to(position);
       settle_timeouts(position, fresh);
       if (address == REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS))
         return data == global_counter[GCNT_TIMEOUTS] - 32'(timeout_event.size());
@@ -344,6 +345,7 @@ package pmap_model_context_pkg;
     function void timeout_write_done(logic [AXIL_ADDR_W-1:0] address, logic [31:0] data,
                                      logic [3:0] strobe, longint position, bit fresh);
       if (!timeouts_modelled) return;
+      if (position > sweep_now) sweep_to(position);
       settle_timeouts(position, fresh);
       if (address == REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_TIMEOUTS) && strobe != 0)
         global_counter[GCNT_TIMEOUTS] = 32'(timeout_event.size());
