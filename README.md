@@ -259,10 +259,6 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
 - Frames of 65 and 66 bytes with a 64-byte growth allowance miss the bare byte rate of 100 Gb/s
   (188.0 and 188.7 Mpps against 192.3 and 189.4), the band the specification lists as a known
   limit. They meet the Ethernet packet rate. (`make throughput`)
-- The specification does not say how long a timing-out visit waits for the maintenance slot of its
-  invalidate, so the transaction model accepts a read of `GCNT_TIMEOUTS` or `IRQ_STATUS` with or
-  without the timeouts whose visit lies within about 128 enabled cycles (more where invalidates
-  queue). Outside that window the count is checked exactly, from a sweep placed by the reset.
 - `top_fill` runs in the full build only. For the layout build (1,028 contexts) an outside Monte
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
