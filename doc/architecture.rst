@@ -285,3 +285,7 @@ What runs where
    * - ``make pnr``
      - OpenROAD flow
      - Layout build to routed design, both corners. Outside CI, before a release.
+   * - ``make route-unit``, ``make place-unit``
+     - OpenROAD flow
+     - One unit at the layout size, routed or placed, with 30% of the period on its own ports.
+       Outside CI.

@@ -17,20 +17,50 @@ elab:
 SYNTH_BUILD := build/synth
 SYNTH_UNIT_BUILD := build/synth-unit
 PLACE_UNIT_BUILD := build/place-unit
+ROUTE_UNIT_BUILD := build/route-unit
+PNR_BUILD := build/pnr
+NUM_CORES ?= 3
 
 # One flow run and its timing report, which lands in the work area as report.txt.
-# Arguments: work area, design name, file list, build, flow target, placed.
+# Arguments: work area, design name, file list, build, flow target.
 define FLOW_REPORT
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
-	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=$(4) NUM_CORES=3 \
+	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=$(4) NUM_CORES=$(NUM_CORES) \
 	  DESIGN_NAME=$(2) DESIGN_NICKNAME=$(2) PMAP_FILE_LIST=$(CURDIR)/$(3) $(5)
 	rm -rf $(1)/report $(1)/report.log $(1)/report.txt
-	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=$(4) NUM_CORES=3 \
+	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=$(4) NUM_CORES=$(NUM_CORES) \
 	  DESIGN_NAME=$(2) DESIGN_NICKNAME=$(2) PMAP_FILE_LIST=$(CURDIR)/$(3) \
-	  PMAP_PLACED=$(6) PMAP_REPORT_DIR=$(CURDIR)/$(1)/report RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+	  PMAP_REPORT_DIR=$(CURDIR)/$(1)/report RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 	  run > $(1)/report.log 2>&1
 	$(PYTHON) syn/synth_figures.py $(1)/report $(1)/results/asap7/$(2)/base/mem.json \
 	  --logs $(1)/logs/asap7/$(2)/base/1_2_yosys.log > $(1)/report.txt
+	@cat $(1)/report.txt
+endef
+
+# A die of DIE_SIDE microns replaces the utilization rule where a unit's pins, not its
+# cells, set its size. Pins then go on every routing track of the edge.
+DIE_MARGIN := 2
+CORE_SIDE = $(shell awk 'BEGIN { print $(DIE_SIDE) - $(DIE_MARGIN) }')
+LAYOUT_FLOOR = $(if $(DIE_SIDE),CORE_UTILIZATION= DIE_AREA="0 0 $(DIE_SIDE) $(DIE_SIDE)" \
+  CORE_AREA="$(DIE_MARGIN) $(DIE_MARGIN) $(CORE_SIDE) $(CORE_SIDE)" \
+  PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks")
+
+# A layout-size flow run to a placed or a routed design, its report, and the figures
+# read from it into report.txt in the work area.
+# Arguments: work area, design name, file list, flow target, stage, and the nickname
+# where it differs from the design name.
+define LAYOUT_REPORT
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
+	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=layout NUM_CORES=$(NUM_CORES) \
+	  DESIGN_NAME=$(2) DESIGN_NICKNAME=$(or $(6),$(2)) PMAP_FILE_LIST=$(CURDIR)/$(3) $(LAYOUT_FLOOR) $(4)
+	rm -rf $(1)/report $(1)/report.log $(1)/report.txt
+	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=layout NUM_CORES=$(NUM_CORES) \
+	  DESIGN_NAME=$(2) DESIGN_NICKNAME=$(or $(6),$(2)) PMAP_FILE_LIST=$(CURDIR)/$(3) \
+	  PMAP_STAGE=$(5) PMAP_REPORT_DIR=$(CURDIR)/$(1)/report RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl \
+	  run > $(1)/report.log 2>&1
+	$(PYTHON) syn/layout_figures.py $(1)/report \
+	  $(if $(filter routed,$(5)),--drc $(1)/reports/asap7/$(or $(6),$(2))/base/5_route_drc.rpt) \
+	  $(if $(filter $(PNR_BUILD),$(1)),--signoff) > $(1)/report.txt || (cat $(1)/report.txt; exit 1)
 	@cat $(1)/report.txt
 endef
 
@@ -86,7 +116,7 @@ $(call synth_work,$(1))/1_2_yosys.v: $(call file_list_sources,$(SYNTH_LIST_$(1))
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
 	@test -n "$(SYNTH_LIST_$(1))" || (echo "no file list for $(1)"; exit 1)
 	rm -rf $(SYNTH_BUILD)/$(1)
-	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(SYNTH_BUILD)/$(1) PMAP_BUILD=full NUM_CORES=3 \
+	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(SYNTH_BUILD)/$(1) PMAP_BUILD=full NUM_CORES=$(NUM_CORES) \
 	  DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) PMAP_FILE_LIST=$(CURDIR)/$(SYNTH_LIST_$(1)) \
 	  SYNTH_HIERARCHICAL=$(if $(filter $(1),$(SYNTH_HIERARCHICAL_PARTITIONS)),1,0) \
 	  SYNTH_BLACKBOXES="$(SYNTH_CHILDREN_$(1))" $(CURDIR)/$$@
@@ -128,15 +158,21 @@ unit-check:
 # full-size synthesis of one unit
 .PHONY: synth-unit
 synth-unit: unit-check
-	$(call FLOW_REPORT,$(SYNTH_UNIT_BUILD)/$(UNIT),$(UNIT),$(UNIT_FILE_LIST),full,synth,0)
+	$(call FLOW_REPORT,$(SYNTH_UNIT_BUILD)/$(UNIT),$(UNIT),$(UNIT_FILE_LIST),full,synth)
 
 # layout-size placement of one unit with repair_design, without routing
 .PHONY: place-unit
 place-unit: unit-check
-	$(call FLOW_REPORT,$(PLACE_UNIT_BUILD)/$(UNIT),$(UNIT),$(UNIT_FILE_LIST),layout,place,1)
+	$(call LAYOUT_REPORT,$(PLACE_UNIT_BUILD)/$(UNIT),$(UNIT),$(UNIT_FILE_LIST),place,placed)
+
+# Layout-size flow of one unit through routing and the final report. The GDS is not
+# written, so the target is the final report's log.
+.PHONY: route-unit
+route-unit: unit-check
+	$(call LAYOUT_REPORT,$(ROUTE_UNIT_BUILD)/$(UNIT),$(UNIT),$(UNIT_FILE_LIST),\
+	  $(CURDIR)/$(ROUTE_UNIT_BUILD)/$(UNIT)/logs/asap7/$(UNIT)/base/6_report.log,routed)
 
 # layout build through routing and the final report
 .PHONY: pnr
 pnr:
-	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
-	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/build/pnr PMAP_BUILD=layout finish
+	$(call LAYOUT_REPORT,$(PNR_BUILD),pmap_top,rtl/pmap_full.f,finish,routed,pmap)

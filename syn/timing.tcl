@@ -1,15 +1,9 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
-set placed [expr { [info exists ::env(PMAP_PLACED)] && $::env(PMAP_PLACED) }]
-if { $placed } {
-  load_design 3_place.odb 3_place.sdc
-  estimate_parasitics -placement
-} else {
-  load_design 1_synth.odb 1_synth.sdc
-}
+load_design 1_synth.odb 1_synth.sdc
 
 source [file dirname [info script]]/report.tcl
-set reset_fanout [cut_reset_nets [expr { !$placed }]]
+set reset_fanout [cut_reset_nets 1]
 
 set report_dir $::env(PMAP_REPORT_DIR)
 file mkdir $report_dir
