@@ -12,7 +12,7 @@ CORNERS = ("WC", "BC")
 AREA_KEYS = ("stage", "die_um", "core_area_um2", "cell_area_um2", "macro_area_um2")
 
 POWER_GROUP = re.compile(r"^(\w+)\s+((?:\S+\s+){3}\S+)\s+(\S+)%$")
-POWER_SHARE = re.compile(r"^\s+(?:\S+%\s+){3}\S+%$")
+POWER_SHARE = re.compile(r"^\s+(?:\S+%\s*)+$")
 POWER_HEADER = re.compile(r"^(?:Group\s+Internal\s+Switching\s+Leakage\s+Total|\s+Power\s+Power\s+Power\s+Power \(Watts\)|-+)$")
 DRC_LINE = re.compile(r"^(?:violation type: .+|\s+srcs: .*|\s+bbox = .+|\s+congestion information: .*)$")
 
