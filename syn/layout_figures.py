@@ -160,7 +160,7 @@ def main():
     if errors:
         fail("; ".join(errors))
     if arguments.signoff and not clean:
-        sys.exit("layout_figures: the design does not meet sign-off")
+        fail("the design does not meet sign-off")
 
 
 if __name__ == "__main__":

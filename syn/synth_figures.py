@@ -17,7 +17,7 @@ DRIVEN_PIN = re.compile(r"^(\S+) \((\S+)\)$")
 
 
 def fail(message):
-    sys.exit(f"synth_figures: {message}")
+    sys.exit(f"{pathlib.Path(sys.argv[0]).stem}: {message}")
 
 
 def read_text(path):
