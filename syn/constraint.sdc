@@ -13,10 +13,21 @@ set output_delay_min -10
 
 set data_inputs [delete_from_list [all_inputs] $clock_port]
 
-set_input_delay -clock clk -max $input_delay_max $data_inputs
-set_input_delay -clock clk -min $input_delay_min $data_inputs
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+# The far-side registers hang on the same clock tree, so once the clock is propagated
+# the port delays count from the clock at one of the block's own registers. Timed from
+# the ideal edge instead, every input-to-register path of a unit misses hold by the
+# tree's insertion delay (about 120 ps) and the hold buffers run out.
+set reference_args {}
+set reference_register [lindex [all_registers -edge_triggered] 0]
+if { $reference_register != "" } {
+  set reference_pin [lindex [get_pins -of_objects $reference_register -filter "is_clock"] 0]
+  set reference_args [list -reference_pin $reference_pin]
+}
+
+set_input_delay -clock clk -max $input_delay_max {*}$reference_args $data_inputs
+set_input_delay -clock clk -min $input_delay_min {*}$reference_args $data_inputs
+set_output_delay -clock clk -max $output_delay_max {*}$reference_args [all_outputs]
+set_output_delay -clock clk -min $output_delay_min {*}$reference_args [all_outputs]
 
 # rst_n only reaches the asynchronous clear of the reset synchronizer, whose
 # release is retimed inside, so no timing relation to clk exists on this port.
