@@ -9,7 +9,7 @@ import sys
 from synth_figures import TARGET_PERIOD_NS, fail, fields, number, read_text, setup_path, single
 
 CORNERS = ("WC", "BC")
-AREA_KEYS = ("stage", "die_um", "core_area_um2", "cell_area_um2", "macro_area_um2")
+AREA_KEYS = ("stage", "pins", "die_um", "core_area_um2", "cell_area_um2", "macro_area_um2")
 
 POWER_GROUP = re.compile(r"^(\w+)\s+((?:\S+\s+){3}\S+)\s+(\S+)%$")
 POWER_SHARE = re.compile(r"^\s+(?:\S+%\s*)+$")
@@ -87,6 +87,7 @@ def main():
     if len(area["die_um"]) != 2:
         fail(f"no die size in {area_file}")
     die_x, die_y = (number(value, "die size") for value in area["die_um"])
+    pins = int(number(area["pins"][0], "pin count"))
     core_area = number(area["core_area_um2"][0], "core area")
     cell_area = number(area["cell_area_um2"][0], "cell area")
     macro_area = number(area["macro_area_um2"][0], "macro area", False)
@@ -120,6 +121,7 @@ def main():
     ]
     lines += [f"macro {name} {count}" for name, count in macros]
     lines += [
+        f"pins {pins}",
         f"die_um {die_x:.3f} x {die_y:.3f}",
         f"cell_area_um2 {cell_area:.1f}",
         f"macro_area_um2 {macro_area:.1f}",

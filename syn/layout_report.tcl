@@ -48,6 +48,7 @@ set die [$block getDieArea]
 set core [$block getCoreArea]
 set handle [open $report_dir/area.txt w]
 puts $handle "stage $stage"
+puts $handle "pins [llength [$block getBTerms]]"
 puts $handle "die_um [expr { [$die dx] / double($micron) }] [expr { [$die dy] / double($micron) }]"
 puts $handle "core_area_um2 [expr { [$core dx] * double([$core dy]) / $square }]"
 puts $handle "cell_area_um2 [expr { $cell_area / $square }]"

@@ -75,7 +75,7 @@ make lint test elab formal mutants coverage
 | `formal` | SymbiYosys proofs at small sizes |
 | `coverage` | line and branch coverage of the RTL over every unit and top-level run, and the test plan's cover points, against 90% per unit (exclusions with reasons in `dv/coverage/exclusions.tsv`) |
 | `model` | the Murphi models of the lookup and context pipeline (outside CI, needs the `rumur` package) |
-| `synth`, `synth-unit UNIT=<module>`, `place-unit UNIT=<module>`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
+| `synth`, `synth-unit UNIT=<module>`, `place-unit UNIT=<module>`, `route-unit UNIT=<module>`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 
 Every testbench is built once, with line and branch coverage of the RTL and the test plan's cover
 points. `dv/coverage/rtl_only.vlt` leaves the testbenches, memory models and bound checkers
@@ -186,6 +186,45 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
 | `pmap_crc` (constant generator and column helper, without the three lane black boxes) | 398,884 | 63,918 |
 | `u_crc` in all | 611,446 | 66,744 |
 | `u_crc` before, full run of `make synth` | 1,316,847 | not measured |
+
+## Layout
+
+`make pnr` takes the layout build (`PMAP_LAYOUT`, 1,024 contexts as 4 ways of 256 buckets and a
+4-entry stash) through the OpenROAD flow to a routed design, from the same `syn/config.mk` and
+`syn/constraint.sdc` as `make synth`. The layout build is far above the 60,000 cells that this
+machine's 24 GB can route, so its units are also taken through the same flow one at a time, at the
+layout size and with 30% of the period as input and output delay on the unit's own ports.
+`make route-unit UNIT=<module>` runs a unit through detailed routing and the final report.
+`make place-unit UNIT=<module>` stops after placement and `repair_design`, before the clock tree is
+built, so its timing uses an ideal clock and placement parasitics. The port delays count from the
+clock at one of the block's own registers, because the registers on the far side of a port sit on
+the same clock tree. `NUM_CORES` sets the flow's threads (3 by default).
+
+A unit with wide ports is sized by its pins rather than its cells. `DIE_SIDE=<microns>` gives it a
+square die with a 2 µm core margin in place of the 40% utilization rule, and its pins are then
+placed on every routing track of M4 and M5 (0.048 µm). The side must therefore be at least
+0.012 µm per pin. The sides below add about 10% to that.
+
+| Unit | Pins |
+|---|---|
+| `pmap_ingress` | 22,835 |
+| `pmap_classifier` | 19,716 |
+| `pmap_compress` | 13,375 |
+| `pmap_crc` | 8,552 |
+| `pmap_decompress_unpack` | 5,524 |
+| `pmap_decompress_rebuild` | 3,405 |
+| `pmap_decompress_image` | 3,386 |
+| `pmap_egress` | 2,740 |
+
+Every run ends with `syn/layout_figures.py`, which reads the flow's reports into `report.txt` in the
+run's work area (`build/route-unit/<module>`, `build/place-unit/<module>` or `build/pnr`) and fails
+on a missing section or an unparsed line. For a routed design it also reads the router's DRC report
+and an antenna check of the final database. Under `make pnr` it fails unless every net is routed, no
+DRC or antenna violation remains, and no setup or hold slack is negative at either corner.
+Utilization is the area of the standard cells and macros over the core area. Power is the flow's
+estimate with its default switching activity.
+
+LAYOUT_TABLE
 
 ## Known issues
 
