@@ -46,13 +46,16 @@ LAYOUT_FLOOR = $(if $(DIE_SIDE),CORE_UTILIZATION= DIE_AREA="0 0 $(DIE_SIDE) $(DI
   PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks")
 
 # A layout-size flow run to a placed or a routed design, its report, and the figures
-# read from it into report.txt in the work area.
+# read from it into report.txt in the work area. The flow's own metrics reports are
+# skipped, because on the compressor (75,000 cells) those of one stage took over 20
+# minutes, and the report below gives the figures once.
 # Arguments: work area, design name, file list, flow target, stage, and the nickname
 # where it differs from the design name.
 define LAYOUT_REPORT
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
 	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=layout NUM_CORES=$(NUM_CORES) \
-	  DESIGN_NAME=$(2) DESIGN_NICKNAME=$(or $(6),$(2)) PMAP_FILE_LIST=$(CURDIR)/$(3) $(LAYOUT_FLOOR) $(4)
+	  DESIGN_NAME=$(2) DESIGN_NICKNAME=$(or $(6),$(2)) PMAP_FILE_LIST=$(CURDIR)/$(3) SKIP_REPORT_METRICS=1 \
+	  $(LAYOUT_FLOOR) $(4)
 	rm -rf $(1)/report $(1)/report.log $(1)/report.txt
 	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=layout NUM_CORES=$(NUM_CORES) \
 	  DESIGN_NAME=$(2) DESIGN_NICKNAME=$(or $(6),$(2)) PMAP_FILE_LIST=$(CURDIR)/$(3) \

@@ -205,17 +205,6 @@ square die with a 2 µm core margin in place of the 40% utilization rule, and it
 placed on every routing track of M4 and M5 (0.048 µm). The side must therefore be at least
 0.012 µm per pin. The sides below add about 10% to that.
 
-| Unit | Pins |
-|---|---|
-| `pmap_ingress` | 22,835 |
-| `pmap_classifier` | 19,716 |
-| `pmap_compress` | 13,375 |
-| `pmap_crc` | 8,552 |
-| `pmap_decompress_unpack` | 5,524 |
-| `pmap_decompress_rebuild` | 3,405 |
-| `pmap_decompress_image` | 3,386 |
-| `pmap_egress` | 2,740 |
-
 Every run ends with `syn/layout_figures.py`, which reads the flow's reports into `report.txt` in the
 run's work area (`build/route-unit/<module>`, `build/place-unit/<module>` or `build/pnr`) and fails
 on a missing section or an unparsed line. For a routed design it also reads the router's DRC report
@@ -307,8 +296,28 @@ LAYOUT_TABLE
   `make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report step
   cannot read the black box, so its netlist was timed with OpenSTA outside the make targets. The
   engine has not been placed.
-- `pmap_ingress` (1.484 ns) and `pmap_compress` (1.457 ns) are within 15% of the period before
-  placement in `make synth` and have not been placed.
+- `pmap_ingress` (1.484 ns) is within 15% of the period before placement in `make synth` and has
+  not been placed.
+- `make pnr` has not reached placement. The layout build is synthesized whole, and in the one run
+  made so far yosys was still in technology mapping after two hours, with only its first step
+  (`1_1_yosys_canonicalize`) finished. The layout build is far above the 60,000 cells that 24 GB can
+  route, so the units are taken through the flow alone (Layout above).
+- `make route-unit` has not yet taken a unit through routing. Its first run
+  (`UNIT=pmap_decompress_image DIE_SIDE=55`) stopped in clock tree synthesis, where hold repair
+  ran out of buffers (`RSZ-0060`) on 1,223 input-to-register paths that missed hold by up to
+  125 ps, because the port delays were timed from the ideal clock edge. The constraints now time
+  them from the clock at one of the block's registers, and on the same placed design that leaves
+  a hold slack of 26 ps before repair. The routed report (DRC, antenna and routing sections of
+  `syn/layout_figures.py`) has therefore not yet been read from a real run.
+- The context engine, the lookup, the ingress and the CRC unit have not been placed since the RTL
+  changes above. The compressor (75,328 cells) took COMPRESS_MINUTES minutes to place on two threads, and the
+  context engine (640,325 cells in `make synth`), the lookup and the CRC unit (611,446) are several
+  times larger. The ingress has 22,835 pins and needs `DIE_SIDE` of at least 274 µm, about 8%
+  utilization for its cells, and an earlier placement at that utilization did not leave global
+  placement within 2.5 hours.
+- OpenSTA warns (`STA-1111`) that some arcs of the XOR, XNOR and half-adder cells in the
+  fast-corner library have no match in the slow-corner library. Its effect on the fast-corner
+  figures has not been checked.
 - The compressor and decompressor packages still define their own enums for the header kind, the
   packet type and the CRC width index with the same codes, and each builds the sequence and dynamic
   tail of the CRC image with its own function. The format entry decode and the static part of the
