@@ -320,15 +320,16 @@ decompressor image's figures were read by `syn/layout_figures.py` from the place
   (`UNIT=pmap_decompress_image DIE_SIDE=55`) stopped in clock tree synthesis, where hold repair
   ran out of buffers (`RSZ-0060`) on 1,223 input-to-register paths that missed hold by up to
   125 ps, because the port delays were timed from the ideal clock edge. The constraints now time
-  them from the clock at one of the block's registers, and on the same placed design that leaves
-  a hold slack of 26 ps before repair. The routed report (DRC, antenna and routing sections of
-  `syn/layout_figures.py`) has therefore not yet been read from a real run.
+  them from the clock at one of the block's registers, and the unit has not been run again since.
+  The routed sections of `syn/layout_figures.py` (DRC, antenna and routing) have therefore not yet
+  read a real report.
 - The context engine, the lookup, the ingress and the CRC unit have not been placed since the RTL
-  changes above. The compressor (75,328 cells) took COMPRESS_MINUTES minutes to place on two threads, and the
-  context engine (640,325 cells in `make synth`), the lookup and the CRC unit (611,446) are several
-  times larger. The ingress has 22,835 pins and needs `DIE_SIDE` of at least 274 µm, about 8%
-  utilization for its cells, and an earlier placement at that utilization did not leave global
-  placement within 2.5 hours.
+  changes above. The compressor (75,328 cells) took about 50 minutes on two threads from synthesis
+  to `repair_design`, 28 of them in global placement. The context engine (640,325 cells in
+  `make synth`), the lookup and the CRC unit (611,446) are several times larger. The ingress has
+  22,835 pins, so it needs a `DIE_SIDE` of at least 274 µm, which leaves its cells about 15% of
+  the core, and an earlier placement at 8% utilization did not leave global placement within
+  2.5 hours.
 - OpenSTA warns (`STA-1111`) that some arcs of the XOR, XNOR and half-adder cells in the
   fast-corner library have no match in the slow-corner library. Its effect on the fast-corner
   figures has not been checked.
