@@ -219,13 +219,11 @@ on all paths, port paths included. A placed figure is timed with an ideal clock.
 | Unit | Make target | Stage | Cells | Cell area (µm²) | Utilization | Setup slack WC (ns) | Hold slack BC (ns) | Period met | DRC | Antenna | Power WC (mW) |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `pmap_decompress_image` | `route-unit UNIT=pmap_decompress_image DIE_SIDE=55` | placed (stopped in clock tree synthesis, known issues) | 11,020 | 1,529 | 59.2% | 0.384 | 0.038 | yes | not routed | not routed | 2.075 |
-| `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed and repaired, stopped before detailed placement (known issues) | 77,943 before repair | 11,576 | 37% | 0.064 | 0.036 | yes | not routed | not routed | not reported |
+| `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed | 79,130 | 11,563 | 37.4% | 0.063 | 0.036 | yes | not routed | not routed | 20.867 |
 
-In the compressor the worst setup path runs from the `ctx_compress_result_s25` input to
-`u_pack.compress_crc_out_request_s26`, and the worst register-to-register path, from
-`u_prepare.slot_next_s16` to `u_prepare.product_s17`, has 0.172 ns of slack at the slow corner
-(1.675 ns minimum period in all). Its figures come from the flow's own report after `repair_design`
-(`3_resizer.rpt`), because the run was stopped before `syn/layout_figures.py` read it. The
+In the compressor (13,377 pins) the worst setup path runs from the `ctx_compress_result_s25` input
+to `u_pack.compress_crc_out_request_s26`. The worst register-to-register path, from
+`u_prepare.slot_next_s16` to `u_prepare.product_s17`, has 0.171 ns of slack at the slow corner. The
 decompressor image's figures were read by `syn/layout_figures.py` from the placed design of its
 `route-unit` run. No unit has been routed yet, so no DRC, antenna or routed power figure exists.
 
