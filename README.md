@@ -203,7 +203,7 @@ the same clock tree. `NUM_CORES` sets the flow's threads (3 by default).
 A unit with wide ports is sized by its pins rather than its cells. `DIE_SIDE=<microns>` gives it a
 square die with a 2 µm core margin in place of the 40% utilization rule, and its pins are then
 placed on every routing track of M4 and M5 (0.048 µm). The side must therefore be at least
-0.012 µm per pin. The sides below add about 10% to that.
+0.012 µm per pin.
 
 Every run ends with `syn/layout_figures.py`, which reads the flow's reports into `report.txt` in the
 run's work area (`build/route-unit/<module>`, `build/place-unit/<module>` or `build/pnr`) and fails
