@@ -75,7 +75,7 @@ make lint test elab formal mutants coverage
 | `formal` | SymbiYosys proofs at small sizes |
 | `coverage` | line and branch coverage of the RTL over every unit and top-level run, and the test plan's cover points, against 90% per unit (exclusions with reasons in `dv/coverage/exclusions.tsv`) |
 | `model` | the Murphi models of the lookup and context pipeline (outside CI, needs the `rumur` package) |
-| `synth`, `synth-unit UNIT=<module>`, `place-unit UNIT=<module>`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
+| `synth`, `synth-unit UNIT=<module>`, `place-unit UNIT=<module>`, `route-unit UNIT=<module>`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 
 Every testbench is built once, with line and branch coverage of the RTL and the test plan's cover
 points. `dv/coverage/rtl_only.vlt` leaves the testbenches, memory models and bound checkers
@@ -189,6 +189,46 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
 | `u_crc` in all | 611,446 | 66,744 |
 | `u_crc` before, full run of `make synth` | 1,316,847 | not measured |
 
+## Layout
+
+`make pnr` takes the layout build (`PMAP_LAYOUT`, 1,024 contexts as 4 ways of 256 buckets and a
+4-entry stash) through the OpenROAD flow to a routed design, from the same `syn/config.mk` and
+`syn/constraint.sdc` as `make synth`. The layout build is far above the 60,000 cells that this
+machine's 24 GB can route, so its units are also taken through the same flow one at a time, at the
+layout size and with 30% of the period as input and output delay on the unit's own ports.
+`make route-unit UNIT=<module>` runs a unit through detailed routing and the final report.
+`make place-unit UNIT=<module>` stops after placement and `repair_design`, before the clock tree is
+built, so its timing uses an ideal clock and placement parasitics. The port delays count from the
+clock at one of the block's own registers, because the registers on the far side of a port sit on
+the same clock tree. `NUM_CORES` sets the flow's threads (3 by default).
+
+A unit with wide ports is sized by its pins rather than its cells. `DIE_SIDE=<microns>` gives it a
+square die with a 2 µm core margin in place of the 40% utilization rule, and its pins are then
+placed on every routing track of M4 and M5 (0.048 µm). The side must therefore be at least
+0.012 µm per pin.
+
+Every run ends with `syn/layout_figures.py`, which reads the flow's reports into `report.txt` in the
+run's work area (`build/route-unit/<module>`, `build/place-unit/<module>` or `build/pnr`) and fails
+on a missing section or an unparsed line. For a routed design it also reads the router's DRC report
+and an antenna check of the final database. Under `make pnr` it fails unless every net is routed, no
+DRC or antenna violation remains, and no setup or hold slack is negative at either corner.
+Utilization is the area of the standard cells and macros over the core area. Power is the flow's
+estimate with its default switching activity.
+
+Setup slack is the worst at the slow corner (WC) and hold slack the worst at the fast corner (BC),
+on all paths, port paths included. A placed figure is timed with an ideal clock.
+
+| Unit | Make target | Stage | Cells | Cell area (µm²) | Utilization | Setup slack WC (ns) | Hold slack BC (ns) | Period met | DRC | Antenna | Power WC (mW) |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `pmap_decompress_image` | `route-unit UNIT=pmap_decompress_image DIE_SIDE=55` | placed (stopped in clock tree synthesis, known issues) | 11,020 | 1,529 | 59.2% | 0.384 | 0.038 | yes | not routed | not routed | 2.075 |
+| `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed | 79,130 | 11,563 | 37.4% | 0.063 | 0.036 | yes | not routed | not routed | 20.867 |
+
+In the compressor (13,377 pins) the worst setup path runs from the `ctx_compress_result_s25` input
+to `u_pack.compress_crc_out_request_s26`. The worst register-to-register path, from
+`u_prepare.slot_next_s16` to `u_prepare.product_s17`, has 0.171 ns of slack at the slow corner. The
+decompressor image's figures were read by `syn/layout_figures.py` from the placed design of its
+`route-unit` run. No unit has been routed yet, so no DRC, antenna or routed power figure exists.
+
 ## Known issues
 
 - The forwarding proof of the context engine's decompressor loop (`formal ctx_engine_forward`,
@@ -250,8 +290,29 @@ from yosys `stat`) give the unit as it is now. The whole design has not been lin
   `make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report step
   cannot read the black box, so its netlist was timed with OpenSTA outside the make targets. The
   engine has not been placed.
-- `pmap_ingress` (1.484 ns) and `pmap_compress` (1.457 ns) are within 15% of the period before
-  placement in `make synth` and have not been placed.
+- `pmap_ingress` (1.484 ns) is within 15% of the period before placement in `make synth` and has
+  not been placed.
+- `make pnr` has not reached placement. The layout build is synthesized whole, and in the one run
+  made so far yosys was still in technology mapping after two hours, with only its first step
+  (`1_1_yosys_canonicalize`) finished. The layout build is far above the 60,000 cells that 24 GB can
+  route, so the units are taken through the flow alone (Layout above).
+- `make route-unit` has not yet taken a unit through routing. Its first run
+  (`UNIT=pmap_decompress_image DIE_SIDE=55`) stopped in clock tree synthesis, where hold repair
+  ran out of buffers (`RSZ-0060`) on 1,223 input-to-register paths that missed hold by up to
+  125 ps, because the port delays were timed from the ideal clock edge. The constraints now time
+  them from the clock at one of the block's registers, and the unit has not been run again since.
+  The routed sections of `syn/layout_figures.py` (DRC, antenna and routing) have therefore not yet
+  read a real report.
+- The context engine, the lookup, the ingress and the CRC unit have not been placed since the RTL
+  changes above. The compressor (75,328 cells) took about 50 minutes on two threads from synthesis
+  to `repair_design`, 28 of them in global placement. The context engine (640,325 cells in
+  `make synth`), the lookup and the CRC unit (611,446) are several times larger. The ingress has
+  22,835 pins, so it needs a `DIE_SIDE` of at least 274 µm, which leaves its cells about 15% of
+  the core, and an earlier placement at 8% utilization did not leave global placement within
+  2.5 hours.
+- OpenSTA warns (`STA-1111`) that some arcs of the XOR, XNOR and half-adder cells in the
+  fast-corner library have no match in the slow-corner library. Its effect on the fast-corner
+  figures has not been checked.
 - The compressor and decompressor packages still define their own enums for the header kind, the
   packet type and the CRC width index with the same codes, and each builds the sequence and dynamic
   tail of the CRC image with its own function. The format entry decode and the static part of the
