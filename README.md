@@ -228,6 +228,9 @@ to `u_pack.compress_crc_out_request_s26`. The worst register-to-register path, f
 `u_prepare.slot_next_s16` to `u_prepare.product_s17`, has 0.171 ns of slack at the slow corner. The
 decompressor image's figures were read by `syn/layout_figures.py` from the placed design of its
 `route-unit` run. No unit has been routed yet, so no DRC, antenna or routed power figure exists.
+The compressor's global placement was made under the earlier constraints, which timed port delays
+from the ideal clock edge. Its run was resumed at `repair_design` under the present ones, so the
+placement itself was not made again. Before the clock tree both forms give the same timing.
 
 ## Known issues
 
