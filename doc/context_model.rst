@@ -251,7 +251,9 @@ These rules hold in the model and are required of the lookup and the context eng
 #. From its timing-out visit on, the entry is free to every lookup. A packet whose S19 is in the same
    cycle as that visit, or later, misses and learns, so the sweep and the lookup never disagree.
 #. The invalidate clears the entry only when valid, key and expiry still equal what the visit saw,
-   and counts the timeout only then (faults 5 and 14).
+   and counts the timeout only then (faults 5 and 14). The block counts a timeout at its
+   timing-out visit instead (`doc/interface.rst`, "Timeouts and the sweep"), and this model's count
+   has not been brought into line with it.
 #. A learning packet may take an expired entry before its invalidate arrives. The old entry is then
    not counted by the invalidate, so the timeout of that entry is counted when the learning write
    replaces it. Each timed-out entry is counted once, by whichever of the two writes removes it.

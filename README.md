@@ -313,6 +313,10 @@ placement itself was not made again. Before the clock tree both forms give the s
   22,835 pins, so it needs a `DIE_SIDE` of at least 274 µm, which leaves its cells about 15% of
   the core, and an earlier placement at 8% utilization did not leave global placement within
   2.5 hours.
+- The Murphi model of the lookup (`make model`, outside CI) still counts a timeout when its
+  invalidate or a learning write removes the entry. The block and the transaction model count it at
+  the timing-out visit. The model's other properties do not depend on when the count is made, but
+  its count has not been updated and `make model` has not been run since.
 - OpenSTA warns (`STA-1111`) that some arcs of the XOR, XNOR and half-adder cells in the
   fast-corner library have no match in the slow-corner library. Its effect on the fast-corner
   figures has not been checked.
