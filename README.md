@@ -317,6 +317,13 @@ placement itself was not made again. Before the clock tree both forms give the s
   invalidate or a learning write removes the entry. The block and the transaction model count it at
   the timing-out visit. The model's other properties do not depend on when the count is made, but
   its count has not been updated and `make model` has not been run since.
+- A compressed header whose UDP checksum, as its key word's flag gives it, would run past the frame
+  end and which also fails the maximum length check is dropped at S19 with `REASON_DROP_LENGTH`,
+  where the order of the checks in the specification gives `REASON_DROP_FORMAT`. The transaction
+  model does not predict this case, so no test checks it.
+- The lookup picks the length verdict by the key word's checksum flag at S18, one more 2:1 select on
+  the context select of the table, the stash and the in-flight path, which was 1.670 ns at its last
+  placement. The lookup has not been synthesized or placed since.
 - OpenSTA warns (`STA-1111`) that some arcs of the XOR, XNOR and half-adder cells in the
   fast-corner library have no match in the slow-corner library. Its effect on the fast-corner
   figures has not been checked.
