@@ -6,7 +6,10 @@ JOBS ?= $(shell nproc)
 # A run of a model compiled at -O0 takes five times as long, so the fast path is compiled at -O1.
 # The runtime library is compiled once, by ccache, and gets -O2.
 BUILD_JOBS ?= 2
-OUTPUT_GROUPS ?= $(BUILD_JOBS)
+
+# Generated C++ is left in Verilator's own files rather than grouped, so a mutant copy compiles only
+# the files its fault changed and takes the others from the compiler cache.
+OUTPUT_GROUPS ?= 0
 VERILATOR_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
 VFLAGS_COMMON = -Wall -Wno-fatal --timescale 1ns/1ps

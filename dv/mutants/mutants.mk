@@ -1,8 +1,9 @@
 MUTANT_JOBS ?= $(JOBS)
 
-# A mutant build carries no coverage and runs one job beside the other mutants. Its generated C++ is
-# not grouped, so that the copies of one unit share the compiled files the fault leaves unchanged.
-MUTANT_MAKE_ARGS := VFLAGS_COVERAGE= BUILD_JOBS=1 OUTPUT_GROUPS=0
+# A mutant copy is built with the flags of the test build, coverage included, so the compiler cache
+# already holds every file that its fault leaves unchanged. It compiles with one job, because the
+# copies run side by side.
+MUTANT_MAKE_ARGS := BUILD_JOBS=1
 
 .PHONY: mutants
 mutants:

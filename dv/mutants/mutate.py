@@ -162,14 +162,14 @@ def apply_row(lines, row):
 
 
 def first_run(row):
-    """The make variable that lists the test's seeds or runs, set to the first alone, or None."""
+    """The make variables that list the test's seeds, runs and builds, each set to its first alone."""
     unit = row["test"].removeprefix("test-")
     listing = os.path.join(ROOT, "dv", "unit", unit, "test.mk")
     if not os.path.exists(listing):
-        return None
+        return []
     with open(listing) as handle:
-        match = re.search(rf"^({unit.upper()}_(?:SEEDS|RUNS)) := *(\S+)", handle.read(), re.M)
-    return f"{match.group(1)}={match.group(2)}" if match else None
+        matches = re.findall(rf"^({unit.upper()}_(?:SEEDS|RUNS|CONFIGS)) := *(\S+)", handle.read(), re.M)
+    return [f"{name}={first}" for name, first in matches]
 
 
 def run_one(row, timeout, make_args):
@@ -194,10 +194,10 @@ def run_one(row, timeout, make_args):
     if shutil.which("ccache"):
         environment.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(ROOT, "build", "ccache"),
                            CCACHE_BASEDIR=ROOT, CCACHE_NOHASHDIR="1")
-    # A test fails when any of its runs fails, so a fault that the first run catches is killed
-    # without the others. A fault that survives it runs the whole test.
+    # A test fails when any of its runs fails, so a fault that the first run of the first build
+    # catches is killed without the others. A fault that survives it runs the whole test.
     first = first_run(row)
-    stages = [[first], []] if first else [[]]
+    stages = [first, []] if first else [[]]
     deadline = time.monotonic() + timeout
     log = ""
     for stage in stages:

@@ -19,6 +19,7 @@ LOOKUP_ARGS_proof-4 := +cycles=40000 +reset_at=36000 +enable=96 +wraps=20
 LOOKUP_ARGS_layout-1 := +cycles=90000
 LOOKUP_ARGS_layout-4 := +epoch_offset=16777200 +wraps=1
 LOOKUP_ARGS_full-2 := +epoch_offset=16777214 +wraps=1
+LOOKUP_CONFIGS = $(sort $(foreach run,$(LOOKUP_RUNS),$(firstword $(subst -, ,$(run)))))
 
 $(LOOKUP_BUILD)/%/Vpmap_lookup_tb: $(LOOKUP_FILES) rtl/unit_lookup.f $(LOOKUP_DIR)/test.mk
 	@mkdir -p $(@D)
@@ -37,7 +38,7 @@ $(addprefix lookup-run-,$(LOOKUP_RUNS)): lookup-run-%:
 .PHONY: test-lookup
 test-lookup:
 	@rm -f $(addprefix $(LOOKUP_BUILD)/,$(addsuffix .log,$(LOOKUP_RUNS)))
-	@$(MAKE) --no-print-directory $(addprefix $(LOOKUP_BUILD)/,$(addsuffix /Vpmap_lookup_tb,proof layout full))
+	@$(MAKE) --no-print-directory $(addprefix $(LOOKUP_BUILD)/,$(addsuffix /Vpmap_lookup_tb,$(LOOKUP_CONFIGS)))
 	@$(MAKE) --no-print-directory $(addprefix lookup-run-,$(LOOKUP_RUNS))
 	@status=0; \
 	for run in $(LOOKUP_RUNS); do \
