@@ -86,10 +86,21 @@ SLANG_LINT = --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unu
   -Wno-unused-package-subroutine \
   -Wno-unused-but-set-variable
 
+# the four lint runs are independent, so they run side by side
+.PHONY: lint-verilator lint-verilator-layout lint-slang lint-slang-layout
 lint:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) lint-verilator lint-verilator-layout lint-slang lint-slang-layout
+
+lint-verilator:
 	$(VERILATOR) $(VFLAGS_LINT) rtl/pmap_lint.vlt -f rtl/pmap_full.f --top-module pmap_top
+
+lint-verilator-layout:
 	$(VERILATOR) $(VFLAGS_LINT) +define+PMAP_LAYOUT rtl/pmap_lint.vlt -f rtl/pmap_full.f --top-module pmap_top
+
+lint-slang:
 	$(SLANG) $(SLANG_LINT) -f rtl/pmap_full.f --top pmap_top
+
+lint-slang-layout:
 	$(SLANG) $(SLANG_LINT) -DPMAP_LAYOUT -f rtl/pmap_full.f --top pmap_top
 
 clean:
