@@ -81,14 +81,20 @@ Every testbench is built once, with line and branch coverage of the RTL and the 
 points. `dv/coverage/rtl_only.vlt` leaves the testbenches, memory models and bound checkers
 uninstrumented. A passing test run keeps its coverage data in `build/coverage/data`, and a failing
 run leaves none. `make coverage` merges that data and first makes every run that has none, so it also
-works alone on a clean tree. Mutant copies are built without coverage and share one compiler cache
-(`build/ccache`, used when `ccache` is installed), so the Verilator runtime and the unchanged files of a
-unit are compiled once.
+works alone on a clean tree.
+
+Every build goes through one compiler cache (`build/ccache`, used when `ccache` is installed). The
+generated C++ of a unit testbench is left in Verilator's own files rather than grouped, and a mutant
+copy is built with the flags of the test build, coverage included. A mutant therefore compiles only
+the files its fault changed and takes the Verilator runtime and the rest of its unit from the cache
+that `make test` filled. Its first run is the first seed of the first build of its test, and a fault
+that survives it runs the whole test. The four lint runs go side by side.
 
 | Variable | Default | Use |
 |---|---|---|
 | `JOBS` | `nproc` | parallel test targets, top-level runs, proofs, mutants and coverage runs |
 | `BUILD_JOBS` | 2 | compile jobs of one testbench build |
+| `OUTPUT_GROUPS` | 0 | groups of generated C++ in a unit testbench build (the top-level builds take 4) |
 | `VERILATOR_OPT` | `OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2` | C++ optimization of the testbenches (the proof build of `tb_top` is compiled at `-O0`) |
 
 `.ci/run` installs ccache and scapy, runs the test command and prints its own wall time and CPU time
