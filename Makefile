@@ -52,6 +52,11 @@ include dv/coverage/coverage.mk
 
 TEST_JOBS ?= $(JOBS)
 
+# These testbenches run for seconds but take minutes to compile at -O1, so their models are
+# compiled at -O0.
+$(DECOMPRESS_IMAGE_BUILD)/Vpmap_decompress_image_tb $(CRC_BUILD)/Vpmap_crc_tb: \
+  VERILATOR_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+
 # each test runs in its own make, so one failure does not stop the others
 run-%:
 	@mkdir -p build/logs

@@ -95,7 +95,7 @@ that survives it runs the whole test. The four lint runs go side by side.
 | `JOBS` | `nproc` | parallel test targets, top-level runs, proofs, mutants and coverage runs |
 | `BUILD_JOBS` | 2 | compile jobs of one testbench build |
 | `OUTPUT_GROUPS` | 0 | groups of generated C++ in a unit testbench build (the top-level builds take 4) |
-| `VERILATOR_OPT` | `OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2` | C++ optimization of the testbenches (the proof build of `tb_top` is compiled at `-O0`) |
+| `VERILATOR_OPT` | `OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2` | C++ optimization of the testbenches (the proof build of `tb_top` and the `test-decompress_image` and `test-crc` testbenches, whose runs are short, are compiled at `-O0`) |
 
 `.ci/run` installs ccache and scapy, runs the test command and prints its own wall time and CPU time
 (user and system time of every process it started) at the end.
