@@ -73,17 +73,14 @@ $(TOP_TB_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP
 # runs listed as test:seed in dv/known_failures.txt are run and reported but do not fail the target
 TOP_TB_KNOWN := $(filter $(TOP_TB_RUNS),$(shell cat dv/known_failures.txt))
 
-# every run is independent, so they share the machine
+# every run is independent, so they share the machine, and the known failures run among the others
 .PHONY: test-top
 test-top: $(TOP_TB_BINARY)
-	@printf '%s\n' $(filter-out $(TOP_TB_KNOWN),$(TOP_TB_RUNS)) | tr ':' ' ' | \
+	@printf '%s\n' $(TOP_TB_RUNS) | tr ':' ' ' | \
 	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
-	  bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD)
-	@for run in $(TOP_TB_KNOWN); do \
-	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh \
-	    $(TOP_TB_BINARY) $(TOP_TB_BUILD) $${run%:*} \
-	    $${run#*:} || echo "KNOWN-FAIL $$run (listed in dv/known_failures.txt)"; \
-	done
+	  sh -c 'bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) "$$0" "$$1" || \
+	    { case " $(TOP_TB_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
+	      *) exit 1 ;; esac; }'
 
 # context reuse and reset, and the timeouts, each a target of its own so a known failure of one
 # leaves the others in the pass decision
