@@ -210,6 +210,8 @@ def run_one(row, timeout, make_args):
         log += result.stdout + result.stderr
         if result.returncode != 0:
             break
+    # the copy's build takes hundreds of megabytes, so only its log is kept
+    shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(log)
     if result.returncode == 0:
