@@ -6,7 +6,10 @@ JOBS ?= $(shell nproc)
 # A run of a model compiled at -O0 takes five times as long, so the fast path is compiled at -O1.
 # The runtime library is compiled once, by ccache, and gets -O2.
 BUILD_JOBS ?= 2
-OUTPUT_GROUPS ?= $(BUILD_JOBS)
+
+# Generated C++ is left in Verilator's own files rather than grouped, so a mutant copy compiles only
+# the files its fault changed and takes the others from the compiler cache.
+OUTPUT_GROUPS ?= 0
 VERILATOR_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
 VFLAGS_COMMON = -Wall -Wno-fatal --timescale 1ns/1ps
@@ -49,6 +52,11 @@ include dv/coverage/coverage.mk
 
 TEST_JOBS ?= $(JOBS)
 
+# These testbenches run for seconds but take minutes to compile at -O1, so their models are
+# compiled at -O0.
+$(DECOMPRESS_IMAGE_BUILD)/Vpmap_decompress_image_tb $(CRC_BUILD)/Vpmap_crc_tb: \
+  VERILATOR_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+
 # each test runs in its own make, so one failure does not stop the others
 run-%:
 	@mkdir -p build/logs
@@ -83,10 +91,21 @@ SLANG_LINT = --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unu
   -Wno-unused-package-subroutine \
   -Wno-unused-but-set-variable
 
+# the four lint runs are independent, so they run side by side
+.PHONY: lint-verilator lint-verilator-layout lint-slang lint-slang-layout
 lint:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) lint-verilator lint-verilator-layout lint-slang lint-slang-layout
+
+lint-verilator:
 	$(VERILATOR) $(VFLAGS_LINT) rtl/pmap_lint.vlt -f rtl/pmap_full.f --top-module pmap_top
+
+lint-verilator-layout:
 	$(VERILATOR) $(VFLAGS_LINT) +define+PMAP_LAYOUT rtl/pmap_lint.vlt -f rtl/pmap_full.f --top-module pmap_top
+
+lint-slang:
 	$(SLANG) $(SLANG_LINT) -f rtl/pmap_full.f --top pmap_top
+
+lint-slang-layout:
 	$(SLANG) $(SLANG_LINT) -DPMAP_LAYOUT -f rtl/pmap_full.f --top pmap_top
 
 clean:
