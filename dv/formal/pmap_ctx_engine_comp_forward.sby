@@ -11,7 +11,9 @@ bmc: depth 10
 cover: mode cover
 cover: depth 10
 vcd off
-timeout 1800
+# three times the longest passing task under a full CI load; bmc_rtp does not finish at step 9
+# within 1,800 s either, so a longer limit would only hold a job
+timeout 600
 
 [engines]
 bmc: smtbmc yices

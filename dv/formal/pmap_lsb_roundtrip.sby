@@ -10,7 +10,8 @@ prove: mode prove
 prove: depth 6
 cover: mode cover
 cover: depth 7
-timeout 600
+# the prove task does not finish within 3,600 s either, so a longer limit would only hold a job
+timeout 300
 
 [engines]
 prove: smtbmc bitwuzla

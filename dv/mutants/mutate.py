@@ -218,6 +218,10 @@ def run_one(row, timeout, make_args):
         return row, "survived"
     if re.search(r"^%Error", log, re.M) and not re.search(r"^(PASS|FAIL)\b", log, re.M):
         return row, "no-build"
+    # a compiler or machine failure is never a kill
+    if re.search(r"No space left on device|internal compiler error|Killed signal terminated|"
+                 r"fatal error:|Cannot allocate memory", log):
+        return row, "no-build"
     return row, "killed"
 
 
