@@ -150,8 +150,8 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
 | Proofs | | 26 SymbiYosys tasks in a clean-clone CI run on 8 cores: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (207 s), and the decompressor loop against a sequential reference times out at 300 s (known issue); the compressor loop and the LSB round trip below | `formal` |
-| LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | no counterexample, but k-induction at depth 6 (complete) does not finish within 600 s (known issue); 5 of 5 covers reached in 30 s | `formal` (`lsb_roundtrip`, run alone) |
-| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 117 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 70 s. With UDP-RTP flows no assertion fails through step 8, and step 9 does not finish within 1,800 s (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
+| LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | no counterexample, but k-induction at depth 6 (complete) does not finish within its 300 s limit, nor within 3,600 s run alone (known issue); 5 of 5 covers reached in 30 s | `formal` (`lsb_roundtrip`, run alone) |
+| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 117 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 70 s. With UDP-RTP flows no assertion fails through step 8, and step 9 does not finish within the task's 600 s limit, nor within 1,800 s run alone (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
 | Coverage | 90% of lines and branches | 99.3% of lines (1,005 of 1,012) and 99.8% of branches (1,178 of 1,180), every unit at or above 90%, 31 of 31 cover points hit, 50 points excluded with reasons (one of them only while a run is a known failure, see known issues) | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 59 drawn (34 in control logic), 55 killed, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv` | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 86,631 generic cells before mapping | `elab` |
@@ -290,8 +290,12 @@ placement itself was not made again. Before the clock tree both forms give the s
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
   loops' operation fields is held in kept copies per consumer group, and the state memory and the
   stash form their write data per 8 banks with selects of their own (`doc/context_engine.rst`).
-  `make synth-unit UNIT=pmap_ctx_engine_store` (512 macros) gives 0.762 ns register to register,
-  where the engine before the copies gave 21.2 ns through one slot register of 513 loads. In
+  `make synth-unit UNIT=pmap_ctx_engine_store` (512 macros) gave 0.762 ns register to register on
+  the 256-bit state word, where the engine before the copies gave 21.2 ns through one slot register
+  of 513 loads. The store of the 320-bit word (640 macros) has not been synthesized again.
+  `make synth-unit UNIT=pmap_ctx_engine_comp` with the 32-bit timestamp windows gives 132,801 cells
+  and 1.238 ns register to register (from a select copy of `u_other_pick` to
+  `effective_ways_s25`, 24 cells), against 94,200 cells and 1.080 ns with 16-bit windows. In
   `make synth` the worst path ending in the engine starts in the lookup (above), and the engine's
   own paths behind it were not listed.
   The compressor's path into the forwarded final state took 3.51 ns through a buffer of 137 loads
