@@ -9,7 +9,7 @@ module pmap_ctx_engine_tb;
   typedef pmap_compress_pkg::ctx_comp_result_t result_t;
 
   localparam int SLOTS_DEFAULT = 60000;
-  localparam int WIDE_SLOTS_DEFAULT = 4000;
+  localparam int WIDE_SLOTS_DEFAULT = 5000;
   localparam int WIDE_GAP = 8;
   localparam int WIDE_GOAL = 100;
   localparam int WIDE_NARROW_FORMATS = 6;
