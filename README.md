@@ -39,7 +39,11 @@ followed by an extension header pass with `REASON_PASS_EXTENSION`, because exten
 supported. Malformed and context-less compressed packets are dropped with their reasons and
 counted. Context insert, delete and readout run through the control port at the top, with the
 outcome of each insert and delete in `CTX_RESULT`. Each of the four lookup ways has its own CRC-32
-bucket hash, and the 24-bit epoch allows timeouts up to 8,388,607 sweeps (239 s).
+bucket hash, and the 24-bit epoch allows timeouts up to 8,388,607 sweeps (239 s). A timeout is
+counted at the sweep visit that finds it, at a fixed cycle. The compressor judges SN and `TS_scaled`
+over their whole 16 and 32 bits against a 320-bit context state word, and the decompressor's
+maximum length check is exact to the byte, with the UDP checksum flag held in the decompression
+key word.
 
 | Unit | RTL | Unit test | In the top |
 |---|---|---|---|
