@@ -8,7 +8,8 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # made again.
 COVERAGE_UNIT_BUILDS := classifier compress crc ctrl ctx_engine decompress decompress_image deparser \
   egress ingress lookup-proof lookup-layout lookup-full parser ram_1r1w-flop ram_1r1w-macro realigner \
-  reset_sync timebase-full timebase-layout timebase-proof formal_sva-proof formal_sva-layout
+  reset_sync timebase-full timebase-layout timebase-proof formal_sva-proof formal_sva-layout \
+  formal_sva_ts_jumps-proof formal_sva_ts_jumps-layout
 
 COVERAGE_BINARY_classifier := $(CLASSIFIER_BUILD)/Vpmap_classifier_tb
 COVERAGE_BINARY_compress := $(COMPRESS_BUILD)/Vpmap_compress_tb
@@ -31,6 +32,8 @@ $(foreach config,$(TIMEBASE_CONFIGS),\
   $(eval COVERAGE_BINARY_timebase-$(config) := $(TIMEBASE_BUILD)/$(config)/Vpmap_timebase_tb))
 $(foreach config,$(FORMAL_SVA_CONFIGS),\
   $(eval COVERAGE_BINARY_formal_sva-$(config) := $(FORMAL_SVA_BUILD)/$(config)/Vpmap_formal_sva_tb))
+$(foreach config,$(FORMAL_SVA_CONFIGS),\
+  $(eval COVERAGE_BINARY_formal_sva_ts_jumps-$(config) := $(FORMAL_SVA_BUILD)/$(config)/Vpmap_formal_sva_tb))
 COVERAGE_BINARY_top := $(TOP_TB_BINARY)
 COVERAGE_BINARY_top-proof := $(TOP_PROOF_BINARY)
 
@@ -54,14 +57,17 @@ COVERAGE_UNIT_RUNS := \
   $(foreach seed,$(REALIGNER_SEEDS),realigner.$(seed)) \
   $(foreach seed,$(RESET_SYNC_SEEDS),reset_sync.$(seed)) \
   $(foreach config,$(TIMEBASE_CONFIGS),$(foreach seed,$(TIMEBASE_SEEDS),timebase-$(config).$(seed))) \
-  $(foreach config,$(FORMAL_SVA_CONFIGS),$(foreach seed,$(FORMAL_SVA_SEEDS),formal_sva-$(config).$(seed)))
+  $(foreach config,$(FORMAL_SVA_CONFIGS),$(foreach seed,$(FORMAL_SVA_SEEDS),formal_sva-$(config).$(seed))) \
+  $(foreach config,$(FORMAL_SVA_CONFIGS),$(foreach seed,$(FORMAL_SVA_SEEDS),formal_sva_ts_jumps-$(config).$(seed)))
 COVERAGE_TOP_RUNS := $(addprefix top.,$(subst :,.,$(filter-out $(TOP_TB_KNOWN),$(TOP_TB_RUNS) \
-  $(TOP_REUSE_RUNS) $(TOP_TIMEOUT_RUNS))))
+  $(TOP_REUSE_RUNS) $(TOP_TIMEOUT_RUNS) $(TOP_SINGLE_RUNS))))
 COVERAGE_TOP_PROOF_RUNS := $(addprefix top-proof.,$(subst :,.,$(filter-out $(TOP_TB_KNOWN),$(TOP_PROOF_RUNS))))
 
 $(foreach seed,$(CRC_SEEDS),$(eval COVERAGE_ARGS_crc.$(seed) := +cases=$(CRC_CASES)))
 $(foreach run,$(LOOKUP_RUNS),$(eval COVERAGE_ARGS_lookup-$(subst -,.,$(run)) := $(LOOKUP_ARGS_$(run))))
 COVERAGE_ARGS_decompress.1 := +exhaustive
+$(foreach config,$(FORMAL_SVA_CONFIGS),$(foreach seed,$(FORMAL_SVA_SEEDS),\
+  $(eval COVERAGE_ARGS_formal_sva_ts_jumps-$(config).$(seed) := +ts_jumps)))
 
 coverage_seed = $(subst .,,$(suffix $(1)))
 COVERAGE_DATA := $(foreach run,$(COVERAGE_UNIT_RUNS) $(COVERAGE_TOP_RUNS) $(COVERAGE_TOP_PROOF_RUNS),\
@@ -94,6 +100,7 @@ $(foreach run,$(COVERAGE_TOP_PROOF_RUNS),$(eval $(call COVERAGE_TOP_RUN_RULE,$(r
 # test-regs checks the register header and test-model the transaction model, and neither holds
 # design logic
 COVERAGE_TESTS := test-top test-top-reuse test-top-timeouts test-top-proof test-regs test-model test-formal-sva \
+  test-formal-sva-ts-jumps $(foreach run,$(TOP_SINGLE_RUNS),test-$(subst _,-,$(firstword $(subst :, ,$(run))))) \
   $(sort $(foreach run,$(COVERAGE_UNIT_RUNS),test-$(firstword $(subst -, ,$(basename $(run))))))
 # a test target listed as a known failure leaves no data, because a failing run counts for nothing
 COVERAGE_KNOWN := $(filter $(TESTS),$(shell cat dv/known_failures.txt))

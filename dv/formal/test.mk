@@ -60,7 +60,7 @@ $(FORMAL_SVA_BUILD)/%/Vpmap_formal_sva_tb: $(FORMAL_SVA_SOURCES) $(FORMAL_DIR)/t
 	  || (tail -n 40 $(@D)/build.log; exit 1)
 
 # every configuration and seed, each judged by its result line, with arguments (log prefix,
-# plusargs, coverage kept when not empty)
+# plusargs, coverage run name kept when not empty)
 define formal_sva_runs
 status=0; \
 for config in $(FORMAL_SVA_CONFIGS); do \
@@ -68,9 +68,9 @@ for config in $(FORMAL_SVA_CONFIGS); do \
     log=$(FORMAL_SVA_BUILD)/$$config/$(1)seed$$seed.log; \
     $(FORMAL_SVA_BUILD)/$$config/Vpmap_formal_sva_tb +verilator+rand+reset+2 \
       +verilator+seed+$$seed +seed=$$seed $(2) \
-      $(if $(3),$(call coverage_run,formal_sva-$$config.$$seed)) > $$log 2>&1; \
+      $(if $(3),$(call coverage_run,$(3)-$$config.$$seed)) > $$log 2>&1; \
     result=$$?; \
-    $(if $(3),$(call coverage_keep,formal_sva-$$config.$$seed,$$log,$$result);) \
+    $(if $(3),$(call coverage_keep,$(3)-$$config.$$seed,$$log,$$result);) \
     [ $$result -eq 0 ] || status=1; \
     grep -q '^PASS formal-sva' $$log || status=1; \
     grep -E '^(PASS|FAIL) formal-sva' $$log \
@@ -82,7 +82,7 @@ endef
 
 .PHONY: test-formal-sva
 test-formal-sva: $(foreach config,$(FORMAL_SVA_CONFIGS),$(FORMAL_SVA_BUILD)/$(config)/Vpmap_formal_sva_tb)
-	@$(call formal_sva_runs,,,coverage)
+	@$(call formal_sva_runs,,,formal_sva)
 
 # the same runs with timestamp moves that only 32-bit windows judge correctly
 TESTS += test-formal-sva-ts-jumps
@@ -90,4 +90,4 @@ TEST_BINARIES += $(foreach config,$(FORMAL_SVA_CONFIGS),$(FORMAL_SVA_BUILD)/$(co
 
 .PHONY: test-formal-sva-ts-jumps
 test-formal-sva-ts-jumps: $(foreach config,$(FORMAL_SVA_CONFIGS),$(FORMAL_SVA_BUILD)/$(config)/Vpmap_formal_sva_tb)
-	@$(call formal_sva_runs,ts_jumps-,+ts_jumps,)
+	@$(call formal_sva_runs,ts_jumps-,+ts_jumps,formal_sva_ts_jumps)

@@ -109,23 +109,28 @@ test-top-reuse: $(TOP_TB_BINARY)
 TESTS += test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-decomp-length \
   test-top-decomp-flag
 
+# single runs with a target of their own, each kept for coverage when it passes
+TOP_SINGLE_RUNS := top_ts_wide_jump:1 top_lsb_widths:1 top_ts_jumps:1 top_decomp_length:1 \
+  top_decomp_flag:1
+top_single_run = @COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh \
+  $(TOP_TB_BINARY) $(TOP_TB_BUILD) $(1) 1
+
 .PHONY: test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-decomp-length \
   test-top-decomp-flag
 test-top-ts-wide-jump: $(TOP_TB_BINARY)
-	@COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh \
-	  $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_ts_wide_jump 1
+	$(call top_single_run,top_ts_wide_jump)
 
 test-top-lsb-widths: $(TOP_TB_BINARY)
-	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_lsb_widths 1
+	$(call top_single_run,top_lsb_widths)
 
 test-top-ts-jumps: $(TOP_TB_BINARY)
-	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_ts_jumps 1
+	$(call top_single_run,top_ts_jumps)
 
 test-top-decomp-length: $(TOP_TB_BINARY)
-	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_decomp_length 1
+	$(call top_single_run,top_decomp_length)
 
 test-top-decomp-flag: $(TOP_TB_BINARY)
-	@PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_decomp_flag 1
+	$(call top_single_run,top_decomp_flag)
 
 test-top-timeouts: $(TOP_TB_BINARY)
 	@printf '%s\n' $(TOP_TIMEOUT_RUNS) | tr ':' ' ' | \
