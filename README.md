@@ -354,13 +354,13 @@ placement itself was not made again. Before the clock tree both forms give the s
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
 - The LSB round-trip proof (`formal lsb_roundtrip`) finds no counterexample since the windows of
   `TS_scaled` hold the whole 32-bit value, but k-induction at depth 6 (smtbmc with bitwuzla) does
-  not finish within its 600 s limit, nor within 3,600 s. With the round-trip property removed on a
+  not finish within its 300 s limit in CI, nor within 3,600 s run alone. With the round-trip property removed on a
   copy, the width-rule property alone is proved in 546 s. With the width rule removed, the round
   trip alone did not finish in 15 minutes, and abc pdr did not finish the whole file in 1,500 s.
   All five covers are reached in 30 s. These times were taken on the shared machine at a load of about 25.
   The compressor forwarding proof with UDP-RTP flows (`formal ctx_engine_comp_forward:bmc_rtp`)
-  likewise finds no failure through step 8 (3 minutes), and step 9 does not finish within its
-  1,800 s limit. Both stay listed. The same properties pass as bound assertions in
+  likewise finds no failure through step 8 (3 minutes), and step 9 does not finish within 1,800 s
+  run alone. Its limit in CI is 600 s, three times its longest passing task. Both stay listed. The same properties pass as bound assertions in
   `test-formal-sva` and in `test-formal-sva-ts-jumps`, which moves one timestamp in ten by a
   multiple of 2^16 and leaves values below the interval of a 16-bit field.
 - A clean-clone `.ci/run` with an empty HOME took 50 min 41 s of wall time and 221 min 40 s of CPU
@@ -369,7 +369,3 @@ placement itself was not made again. Before the clock tree both forms give the s
   unit builds with coverage, the mutant builds and the proofs (the forwarding proof that times out
   holds a job for its 300 s limit) are the largest parts. That run stopped in its last step, the
   coverage report, on a module-to-unit mapping mended since, and the report alone takes seconds.
-- The branch of `pmap_top` that drops a malformed compressed header ahead of the lookup is reached
-  only by `top_ctx_decomp_errors`, which is a known failure on the wrapped timestamp, so it is
-  excluded from coverage with that reason until the run passes again. The drop is still checked by
-  `test-decompress` and by that run's other checks.
