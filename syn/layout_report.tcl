@@ -2,7 +2,12 @@ source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage $::env(PMAP_STAGE)
 if { $stage == "routed" } {
-  load_design 6_final.odb 6_final.sdc
+  # the final constraints are written only with the GDS, which route-unit stops short of
+  if { [file exists $::env(RESULTS_DIR)/6_final.sdc] } {
+    load_design 6_final.odb 6_final.sdc
+  } else {
+    load_design 6_final.odb 6_1_fill.sdc
+  }
   set_propagated_clock [all_clocks]
   read_spef $::env(RESULTS_DIR)/6_final.spef
 } elseif { $stage == "placed" } {

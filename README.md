@@ -230,6 +230,7 @@ on all paths, port paths included. A placed figure is timed with an ideal clock.
 
 | Unit | Make target | Stage | Cells | Cell area (µm²) | Utilization | Setup slack WC (ns) | Hold slack BC (ns) | Period met | DRC | Antenna | Power WC (mW) |
 |---|---|---|---|---|---|---|---|---|---|---|---|
+| `pmap_timebase` | `route-unit UNIT=pmap_timebase` | routed | 15,628 (8 `fakeregfile_128x64`) | 1,942 | 42.4% | 0.387 | 0.005 | yes | 0 | 0 | 33.922 |
 | `pmap_decompress_image` | `route-unit UNIT=pmap_decompress_image DIE_SIDE=55` | placed (stopped in clock tree synthesis, known issues) | 11,020 | 1,529 | 59.2% | 0.384 | 0.038 | yes | not routed | not routed | 2.075 |
 | `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed | 79,130 | 11,563 | 37.4% | 0.063 | 0.036 | yes | not routed | not routed | 20.867 |
 
@@ -237,7 +238,10 @@ In the compressor (13,377 pins) the worst setup path runs from the `ctx_compress
 to `u_pack.compress_crc_out_request_s26`. The worst register-to-register path, from
 `u_prepare.slot_next_s16` to `u_prepare.product_s17`, has 0.171 ns of slack at the slow corner. The
 decompressor image's figures were read by `syn/layout_figures.py` from the placed design of its
-`route-unit` run. No unit has been routed yet, so no DRC, antenna or routed power figure exists.
+`route-unit` run. The time base is routed with every net connected, no DRC or antenna violation,
+and the period met at both corners with a propagated clock. Its worst register-to-register path at
+the slow corner has 0.886 ns of slack, and its worst setup path is a port path to
+`timebase_ingress_maint`.
 The compressor's global placement was made under the earlier constraints, which timed port delays
 from the ideal clock edge. Its run was resumed at `repair_design` under the present ones, so the
 placement itself was not made again. Before the clock tree both forms give the same timing.
@@ -313,13 +317,11 @@ placement itself was not made again. Before the clock tree both forms give the s
   made so far yosys was still in technology mapping after two hours, with only its first step
   (`1_1_yosys_canonicalize`) finished. The layout build is far above the 60,000 cells that 24 GB can
   route, so the units are taken through the flow alone (Layout above).
-- `make route-unit` has not yet taken a unit through routing. Its first run
+- `make route-unit` has routed one unit, the time base. Its first run on the decompressor image
   (`UNIT=pmap_decompress_image DIE_SIDE=55`) stopped in clock tree synthesis, where hold repair
   ran out of buffers (`RSZ-0060`) on 1,223 input-to-register paths that missed hold by up to
   125 ps, because the port delays were timed from the ideal clock edge. The constraints now time
-  them from the clock at one of the block's registers, and the unit has not been run again since.
-  The routed sections of `syn/layout_figures.py` (DRC, antenna and routing) have therefore not yet
-  read a real report.
+  them from the clock at one of the block's registers, and that unit has not been run again.
 - The context engine, the lookup, the ingress and the CRC unit have not been placed since the RTL
   changes above. The compressor (75,328 cells) took about 50 minutes on two threads from synthesis
   to `repair_design`, 28 of them in global placement. The context engine (640,325 cells in
