@@ -314,7 +314,8 @@ placement itself was not made again. Before the clock tree both forms give the s
 - `pmap_ingress` (1.484 ns) is within 15% of the period before placement in `make synth` and has
   not been placed.
 - `make pnr` has not reached placement. The layout build is synthesized whole, and in the one run
-  made so far yosys was still in technology mapping after two hours, with only its first step
+  made so far yosys was still in technology mapping (ABC) after four and a half hours, when the run
+  was stopped, with only its first step
   (`1_1_yosys_canonicalize`) finished. The layout build is far above the 60,000 cells that 24 GB can
   route, so the units are taken through the flow alone (Layout above).
 - `make route-unit` has routed one unit, the time base. Its first run on the decompressor image
