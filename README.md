@@ -366,12 +366,11 @@ placement itself was not made again. Before the clock tree both forms give the s
   run alone. Its limit in CI is 600 s, three times its longest passing task. Both stay listed. The same properties pass as bound assertions in
   `test-formal-sva` and in `test-formal-sva-ts-jumps`, which moves one timestamp in ten by a
   multiple of 2^16 and leaves values below the interval of a 16-bit field.
-- The CI run misses its CPU aim. A clean-clone `.ci/run` with an empty HOME, on the 8-core machine
-  with other work running beside it, used 182 min 32 s of CPU time (user 10,197 s, system 755 s) in
-  44 min 22 s of wall time up to its last step, the coverage report, against aims of 150 and 45
-  minutes. That run stopped there on two exclusions whose lines had moved, and `make coverage` then
-  passed on the same tree. On two cores that CPU time is about an hour and a half of wall time or
-  more, inside the 120-minute limit. The largest parts are the mutant builds, the unit testbench
-  builds with coverage, the top-level builds and the proofs, of which three time out on their
-  limits (300, 300 and 600 s). A mutant whose fault changes a generated header recompiles its whole
-  unit, so the compiler cache serves only about a third of the mutant compiles.
+- The CI run misses its CPU aim. A clean-clone `.ci/run` with an empty HOME passed in 44 min 37 s
+  of wall time and used 187 min 49 s of CPU time (user 10,509 s, system 760 s) on the 8-core
+  machine, with other work running beside it, against aims of 45 and 150 minutes. On two cores that
+  CPU time is about an hour and a half of wall time or more, inside the 120-minute limit. The
+  largest parts are the mutant builds, the unit testbench builds with coverage, the top-level builds
+  and the proofs, of which three time out on their limits (300, 300 and 600 s). A mutant whose fault
+  changes a generated header recompiles its whole unit, so the compiler cache serves only about a
+  third of the mutant compiles.
