@@ -49,17 +49,17 @@ LAYOUT_FLOOR = $(if $(DIE_SIDE),CORE_UTILIZATION= DIE_AREA="0 0 $(DIE_SIDE) $(DI
 # read from it into report.txt in the work area. The flow's own metrics reports are
 # skipped, because on the compressor (75,000 cells) those of one stage took over 20
 # minutes, and the report below gives the figures once.
-# Arguments: work area, design name, file list, flow target, stage, and the nickname
-# where it differs from the design name.
+# Arguments: work area, design name, file list, flow target, stage, the nickname
+# where it differs from the design name, and further flow variables.
 define LAYOUT_REPORT
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
 	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=layout NUM_CORES=$(NUM_CORES) \
 	  DESIGN_NAME=$(2) DESIGN_NICKNAME=$(or $(6),$(2)) PMAP_FILE_LIST=$(CURDIR)/$(3) SKIP_REPORT_METRICS=1 \
-	  $(LAYOUT_FLOOR) $(4)
+	  $(LAYOUT_FLOOR) $(7) $(4)
 	rm -rf $(1)/report $(1)/report.log $(1)/report.txt
 	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(1) PMAP_BUILD=layout NUM_CORES=$(NUM_CORES) \
 	  DESIGN_NAME=$(2) DESIGN_NICKNAME=$(or $(6),$(2)) PMAP_FILE_LIST=$(CURDIR)/$(3) \
-	  PMAP_STAGE=$(5) PMAP_REPORT_DIR=$(CURDIR)/$(1)/report RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl \
+	  $(7) PMAP_STAGE=$(5) PMAP_REPORT_DIR=$(CURDIR)/$(1)/report RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl \
 	  run > $(1)/report.log 2>&1
 	$(PYTHON) syn/layout_figures.py $(1)/report \
 	  $(if $(filter routed,$(5)),--drc $(1)/reports/asap7/$(or $(6),$(2))/base/5_route_drc.rpt) \
@@ -175,7 +175,9 @@ route-unit: unit-check
 	$(call LAYOUT_REPORT,$(ROUTE_UNIT_BUILD)/$(UNIT),$(UNIT),$(UNIT_FILE_LIST),\
 	  $(CURDIR)/$(ROUTE_UNIT_BUILD)/$(UNIT)/logs/asap7/$(UNIT)/base/6_report.log,routed)
 
-# layout build through routing and the final report
+# Layout build through routing and the final report. Yosys keeps the module hierarchy
+# through technology mapping, so ABC maps one module at a time: mapped flat, the layout
+# build was still in ABC after four hours.
 .PHONY: pnr
 pnr:
-	$(call LAYOUT_REPORT,$(PNR_BUILD),pmap_top,rtl/pmap_full.f,finish,routed,pmap)
+	$(call LAYOUT_REPORT,$(PNR_BUILD),pmap_top,rtl/pmap_full.f,finish,routed,pmap,SYNTH_HIERARCHICAL=1)
