@@ -95,9 +95,10 @@ spends the same number of stages in it.
    * - S16 to S19
      - lookup, CRC
      - Key-table read issued at S16, data at S18. At S17 the key is compared with the in-flight
-       writes and the stash, and the length check is made for every profile, kind, IP version and
-       UDP checksum flag. At S18 the RAM words are compared and the newest word is chosen. Timeout
-       status and the learn decision at S19, from the epoch and sweep positions registered at S18.
+       writes and the stash, and the format and length checks are made for every profile, kind,
+       IP version and UDP checksum flag. At S18 the RAM words are compared and the newest word is
+       chosen. Timeout status and the learn decision at S19, from the epoch and sweep positions
+       registered at S18.
        IR CRC finished. Context ID known at S19.
    * - S20 to S23
      - context engine, CRC
@@ -127,9 +128,12 @@ The maximum length check of a decompressed packet is exact and comes before any 
 included. Whether a compressed header carries the UDP checksum moves the inferred packet length by
 two bytes, and that flag is a static field of the decompression key word, written only by an IR or a
 control insert. The unpack therefore hands the lookup the payload length with and without the two
-checksum bytes, S17 checks both against every profile, and the newest key word at S18 picks the
-result that the decision uses at S19. An IR-DYN whose flag differs from its key word's is dropped at
-S23 with ``REASON_DROP_CTX_STATE``, and a compressor that sees the flag change sends IRs.
+checksum bytes, and whether the header with the checksum runs past 32 bytes or a known frame end.
+S17 makes both checks for every profile and both flag values, and the newest key word at S18 picks
+one verdict, which the decision uses at S19. A header whose checksum runs past the end is dropped
+with ``REASON_DROP_FORMAT`` ahead of the length check and writes no touch. An IR-DYN whose flag
+differs from its key word's is dropped at S23 with ``REASON_DROP_CTX_STATE``, and a compressor that
+sees the flag change sends IRs.
 
 The parser holds the 128-byte header vector in flops through S12 only. After S12 only the packet
 header vector and the per-packet control travel in flops, and the deparser reads the parked header

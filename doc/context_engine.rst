@@ -83,10 +83,12 @@ invalidates pass through without touching the state.
 
 Drops that need no state are decided before the loop and leave no write. A compressed header whose
 UDP checksum runs past a known frame end, given the key word's checksum flag, is dropped with
-``REASON_DROP_FORMAT``. Otherwise a format or IR-DYN that does not suit the context is dropped with
-``REASON_DROP_CTX_STATE``. A compressed format does not suit a context when it carries the timestamp
-or marker and the context is not UDP-RTP, or carries the IP ID and the context is IPv6. An IR-DYN
-does not suit it when its kind, IP version or UDP checksum flag differs from the key word's.
+``REASON_DROP_FORMAT``. In the block the lookup has already dropped such a packet at S19 from the
+same key word, so the engine sees it only in its own testbench. Otherwise a format or IR-DYN that
+does not suit the context is dropped with ``REASON_DROP_CTX_STATE``. A compressed format does not
+suit a context when it carries the timestamp or marker and the context is not UDP-RTP, or carries
+the IP ID and the context is IPv6. An IR-DYN does not suit it when its kind, IP version or UDP
+checksum flag differs from the key word's.
 
 Forwarding and speculation
 --------------------------

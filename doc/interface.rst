@@ -834,6 +834,12 @@ is dropped. The UDP checksum present flag of a decompression context is held in 
 only an IR or a control insert writes, so the lookup makes the whole check at its decision (S19)
 from the newest key word, ahead of the touch.
 
+The same flag decides whether a compressed header runs past 32 bytes or past a known frame end
+(check 2 of the decompression outcome checks). A compressed header whose two checksum bytes run past
+either end, on a context whose flag is set, is dropped with ``REASON_DROP_FORMAT`` whatever its
+length, and its context is not touched. With the flag clear the same packet is checked for length
+without the checksum bytes.
+
 Removal of faulty packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

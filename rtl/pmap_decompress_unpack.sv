@@ -509,12 +509,14 @@ module pmap_decompress_unpack
     length_s14.payload_length_checksum =
         middle_s14.frame.frame_length - frame_len_t'(end_checksum_s14);
 
-    // A checksum past the frame end is a malformed header, dropped at S23 ahead of the length
-    // check, so the lookup gets the payload without the checksum rather than a wrapped one.
+    // A checksum past the frame end makes the header malformed when the key word's flag is set,
+    // and the lookup drops it ahead of the length check. The payload without the checksum stands
+    // in for a wrapped one.
     if (past_end_checksum_s14) begin
       length_s14.payload_length_checksum = length_s14.payload_length;
     end
-    length_s14.checksum_present = (type_s14 == PACKET_IR) && fields_s14.dynamic.checksum_present;
+    length_s14.checksum_past_end = fields_s14.checksum_end_error;
+    length_s14.checksum_present  = (type_s14 == PACKET_IR) && fields_s14.dynamic.checksum_present;
   end
 
   // s15 outputs

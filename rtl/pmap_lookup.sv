@@ -133,17 +133,17 @@ module pmap_lookup
   end
 
   // S17 checks for the next stage: the key of the operation deciding now
-  // against the key of the operation two behind it, and the length check of
-  // every profile a hit can name
+  // against the key of the operation two behind it, and the format and length
+  // checks of every profile a hit can name
   logic                newest_match_s18;
-  lookup_length_pass_t context_length_pass_s17;
-  lookup_length_pass_t context_length_pass_s18;
+  lookup_verdict_set_t context_verdict_set_s17;
+  lookup_verdict_set_t context_verdict_set_s18;
 
   pmap_lookup_context u_context (
       .ctrl_profile_table (ctrl_profile_table),
       .bank               (front_item_s17.bank),
       .decomp_length      (front_item_s17.decomp_length),
-      .context_length_pass(context_length_pass_s17)
+      .context_verdict_set(context_verdict_set_s17)
   );
 
   always_ff @(posedge clk) begin
@@ -151,7 +151,7 @@ module pmap_lookup
       newest_match_s18 <= key_match(
           front_item_s19.probe, front_item_s17.probe, front_item_s17.key_class
       );
-      context_length_pass_s18 <= context_length_pass_s17;
+      context_verdict_set_s18 <= context_verdict_set_s17;
     end
   end
 
@@ -224,7 +224,7 @@ module pmap_lookup
       .inflight_write               (inflight_write),
       .decide_table_write_s19       (decide_write_s19),
       .newest_table_match_s18       (newest_match_s18),
-      .context_table_length_pass_s18(context_length_pass_s18),
+      .context_table_verdict_set_s18(context_verdict_set_s18),
       .table_ram_wr_en              (table_ram_wr_en),
       .table_ram_wr_addr            (table_ram_wr_addr),
       .table_ram_wr_data            (table_ram_wr_data),
@@ -262,7 +262,7 @@ module pmap_lookup
       .front_item_s18               (front_item_s18),
       .decide_stash_write_s19       (decide_write_s19),
       .newest_stash_match_s18       (newest_match_s18),
-      .context_stash_length_pass_s18(context_length_pass_s18),
+      .context_stash_verdict_set_s18(context_verdict_set_s18),
       .stash_decide_candidate_s19   (stash_decide_candidate_s19),
       .stash_decide_found_s19       (stash_decide_found_s19),
       .stash_decide_index_s19       (stash_decide_index_s19),
@@ -290,7 +290,7 @@ module pmap_lookup
   );
 
   assign ahead_context_s18 = context_of(
-      context_length_pass_s18,
+      context_verdict_set_s18,
       ctrl_profile_table[front_item_s18.bank],
       front_item_s19.probe.profile,
       front_item_s19.probe.kind,

@@ -8,12 +8,12 @@ module pmap_lookup_context
     /* verilator lint_off UNUSEDSIGNAL */
     input  lookup_decomp_length_t                     decomp_length,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lookup_length_pass_t                       context_length_pass
+    output lookup_verdict_set_t                       context_verdict_set
 );
 
-  // The length check of a decompressed packet depends on the context it hits,
-  // so it is made here for every profile, kind, ip version and udp checksum
-  // flag, and the hit only selects one result.
+  // The checks of a decompressed packet depend on the context it hits, so they
+  // are made here for every profile, kind, ip version and udp checksum flag,
+  // and the hit only selects one result.
   /* verilator lint_off UNUSEDSIGNAL */
   lookup_profile_t [PROFILES-1:0] profile;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -30,6 +30,7 @@ module pmap_lookup_context
         for (int unsigned checksum = 0; checksum < 2; checksum++) begin
           logic        [7:0] header_length;
           packet_len_t       packet_length;
+          logic              format_pass;
 
           header_length = rebuilt_header_length(KIND_W'(kind), ipv6[0]);
           if (decomp_length.carried) begin
@@ -44,8 +45,11 @@ module pmap_lookup_context
                 packet_len_t'(decomp_length.payload_length);
           end
 
+          format_pass = (checksum == 0) || !decomp_length.checksum_past_end;
+
           for (int unsigned index = 0; index < PROFILES; index++) begin
-            context_length_pass[index][kind][ipv6][checksum] = length_fits(
+            context_verdict_set[index][kind][ipv6][checksum].format_pass = format_pass;
+            context_verdict_set[index][kind][ipv6][checksum].pass = format_pass && length_fits(
                 profile[index].max_header, profile[index].max_packet, header_length, packet_length);
           end
         end

@@ -309,9 +309,9 @@ module pmap_lookup_decide
         if (!hit) begin
           dropped     = 1'b1;
           drop_reason = REASON_DROP_NO_CTX;
-        end else if (!hit_context.length_pass) begin
+        end else if (!hit_context.verdict.pass) begin
           dropped     = 1'b1;
-          drop_reason = REASON_DROP_LENGTH;
+          drop_reason = hit_context.verdict.format_pass ? REASON_DROP_LENGTH : REASON_DROP_FORMAT;
         end else begin
           action              = ACTION_TOUCH;
           use_context_timeout = 1'b1;

@@ -113,6 +113,7 @@ package pmap_lookup_pkg;
     logic [15:0] ip_length;
     frame_len_t  payload_length;
     frame_len_t  payload_length_checksum;
+    logic        checksum_past_end;
     logic        checksum_present;
   } lookup_decomp_length_t;
 
@@ -138,16 +139,22 @@ package pmap_lookup_pkg;
     signs_t timed_out;
   } lookup_candidate_t;
 
+  // pass covers both the format and the length check, so the touch waits on one bit
+  typedef struct packed {
+    logic pass;
+    logic format_pass;
+  } lookup_verdict_t;
+
   // profile data of the context a packet hits
   typedef struct packed {
-    logic     length_pass;
-    timeout_t timeout;
+    lookup_verdict_t verdict;
+    timeout_t        timeout;
   } lookup_context_t;
 
-  // length check of an operation against every profile, kind, ip version and
+  // verdicts of an operation against every profile, kind, ip version and
   // udp checksum flag
   localparam int unsigned KINDS = 1 << KIND_W;
-  typedef logic [PROFILES-1:0][KINDS-1:0][1:0][1:0] lookup_length_pass_t;
+  typedef lookup_verdict_t [PROFILES-1:0][KINDS-1:0][1:0][1:0] lookup_verdict_set_t;
 
   // Each way of the key table takes its read and write address from one register copy per 1,024
   // buckets, so that no address flop drives the pins of more than 56 register-file macros.
@@ -418,15 +425,15 @@ package pmap_lookup_pkg;
     return signs;
   endfunction
 
-  // profile fields of a hit context, from the length checks made a stage ahead
+  // profile fields of a hit context, from the checks made a stage ahead
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic lookup_context_t context_of(
-      input lookup_length_pass_t length_pass, input profile_raw_t [PROFILES-1:0] profiles,
+      input lookup_verdict_set_t verdict_set, input profile_raw_t [PROFILES-1:0] profiles,
       input logic [PROFILE_W-1:0] profile, input logic [KIND_W-1:0] kind, input logic ipv6,
       input logic checksum_present);
     lookup_context_t context_info;
-    context_info.length_pass = length_pass[profile][kind][ipv6][checksum_present];
-    context_info.timeout     = profile_timeout(profiles[profile]);
+    context_info.verdict = verdict_set[profile][kind][ipv6][checksum_present];
+    context_info.timeout = profile_timeout(profiles[profile]);
     return context_info;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

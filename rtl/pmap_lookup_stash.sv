@@ -18,7 +18,7 @@ module pmap_lookup_stash
     /* verilator lint_on UNUSEDSIGNAL */
     input  lookup_write_t                                       decide_stash_write_s19,
     input  logic                                                newest_stash_match_s18,
-    input  lookup_length_pass_t                                 context_stash_length_pass_s18,
+    input  lookup_verdict_set_t                                 context_stash_verdict_set_s18,
     output lookup_candidate_t   [STASH_DEPTH-1:0]               stash_decide_candidate_s19,
     output logic                                                stash_decide_found_s19,
     output logic                [    STASH_W-1:0]               stash_decide_index_s19,
@@ -174,7 +174,7 @@ module pmap_lookup_stash
   lookup_context_t context_s18;
 
   assign context_s18 = context_of(
-      context_stash_length_pass_s18,
+      context_stash_verdict_set_s18,
       ctrl_profile_table[front_item_s18.bank],
       first_word_s18.profile,
       first_word_s18.kind,

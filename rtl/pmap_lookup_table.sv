@@ -22,7 +22,7 @@ module pmap_lookup_table
     input  lookup_write_t                                          decide_table_write_s19,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                   newest_table_match_s18,
-    input  lookup_length_pass_t                                    context_table_length_pass_s18,
+    input  lookup_verdict_set_t                                    context_table_verdict_set_s18,
     output logic                [          WAYS-1:0]               table_ram_wr_en,
     output bucket_t                                                table_ram_wr_addr,
     output lookup_word_t                                           table_ram_wr_data,
@@ -264,7 +264,7 @@ module pmap_lookup_table
         candidate_s18[way].timed_out = inflight_timed_out_s18[NEWEST];
       end
       way_context_s18[way] = context_of(
-        context_table_length_pass_s18,
+        context_table_verdict_set_s18,
         ctrl_profile_table[front_item_s18.bank],
         table_overlay_word_s18[way].profile,
         table_overlay_word_s18[way].kind,

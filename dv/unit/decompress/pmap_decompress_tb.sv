@@ -762,15 +762,17 @@ module pmap_decompress_tb;
         (unpack_length_s15.ip_length != slot.expected.ip_length) ||
         (unpack_length_s15.payload_length != slot.expected.payload_length) ||
         (unpack_length_s15.payload_length_checksum != slot.expected.payload_length_checksum) ||
+        (unpack_length_s15.checksum_past_end != expected.checksum_end_error) ||
         (unpack_length_s15.checksum_present != slot.expected.ir_checksum_present)) begin
       fail($sformatf(
-           "unpack slot %0d lookup length %p expected carried %0b length %0d payload %0d %0d flag %0b",
+           "unpack slot %0d lookup length %p expected carried %0b length %0d payload %0d %0d past end %0b flag %0b",
            index,
            unpack_length_s15,
            slot.expected.carried,
            slot.expected.ip_length,
            slot.expected.payload_length,
            slot.expected.payload_length_checksum,
+           expected.checksum_end_error,
            slot.expected.ir_checksum_present
            ));
       return;

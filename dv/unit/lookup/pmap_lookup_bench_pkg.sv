@@ -95,6 +95,8 @@ package pmap_lookup_bench_pkg;
     int unsigned flow;
     int unsigned           serial;
     bit                    race_first;
+    bit                    aimed_at_limit;
+    bit                    aimed_over_limit;
   } slot_t;
   typedef struct {
     bit          valid;
@@ -448,6 +450,8 @@ package pmap_lookup_bench_pkg;
       slot.flow = 32'hFFFF_FFFF;
       slot.serial = 0;
       slot.race_first = 1'b0;
+      slot.aimed_at_limit = 1'b0;
+      slot.aimed_over_limit = 1'b0;
       return slot;
     endfunction
 
@@ -555,12 +559,50 @@ package pmap_lookup_bench_pkg;
         slot.decomp_length.payload_length_checksum = slot.phv.comp[201] ?
             slot.decomp_length.payload_length - frame_len_t'(2) :
             frame_len_t'(slot.phv.comp[229:216]);
+        // the unpack gives the payload without the checksum when the checksum runs past the end
+        slot.decomp_length.checksum_past_end = slot.phv.comp[202] && slot.phv.comp[203];
+        if (slot.decomp_length.checksum_past_end) begin
+          slot.decomp_length.payload_length_checksum = slot.decomp_length.payload_length;
+        end
+        if (slot.phv.comp[204] && (slot.phv.comp[206] || slot.decomp_length.checksum_past_end)) begin
+          aim_length(slot, flow, slot.phv.comp[205]);
+        end
         slot.request.length_carried = slot.decomp_length.carried;
         slot.request.ip_length = 32'(slot.decomp_length.ip_length);
         slot.request.payload_length = 32'(slot.decomp_length.payload_length);
         slot.request.payload_length_checksum = 32'(slot.decomp_length.payload_length_checksum);
+        slot.request.checksum_past_end = slot.decomp_length.checksum_past_end;
       end
       return slot;
+    endfunction
+
+    // A packet length exactly at the packet limit of the flow's profile, or one byte over it.
+    // Without a length field the payload with and without the checksum are the same, so the
+    // aim holds whatever checksum flag the context has.
+    function void aim_length(ref slot_t slot, input flow_t flow, input bit over);
+      profile_t    profile;
+      int unsigned header_length;
+      int unsigned target;
+
+      profile = profiles[slot.ctrl_s15.bank][flow.profile];
+      header_length = header_bytes(flow.kind, flow.ipv6);
+      target = profile.max_packet + 32'(over);
+      if (slot.decomp_length.carried) begin
+        if (flow.ipv6 && (target >= 40) && (target - 40 <= 65_535)) begin
+          slot.decomp_length.ip_length = 16'(target - 40);
+        end else if (!flow.ipv6 && (target <= 65_535)) begin
+          slot.decomp_length.ip_length = 16'(target);
+        end else begin
+          return;
+        end
+      end else if ((target >= header_length) && (target - header_length < (1 << FRAME_LEN_W))) begin
+        slot.decomp_length.payload_length = frame_len_t'(target - header_length);
+        slot.decomp_length.payload_length_checksum = slot.decomp_length.payload_length;
+      end else begin
+        return;
+      end
+      slot.aimed_at_limit   = !over;
+      slot.aimed_over_limit = over;
     endfunction
 
     // packets the lookup must leave alone
@@ -857,6 +899,11 @@ package pmap_lookup_bench_pkg;
     int unsigned count_stash_invalidate;
     int unsigned count_drop_length;
     int unsigned count_drop_no_ctx;
+    int unsigned count_drop_format;
+    int unsigned count_format_over_length;
+    int unsigned count_past_end_flag_clear;
+    int unsigned count_at_limit;
+    int unsigned count_over_limit;
     int unsigned count_drop_crc;
     int unsigned count_ir_rewrite;
     int unsigned count_bypass;
@@ -1040,6 +1087,13 @@ package pmap_lookup_bench_pkg;
       count_readout_error += outcome.readout_error && (slot.request.op == REF_READOUT);
       count_drop_length += outcome.drop && (outcome.reason == REASON_DROP_LENGTH);
       count_drop_no_ctx += outcome.drop && (outcome.reason == REASON_DROP_NO_CTX);
+      count_drop_format += outcome.drop && (outcome.reason == REASON_DROP_FORMAT);
+      count_format_over_length += outcome.drop && (outcome.reason == REASON_DROP_FORMAT) &&
+          outcome.length_fail;
+      count_past_end_flag_clear += (slot.request.op == REF_DECOMP_OTHER) && outcome.hit &&
+          slot.request.checksum_past_end && !outcome.key_checksum;
+      count_at_limit += slot.aimed_at_limit && outcome.hit && !outcome.length_fail;
+      count_over_limit += slot.aimed_over_limit && outcome.hit && outcome.length_fail;
       count_drop_crc += outcome.drop && (outcome.reason == REASON_DROP_CRC);
       count_ir_rewrite += (slot.request.op == REF_DECOMP_IR) && outcome.hit && outcome.write;
       if (((slot.request.op == REF_DELETE) || (slot.request.op == REF_INSERT)) &&
@@ -1577,6 +1631,11 @@ package pmap_lookup_bench_pkg;
       if (count_stash_invalidate == 0) missing = {missing, " stash_timeout"};
       if (count_drop_length == 0) missing = {missing, " drop_length"};
       if (count_drop_no_ctx == 0) missing = {missing, " drop_no_ctx"};
+      if (count_drop_format == 0) missing = {missing, " drop_format"};
+      if (count_format_over_length == 0) missing = {missing, " format_over_length"};
+      if (count_past_end_flag_clear == 0) missing = {missing, " past_end_flag_clear"};
+      if (count_at_limit == 0) missing = {missing, " length_at_limit"};
+      if (count_over_limit == 0) missing = {missing, " length_over_limit"};
       if (count_drop_crc == 0) missing = {missing, " drop_crc"};
       if (count_ir_rewrite == 0) missing = {missing, " ir_rewrite"};
       if (count_adjacent_control == 0) missing = {missing, " adjacent_control"};
@@ -1618,6 +1677,9 @@ package pmap_lookup_bench_pkg;
                count_counted_queue_full, maint_frame);
         $write(" stale_invalidates=%0d drop_length=%0d drop_no_ctx=%0d drop_crc=%0d",
                count_invalidate_missed, count_drop_length, count_drop_no_ctx, count_drop_crc);
+        $write(" drop_format=%0d format_over_length=%0d past_end_flag_clear=%0d",
+               count_drop_format, count_format_over_length, count_past_end_flag_clear);
+        $write(" length_at_limit=%0d length_over_limit=%0d", count_at_limit, count_over_limit);
         $write(" ir_rewrites=%0d bypass=%0d adjacent_control=%0d", count_ir_rewrite, count_bypass,
                count_adjacent_control);
         $write(" takeovers=%0d insert_takeovers=%0d learn_after_invalidate=%0d", count_takeover,

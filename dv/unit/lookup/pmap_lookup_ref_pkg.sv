@@ -261,6 +261,7 @@ package pmap_lookup_ref_pkg;
     int unsigned ip_length;
     int unsigned payload_length;
     int unsigned payload_length_checksum;
+    bit          checksum_past_end;
     int unsigned ctx_id;
     int unsigned expiry;
   } ref_request_t;
@@ -289,6 +290,8 @@ package pmap_lookup_ref_pkg;
     bit          placed;
     bit          present;
     int unsigned result_ctx_id;
+    bit          key_checksum;
+    bit          length_fail;
   } ref_outcome_t;
 
   function automatic ref_request_t empty_request();
@@ -306,6 +309,7 @@ package pmap_lookup_ref_pkg;
     request.ip_length      = 0;
     request.payload_length = 0;
     request.payload_length_checksum = 0;
+    request.checksum_past_end = 1'b0;
     request.ctx_id         = 0;
     request.expiry         = 0;
     return request;
@@ -337,6 +341,8 @@ package pmap_lookup_ref_pkg;
     outcome.placed          = 1'b0;
     outcome.present         = 1'b0;
     outcome.result_ctx_id   = 0;
+    outcome.key_checksum    = 1'b0;
+    outcome.length_fail     = 1'b0;
     return outcome;
   endfunction
 
@@ -463,9 +469,15 @@ package pmap_lookup_ref_pkg;
               context_length = header_bytes(key_kind(word), key_ipv6(word)) +
                   (word[24] ? request.payload_length_checksum : request.payload_length);
             end
-            if (!within_limits(
-                    context_profile, header_bytes(key_kind(word), key_ipv6(word)), context_length
-                )) begin
+            outcome.key_checksum = word[24];
+            outcome.length_fail = !within_limits(
+                context_profile, header_bytes(key_kind(word), key_ipv6(word)), context_length
+            );
+            // a malformed header is dropped ahead of the length check, with no touch
+            if (word[24] && request.checksum_past_end) begin
+              outcome.drop   = 1'b1;
+              outcome.reason = REASON_DROP_FORMAT;
+            end else if (outcome.length_fail) begin
               outcome.drop   = 1'b1;
               outcome.reason = REASON_DROP_LENGTH;
             end else begin

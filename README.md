@@ -43,7 +43,8 @@ bucket hash, and the 24-bit epoch allows timeouts up to 8,388,607 sweeps (239 s)
 counted at the sweep visit that finds it, at a fixed cycle. The compressor judges SN and `TS_scaled`
 over their whole 16 and 32 bits against a 320-bit context state word, and the decompressor's
 maximum length check is exact to the byte, with the UDP checksum flag held in the decompression
-key word.
+key word. A header whose checksum runs past the frame end is dropped as malformed ahead of that
+check.
 
 | Unit | RTL | Unit test | In the top |
 |---|---|---|---|
@@ -334,13 +335,13 @@ placement itself was not made again. Before the clock tree both forms give the s
   invalidate or a learning write removes the entry. The block and the transaction model count it at
   the timing-out visit. The model's other properties do not depend on when the count is made, but
   its count has not been updated and `make model` has not been run since.
-- A compressed header whose UDP checksum, as its key word's flag gives it, would run past the frame
-  end and which also fails the maximum length check is dropped at S19 with `REASON_DROP_LENGTH`,
-  where the order of the checks in the specification gives `REASON_DROP_FORMAT`. The transaction
-  model does not predict this case, so no test checks it.
-- The lookup picks the length verdict by the key word's checksum flag at S18, one more 2:1 select on
-  the context select of the table, the stash and the in-flight path, which was 1.670 ns at its last
-  placement. The lookup has not been synthesized or placed since.
+- The transaction model does not predict the drop of a compressed header whose UDP checksum, as
+  its key word's flag gives it, runs past the frame end, so no top-level test checks it.
+  `test-lookup` checks the lookup's verdict for it (`REASON_DROP_FORMAT` ahead of the length check,
+  no touch) against its own reference.
+- The lookup picks the format and length verdicts by the key word's checksum flag at S18, one more
+  2:1 select on the context select of the table, the stash and the in-flight path, which was
+  1.670 ns at its last placement. The lookup has not been synthesized or placed since.
 - OpenSTA warns (`STA-1111`) that some arcs of the XOR, XNOR and half-adder cells in the
   fast-corner library have no match in the slow-corner library. Its effect on the fast-corner
   figures has not been checked.
