@@ -564,7 +564,7 @@ package pmap_lookup_bench_pkg;
         if (slot.decomp_length.checksum_past_end) begin
           slot.decomp_length.payload_length_checksum = slot.decomp_length.payload_length;
         end
-        if (slot.phv.comp[204] && (slot.phv.comp[206] || slot.decomp_length.checksum_past_end)) begin
+        if (slot.decomp_length.checksum_past_end && slot.phv.comp[204]) begin
           aim_length(slot, flow, slot.phv.comp[205]);
         end
         slot.request.length_carried = slot.decomp_length.carried;
