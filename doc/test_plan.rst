@@ -364,7 +364,10 @@ Built tests
        -127 to +64 bytes and every frame length from 64 to 1,518 bytes. The CRC test checks every
        width against a bitwise model and the 32-bit example setting against zlib's ``crc32``
        alone, on random, all-zero and all-one images of every length from 0 to 72 bytes. The lookup
-       test checks every decision against a sequential key-table model. The decompressor image test
+       test checks every decision against a sequential key-table model. Every run must reach a
+       compressed header whose checksum runs past the frame end on a context with the checksum flag
+       set and a length over the limit, the same on a context with the flag clear, and packets at
+       their packet limit and one byte over it. The decompressor image test
        checks every IR verdict and base term from the real CRC lanes against a bitwise CRC of the
        specification's image.
    * - ``make formal``, ``test-formal-sva``
