@@ -106,8 +106,9 @@ package pmap_lookup_pkg;
     logic [STASH_W-1:0] index;
   } lookup_location_t;
 
-  // packet length inputs of a decompressed packet that is not an IR, without and with
-  // the udp checksum of a compressed format, and the checksum flag an IR writes
+  // packet length inputs of a decompressed packet that is not an IR, without and with the
+  // udp checksum of a compressed format, whether that checksum runs past the frame end, and
+  // the checksum flag an IR writes
   typedef struct packed {
     logic        carried;
     logic [15:0] ip_length;
