@@ -265,10 +265,13 @@
       f = fields_from_key(stored_key);
       profile = profile_of(outcome.bank, int'(stored_key[KEY_PROFILE+:3]));
       region = region_length(f.kind, f.ipv6);
+
+      // A frame that ends inside the checksum bytes is malformed. That is known only after the
+      // lookup, and it still ranks ahead of the length check and the touch.
       if (packet_type == PACKET_COMPRESSED && f.checksum_present) begin
         header_length += 2;
         if (length_known && comp_offset + header_length > frame_length) begin
-          not_predicted(outcome, "UDP checksum bytes past the frame end");
+          drop_with(outcome, REASON_DROP_FORMAT, "UDP checksum bytes past the frame end");
           return;
         end
       end

@@ -559,9 +559,28 @@ module tb_model;
     return frame;
   endfunction
 
+  // the frames of one flow of long frames in model_flows, counting flows from their first frame
+  function automatic void long_flow(ref pmap_frame flow[$], input int rank = 0);
+    pmap_frame frames[$];
+    bit seen[string];
+    string wanted;
+    flow.delete();
+    wanted = "";
+    void'(read_case(case_folder, "model_flows", frames));
+    foreach (frames[i]) begin
+      string name;
+      if (frames[i].data.size() <= int'(WINDOW_BYTES)) continue;
+      name = flow_of(frames[i]);
+      if (!seen.exists(name)) begin
+        seen[name] = 1'b1;
+        if (seen.size() == rank + 1) wanted = name;
+      end
+      if (name == wanted) flow.push_back(frames[i]);
+    end
+  endfunction
+
   // decompressor outcomes other than a pass, on the long IPv4 voice flow (CRC-8 formats)
   function automatic void decompressor_drops();
-    pmap_frame frames[$];
     pmap_frame flow[$];
     pmap_frame carried;
     pmap_expect compressed[$];
@@ -571,11 +590,7 @@ module tb_model;
     loss_window = 4;
     model = new();
     program_tables();
-    void'(read_case(case_folder, "model_flows", frames));
-    foreach (frames[i])
-      if (frames[i].data.size() > int'(WINDOW_BYTES) &&
-          (flow.size() == 0 || flow_of(frames[i]) == flow_of(flow[0])))
-        flow.push_back(frames[i]);
+    long_flow(flow);
     check(flow.size() >= 12, "model_flows holds too few long frames");
     if (flow.size() < 12) return;
     foreach (flow[i]) begin
@@ -654,7 +669,6 @@ module tb_model;
   // The UDP checksum flag is a static field of the decompression key word. An IR-DYN whose flag
   // differs from it is dropped, and a compressor that sees the flag change sends IRs.
   function automatic void checksum_flag();
-    pmap_frame frames[$];
     pmap_frame flow[$];
     pmap_frame variant;
     pmap_expect compressed;
@@ -665,11 +679,7 @@ module tb_model;
     loss_window = 4;
     model = new();
     program_tables();
-    void'(read_case(case_folder, "model_flows", frames));
-    foreach (frames[i])
-      if (frames[i].data.size() > int'(WINDOW_BYTES) &&
-          (flow.size() == 0 || flow_of(frames[i]) == flow_of(flow[0])))
-        flow.push_back(frames[i]);
+    long_flow(flow);
     check(flow.size() >= 8 && {flow[0].data[26], flow[0].data[27]} != 16'h0,
           "model_flows holds too few long frames with a UDP checksum");
     if (flow.size() < 8) return;
@@ -705,6 +715,161 @@ module tb_model;
     check(outcome.meta.mode == MODE_DECOMPRESS && outcome.data == variant.data &&
           !model.key_table[index][KEY_CHECKSUM],
           {"IR after the flag change: ", outcome.describe()});
+  endfunction
+
+  typedef enum int {
+    LIMIT_WITHIN,
+    LIMIT_AT,
+    LIMIT_OVER
+  } limit_e;
+
+  localparam int ORDER_LEAD = 6;
+  localparam int ORDER_FRAMES = 30;
+  localparam int PACKET_LIMIT = 1500;
+
+  function automatic void decompress_limit(int max_packet);
+    logic [AXIL_ADDR_W-1:0] address;
+    address = REG_PROFILE_BASE + AXIL_ADDR_W'(PROFILE_DECOMPRESS * PROFILE_STRIDE + 12);
+    void'(model.write_register(address, 32'(120) | (32'(max_packet) << 16)));
+    model.commit_request();
+    model.commit_flip();
+    model.commit_done();
+  endfunction
+
+  // compress, then decompress the frame as sent
+  function automatic pmap_expect deliver(pmap_frame frame, output pmap_expect compressed);
+    pmap_expect outcome;
+    compressed = model.predict(frame, model.bank_active);
+    outcome = model.predict(carry(compressed.data, frame.case_name, frame.case_index),
+                            model.bank_active);
+    model.count_release(outcome);
+    return outcome;
+  endfunction
+
+  // A compressed header whose UDP checksum runs past the frame end is malformed even when its
+  // length also fails, on a context with and one without the checksum. Each probe is followed by
+  // the next packet of the flow, which must decode as if a dropped probe never came.
+  function automatic void check_order();
+    pmap_frame flow[$];
+    pmap_frame source[$];
+    int probes;
+    loss_window = 4;
+    model = new();
+    program_tables();
+    long_flow(flow, 1);
+    check(flow.size() >= 2 * ORDER_FRAMES,
+          $sformatf("the second long flow of model_flows holds %0d frames", flow.size()));
+    if (flow.size() < 2 * ORDER_FRAMES) return;
+    probes = 0;
+
+    for (int checksum = 1; checksum >= 0; checksum--) begin
+      int index;
+      int next;
+      pmap_expect compressed;
+      pmap_expect outcome;
+      source.delete();
+      for (int i = 0; i < ORDER_FRAMES; i++)
+        source.push_back(checksum != 0 ? flow[i] : changed(flow[ORDER_FRAMES+i], 1'b1, "clear"));
+
+      // context from the first frames
+      for (next = 0; next < ORDER_LEAD; next++) begin
+        outcome = deliver(source[next], compressed);
+        check(outcome.meta.mode == MODE_DECOMPRESS && outcome.data == source[next].data,
+              $sformatf("order lead %0d, checksum %0d: %s", next, checksum, outcome.describe()));
+      end
+      index = int'(outcome.meta.ctx_id);
+      check(model.key_table[index][KEY_CHECKSUM] == 1'(checksum),
+            $sformatf("key word of context %0d has UDP checksum flag %0b", index,
+                      model.key_table[index][KEY_CHECKSUM]));
+
+      for (int cut = 0; cut < 2; cut++)
+        for (int limit = LIMIT_WITHIN; limit <= LIMIT_OVER; limit++) begin
+          format_t format;
+          key_word_t key_before;
+          state_word_t state_before;
+          logic [31:0] format_count;
+          logic [31:0] length_count;
+          logic [31:0] decompressed_count;
+          byte unsigned data[];
+          reason_e reason;
+          limit_e bound;
+          bit drop;
+          int length;
+          string label;
+
+          // the next compressed frame of the flow
+          compressed = model.predict(source[next], model.bank_active);
+          while (compressed.data[2][7:6] != 2'(PACKET_COMPRESSED) && next + 2 < source.size()) begin
+            outcome = model.predict(carry(compressed.data, "order", next), model.bank_active);
+            model.count_release(outcome);
+            next++;
+            compressed = model.predict(source[next], model.bank_active);
+          end
+          format = model.format_of(model.bank_active, int'(compressed.data[2][3:0]));
+          bound = limit_e'(limit);
+          label = $sformatf("checksum %0d, %s, length %s", checksum,
+                            cut != 0 ? "cut inside the checksum" : "whole", bound.name());
+          if (compressed.data[2][7:6] != 2'(PACKET_COMPRESSED) || !format.carries_length) begin
+            check(1'b0, {label, ": no compressed frame with a length field left, ",
+                         compressed.note});
+            return;
+          end
+
+          length = int'({source[next].data[2], source[next].data[3]});
+          decompress_limit(limit == LIMIT_WITHIN ? length + 1 : limit == LIMIT_AT ? length :
+                           length - 1);
+          // a cut frame keeps the length field and one byte behind it
+          data = compressed.data;
+          if (cut != 0) data = new[COMMON_BYTES + (format_bits(format) + 7) / 8 + 3] (data);
+
+          key_before = model.key_table[index];
+          state_before = model.state_table[index];
+          format_count = model.port_counter[1][CNT_DROP_FORMAT];
+          length_count = model.port_counter[1][CNT_DROP_LENGTH];
+          decompressed_count = model.port_counter[1][CNT_TX_DECOMPRESS];
+          outcome = model.predict(carry(data, "order", next), model.bank_active);
+          model.count_release(outcome);
+          probes++;
+
+          // the order of the checks in the specification
+          drop = (checksum != 0 && cut != 0) || limit == LIMIT_OVER;
+          reason = checksum != 0 && cut != 0 ? REASON_DROP_FORMAT :
+              limit == LIMIT_OVER ? REASON_DROP_LENGTH : REASON_NONE;
+          check(outcome.supported && outcome.drop == drop && outcome.meta.reason == reason &&
+                (drop || outcome.meta.mode == MODE_DECOMPRESS),
+                {label, ": ", outcome.describe()});
+          format_count += 32'(reason == REASON_DROP_FORMAT);
+          length_count += 32'(reason == REASON_DROP_LENGTH);
+          decompressed_count += 32'(!drop);
+          check(model.port_counter[1][CNT_DROP_FORMAT] == format_count &&
+                model.port_counter[1][CNT_DROP_LENGTH] == length_count &&
+                model.port_counter[1][CNT_TX_DECOMPRESS] == decompressed_count,
+                $sformatf("%s: %0d format drops, %0d length drops, %0d decompressed, expected %s",
+                          label, model.port_counter[1][CNT_DROP_FORMAT],
+                          model.port_counter[1][CNT_DROP_LENGTH],
+                          model.port_counter[1][CNT_TX_DECOMPRESS],
+                          $sformatf("%0d, %0d and %0d", format_count, length_count,
+                                    decompressed_count)));
+          if (drop)
+            check(model.key_table[index] == key_before && model.state_table[index] == state_before,
+                  {label, ": the dropped probe wrote its context"});
+          decompress_limit(PACKET_LIMIT);
+          next++;
+          if (next >= source.size()) begin
+            check(1'b0, {label, ": no frame left to follow the probe"});
+            return;
+          end
+
+          // the next frame against the context the probe left
+          outcome = deliver(source[next], compressed);
+          check(outcome.meta.mode == MODE_DECOMPRESS && outcome.data == source[next].data,
+                {label, ", next frame: ", outcome.describe()});
+          next++;
+        end
+    end
+    $display("INFO check order: %0d probes, port 1 format drops %0d, length drops %0d", probes,
+             model.port_counter[1][CNT_DROP_FORMAT], model.port_counter[1][CNT_DROP_LENGTH]);
+    check(probes == 12, $sformatf("%0d of 12 order probes sent", probes));
   endfunction
 
   // an IR that would need a beat more than a carrier without growth reserves
@@ -758,6 +923,7 @@ module tb_model;
     timeouts_and_operations();
     decompressor_drops();
     checksum_flag();
+    check_order();
     growth();
     if (errors == 0 && checks > 0) $display("PASS model_roundtrip: %0d checks", checks);
     else $display("FAIL model_roundtrip: %0d errors in %0d checks", errors, checks);
