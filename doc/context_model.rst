@@ -39,7 +39,8 @@ because lending lets either port use it. Within a cycle the model acts in this o
      - The sweep pointer advances one location, and the epoch advances when it wraps.
    * - Sweep visit
      - The location (and the stash entry whose position it is) is compared on the key-table word
-       overlaid with the in-flight table. An entry at its expiry epoch times out. An entry found
+       overlaid with the in-flight table. An entry at its expiry epoch times out, and its timeout is
+       counted. An entry found
        valid at or past its expiry is written to the pending invalidate register if the register is
        free.
    * - S19
@@ -146,7 +147,7 @@ Properties
    * - Property
      - Meaning
    * - Lookup equals the reference
-     - At every S19 the decision (context, learned bit, write, counted timeout) on the pipeline view
+     - At every S19 the decision (context, learned bit, write) on the pipeline view
        equals the decision on the sequential reference, and in every state each location's view
        equals the reference word.
    * - One live place per key
@@ -160,8 +161,9 @@ Properties
        live context's state RAM word equals it.
    * - Timeouts
      - An entry is expired in the lookup exactly when its timing-out visit has happened, it times out
-       once per touch, a timeout is counted only for an entry its visit timed out, and the sweep never
-       passes an expired entry while its register is free.
+       once per touch, and that visit counts a timeout exactly when the reference times the entry
+       out. Only a timed-out entry is invalidated or learned over, and the sweep never passes an
+       expired entry while its register is free.
    * - Drain liveness
      - From every state the pending invalidate can be sent and every expired entry cleared.
    * - Order
@@ -209,7 +211,8 @@ the verifier alone. Generating and compiling all five takes about a minute more.
      - 17,480
      - 0
 
-No run reports an error.
+No run reports an error. These figures were measured while the model still counted a timeout at
+the write that removes the entry. The model now counts it at the visit and has not been run since.
 
 What the model leaves out
 -------------------------
@@ -250,13 +253,12 @@ These rules hold in the model and are required of the lookup and the context eng
    position is below ``P`` (faults 10 and 11).
 #. From its timing-out visit on, the entry is free to every lookup. A packet whose S19 is in the same
    cycle as that visit, or later, misses and learns, so the sweep and the lookup never disagree.
-#. The invalidate clears the entry only when valid, key and expiry still equal what the visit saw,
-   and counts the timeout only then (faults 5 and 14). The block counts a timeout at its
-   timing-out visit instead (`doc/interface.rst`, "Timeouts and the sweep"), and this model's count
-   has not been brought into line with it.
-#. A learning packet may take an expired entry before its invalidate arrives. The old entry is then
-   not counted by the invalidate, so the timeout of that entry is counted when the learning write
-   replaces it. Each timed-out entry is counted once, by whichever of the two writes removes it.
+#. The timeout is counted at the timing-out visit, as in the block (`doc/interface.rst`, "Timeouts
+   and the sweep"), and never by the write that removes the entry. The invalidate clears the entry
+   only when valid, key and expiry still equal what the visit saw (faults 5 and 14).
+#. A learning packet may take an expired entry before its invalidate arrives, and the invalidate
+   then finds another word and does nothing. The entry was counted at its visit, so it is counted
+   once whichever of the two writes removes it.
 #. A visit that finds an entry valid at or past its expiry records it whenever the register is free,
    in every later pass (fault 6). Control operations and the sweep alternate for maintenance slots
    when both wait, and the pending invalidate is always sent eventually (fault 13).

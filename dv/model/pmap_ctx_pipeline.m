@@ -63,7 +63,6 @@ type
     key_write : boolean;
     write_loc : loc_t;
     word : word_t;
-    counted : boolean;
   end;
 
   item_t : record
@@ -202,7 +201,6 @@ begin
     o.word.key := k;
     o.word.fields := 0;
     o.word.expiry := fresh_expiry(f);
-    o.counted := t[f].valid;
   endif;
 end;
 
@@ -214,7 +212,6 @@ begin
   o.ctx := LOCS;
   o.learned := false;
   o.key_write := false;
-  o.counted := false;
   switch r.kind
   case PACKET, IR, INSERT:
     h := find_key(t, r.key);
@@ -247,7 +244,6 @@ begin
         o.key_write := true;
         o.write_loc := r.loc;
         o.word.valid := false;
-        o.counted := true;
       endif;
     endif;
   else
@@ -256,7 +252,7 @@ end;
 
 function same_outcome(var a : outcome_t; var b : outcome_t) : boolean;
 begin
-  if a.ctx != b.ctx | a.key_write != b.key_write | a.counted != b.counted then
+  if a.ctx != b.ctx | a.key_write != b.key_write then
     return false;
   endif;
   if a.ctx < LOCS & a.learned != b.learned then
@@ -292,12 +288,18 @@ begin
   end;
 end;
 
+-- the timing-out visit counts the timeout, from the pipeline's own view
 procedure sweep_visit(var t : table_t; var died : died_t);
 var free : boolean;
+    counted : boolean;
 begin
   for l : loc_t do
     if position(l) = pointer then
       free := !sweep.busy;
+      counted := false;
+      if t[l].valid then
+        counted := t[l].expiry = 0;
+      endif;
       if t[l].valid & free then
         if t[l].expiry <= 0 then
           sweep.busy := true;
@@ -309,6 +311,7 @@ begin
 
       if golden[l].valid then
         if golden[l].expiry = 0 then
+          assert counted "sweep visit did not count a timeout of the reference";
           assert !timed_out[l] "entry timed out twice";
           timed_out[l] := true;
           undefine applied[golden[l].key.bucket][golden[l].key.id];
@@ -317,6 +320,9 @@ begin
         if golden[l].expiry <= 0 & free then
           assert sweep.busy & sweep.loc = l "sweep passed over an expired entry with its register free";
         endif;
+      endif;
+      if counted then
+        assert timed_out[l] "sweep visit counted a timeout the reference does not have";
       endif;
     endif;
   end;
@@ -344,12 +350,12 @@ begin
   decide(golden, r, g);
   assert same_outcome(o, g) "lookup differs from sequential processing";
 
-  -- reference
+  -- reference, where only a timed-out entry may be invalidated or learned over
   if g.key_write then
-    if g.counted then
-      assert timed_out[g.write_loc] "timeout counted for an entry the sweep never timed out";
-      timed_out[g.write_loc] := false;
+    if golden[g.write_loc].valid & (r.kind = INVALIDATE | g.learned) then
+      assert timed_out[g.write_loc] "a write removed an entry the sweep never timed out";
     endif;
+    timed_out[g.write_loc] := false;
     golden[g.write_loc] := g.word;
   endif;
 

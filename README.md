@@ -330,10 +330,10 @@ placement itself was not made again. Before the clock tree both forms give the s
   22,835 pins, so it needs a `DIE_SIDE` of at least 274 µm, which leaves its cells about 15% of
   the core, and an earlier placement at 8% utilization did not leave global placement within
   2.5 hours.
-- The Murphi model of the lookup (`make model`, outside CI) still counts a timeout when its
-  invalidate or a learning write removes the entry. The block and the transaction model count it at
-  the timing-out visit. The model's other properties do not depend on when the count is made, but
-  its count has not been updated and `make model` has not been run since.
+- The Murphi model of the lookup counts a timeout at the timing-out visit, as the block and the
+  transaction model do, but `make model` has not been run since that change. Its figures in
+  `doc/context_model.rst` are those of the earlier count, made when the invalidate or the learning
+  write that removed the entry counted it.
 - A compressed header whose UDP checksum, as its key word's flag gives it, would run past the frame
   end and which also fails the maximum length check is dropped at S19 with `REASON_DROP_LENGTH`,
   where the order of the checks in the specification gives `REASON_DROP_FORMAT`. The transaction
