@@ -70,16 +70,26 @@ run-%:
 	fi
 	@cat build/logs/$*.result
 
+# A result counts by its first line alone, because the log tail behind a failure holds PASS and
+# FAIL lines of its own. A target that left no result has failed.
 test:
 	@mkdir -p build/logs
 	@rm -f build/logs/*.result
 	@mkdir -p $(COVERAGE_DATA_DIR)
 	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(TEST_BINARIES) > build/logs/binaries.log 2>&1 || \
 	  echo "a shared test binary did not build, see build/logs/binaries.log"
-	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(addprefix run-,$(TESTS))
-	@pass=$$(cat build/logs/*.result 2>/dev/null | grep -c '^PASS' || true); \
-	 fail=$$(cat build/logs/*.result 2>/dev/null | grep -c '^FAIL' || true); \
-	 known=$$(cat build/logs/*.result 2>/dev/null | grep -c '^KNOWN-FAIL' || true); \
+	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(addprefix run-,$(TESTS)) || \
+	  echo "a test run stopped before it wrote its result"
+	@pass=0; fail=0; known=0; \
+	 for target in $(sort $(TESTS)); do \
+	   result=$$(head -n 1 build/logs/$$target.result 2>/dev/null); \
+	   case "$$result" in \
+	     "PASS $$target") pass=$$((pass + 1)) ;; \
+	     "KNOWN-FAIL $$target "*) known=$$((known + 1)) ;; \
+	     "FAIL $$target "*) fail=$$((fail + 1)) ;; \
+	     *) fail=$$((fail + 1)); echo "FAIL $$target (no result)" ;; \
+	   esac; \
+	 done; \
 	 echo "$$known known failures, listed in dv/known_failures.txt"; \
 	 echo "$$pass passed, $$fail failed"; \
 	 [ "$$pass" -gt 0 ] && [ "$$fail" -eq 0 ]
