@@ -279,3 +279,191 @@
     errors_check_counter(CNT_DROP_CTX_STATE, 0);
     errors_check_counter(CNT_TX_DECOMPRESS, ctx_fed.size() + 1);
   endtask
+
+  // The length carriers loop in with open limits, and then each held-back compressed packet of
+  // the flows that carry their length is sent alone under a limit set around its own length,
+  // whole or cut one byte behind the length field. The model gives every outcome.
+  localparam int unsigned ORDER_LEAD_ROUNDS = 4;
+  localparam int unsigned ORDER_OPEN_PACKET = 1500;
+  localparam int unsigned ORDER_OPEN_HEADER = 255;
+  localparam int unsigned ORDER_CASES = 12;
+
+  typedef enum int {
+    ORDER_WITHIN,
+    ORDER_AT,
+    ORDER_OVER
+  } order_limit_e;
+
+  task automatic order_limit(int unsigned max_packet);
+    write_profile(PROFILE_LENGTH_SHORT, length_profile(ORDER_OPEN_PACKET, ORDER_OPEN_HEADER));
+    write_profile(PROFILE_LENGTH_LONG, length_profile(max_packet, ORDER_OPEN_HEADER));
+    commit_tables();
+  endtask
+
+  function automatic pmap_expect order_prediction(pmap_frame frame);
+    for (int i = admitted[1].size() - 1; i >= 0; i--)
+      if (admitted[1][i].frame == frame) return admitted[1][i].chosen;
+    return null;
+  endfunction
+
+  function automatic int order_header_bytes(pmap_format_t format);
+    return 3 + (int'(format.k_sn) + int'(format.k_ts) + (format.ip_id ? 16 : 0) +
+                crc_bits_of(format.crc) + 7) / 8 + (format.length ? 2 : 0);
+  endfunction
+
+  task automatic test_decomp_order();
+    pmap_frame frames[$];
+    ctx_packet packets[$];
+    ctx_packet held[int][$];
+    int context_of[int];
+    bit flag_seen[2];
+    int sent;
+    int flows;
+    ctx_start("ctx_decomp_length", frames);
+    program_lengths();
+    order_limit(ORDER_OPEN_PACKET);
+    for (int p = 0; p < PORTS; p++) set_port_traffic(p, 10, 3, 90, 4);
+    ctx_stream = 1'b1;
+
+    // contexts from the first rounds, the rest of the carried flows held back
+    foreach (frames[i])
+      if (frames[i].carrier == CARRIER_LENGTH_LONG &&
+          i / int'(LENGTH_FLOWS) >= int'(ORDER_LEAD_ROUNDS))
+        ctx_withhold[i] = 1'b1;
+    ctx_queue(frames, packets);
+    tx_enable = '{1'b1, 1'b1};
+    drain(400000);
+    void'(ctx_check_compressed(packets));
+    void'(ctx_check_loopback());
+    foreach (packets[i]) begin
+      int flow;
+      flow = i % int'(LENGTH_FLOWS);
+      if (packets[i].frame.carrier != CARRIER_LENGTH_LONG || !packets[i].delivered) continue;
+      if (packets[i].withheld) held[flow].push_back(packets[i]);
+      else if (packets[i].peer != null && packets[i].peer.delivered &&
+               packets[i].peer.meta.mode == MODE_DECOMPRESS)
+        context_of[flow] = int'(packets[i].peer.meta.ctx_id);
+    end
+
+    sent = 0;
+    flows = 0;
+    foreach (held[flow]) begin
+      bit flag;
+      int next;
+      if (!context_of.exists(flow)) begin
+        fail($sformatf("carried flow %0d has no context at the far end", flow));
+        continue;
+      end
+      flag = flag_of(held[flow][0].original);
+      flag_seen[flag] = 1'b1;
+      flows++;
+      next = 0;
+
+      for (int cut = 0; cut < 2; cut++)
+        for (int limit = ORDER_WITHIN; limit <= ORDER_OVER; limit++) begin
+          ctx_packet probe;
+          ctx_packet follower;
+          ctx_packet packet;
+          pmap_expect expected;
+          pmap_format_t format;
+          pmap_frame frame;
+          order_limit_e bound;
+          logic [31:0] readout_before[$];
+          logic [31:0] readout_after[$];
+          logic [31:0] format_drops[2];
+          logic [31:0] length_drops[2];
+          logic [31:0] decompressed[2];
+          byte unsigned bytes[];
+          int length;
+          string label;
+
+          // the next compressed packet with a length field, and the one behind it
+          probe = null;
+          while (next + 1 < held[flow].size() && probe == null) begin
+            packet = held[flow][next++];
+            format = context_format(int'(packet.meta.format));
+            if (packet.packet_type() == int'(PMAP_PACKET_COMPRESSED) && format.length)
+              probe = packet;
+          end
+          bound = order_limit_e'(limit);
+          label = $sformatf("checksum flag %0b, %s, length %s", flag,
+                            cut != 0 ? "cut inside the checksum" : "whole", bound.name());
+          if (probe == null) begin
+            fail({label, ": no held-back compressed packet with a length field"});
+            continue;
+          end
+          follower = held[flow][next++];
+
+          length = int'(frame_word(probe.original, 2));
+          order_limit(limit == ORDER_WITHIN ? length + 1 : limit == ORDER_AT ? length :
+                      length - 1);
+          context_words(context_of[flow], readout_before);
+          read_port_counter(1, CNT_DROP_FORMAT, format_drops[0]);
+          read_port_counter(1, CNT_DROP_LENGTH, length_drops[0]);
+          read_port_counter(1, CNT_TX_DECOMPRESS, decompressed[0]);
+
+          // A cut frame has no case line, because its rebuilt frame is not the original.
+          bytes = new[cut != 0 ? order_header_bytes(format) + 1 : probe.out.size()];
+          foreach (bytes[i]) bytes[i] = probe.out[i];
+          frame = new(1, CARRIER_LENGTH_FAR_LONG, 1'b1, 0, bytes, probe.original.case_name,
+                      cut != 0 ? -1 : probe.original.case_index);
+          packet = ctx_send(frame, probe.original);
+          tx_enable = '{1'b1, 1'b1};
+          drain(20000);
+          sent++;
+
+          expected = order_prediction(frame);
+          if (expected == null) begin
+            fail({label, ": the probe was never admitted and settled"});
+            continue;
+          end
+          read_port_counter(1, CNT_DROP_FORMAT, format_drops[1]);
+          read_port_counter(1, CNT_DROP_LENGTH, length_drops[1]);
+          read_port_counter(1, CNT_TX_DECOMPRESS, decompressed[1]);
+          $display("INFO decompression order: %s (%s, IP length %0d): model %s, seen %s",
+                   label, probe.name(), length, expected.describe(),
+                   !packet.released ? "no release" : packet.dropped ? "a drop" :
+                   $sformatf("mode %s reason %s", packet.meta.mode.name(),
+                             packet.meta.reason.name()));
+          check(packet.released && packet.dropped == expected.drop,
+                $sformatf("%s: released %0b dropped %0b, the model gives %s", label,
+                          packet.released, packet.dropped, expected.describe()));
+          check(format_drops[1] - format_drops[0] ==
+                    32'(expected.drop && expected.meta.reason == REASON_DROP_FORMAT) &&
+                length_drops[1] - length_drops[0] ==
+                    32'(expected.drop && expected.meta.reason == REASON_DROP_LENGTH) &&
+                decompressed[1] - decompressed[0] == 32'(!expected.drop),
+                $sformatf("%s: CNT_DROP_FORMAT +%0d, CNT_DROP_LENGTH +%0d, CNT_TX_DECOMPRESS +%0d, the model gives %s",
+                          label, format_drops[1] - format_drops[0],
+                          length_drops[1] - length_drops[0], decompressed[1] - decompressed[0],
+                          expected.describe()));
+
+          // a dropped probe leaves its context as it was
+          context_words(context_of[flow], readout_after);
+          if (expected.drop)
+            foreach (readout_after[w])
+              check(readout_after[w] == readout_before[w],
+                    $sformatf("%s: context %0d word %0d is %08h after the drop, %08h before",
+                              label, context_of[flow], w, readout_after[w], readout_before[w]));
+
+          order_limit(ORDER_OPEN_PACKET);
+          bytes = new[follower.out.size()];
+          foreach (bytes[i]) bytes[i] = follower.out[i];
+          frame = new(1, CARRIER_LENGTH_FAR_LONG, 1'b1, 0, bytes, follower.original.case_name,
+                      follower.original.case_index);
+          packet = ctx_send(frame, follower.original);
+          tx_enable = '{1'b1, 1'b1};
+          drain(20000);
+          check(packet.delivered && packet.meta.mode == MODE_DECOMPRESS &&
+                packet.same_as_original(),
+                $sformatf("%s: %s behind the probe delivered %0b mode %s reason %s, rebuilt %0b",
+                          label, follower.name(), packet.delivered, packet.meta.mode.name(),
+                          packet.meta.reason.name(), packet.same_as_original()));
+        end
+    end
+
+    check(flows == 2 && flag_seen[0] && flag_seen[1],
+          $sformatf("%0d carried flows, checksum flags seen %0b%0b", flows, flag_seen[1],
+                    flag_seen[0]));
+    check(sent == int'(ORDER_CASES), $sformatf("%0d of %0d probes sent", sent, ORDER_CASES));
+  endtask

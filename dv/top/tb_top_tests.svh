@@ -583,7 +583,8 @@
       "top_ctx_kinds", "top_ctx_decomp_errors", "top_mixed", "top_mixed_loss",
       "top_profiles", "top_modes", "top_refresh_time", "top_lsb_widths", "top_length_formats",
       "top_crc_widths", "top_crc_commit", "top_offset_change", "top_ts_wide_jump",
-      "top_ts_jumps", "top_refresh_commit", "top_decomp_length", "top_decomp_flag":
+      "top_ts_jumps", "top_refresh_commit", "top_decomp_length", "top_decomp_flag",
+      "top_decomp_order":
       return 1'b1;
       "top_reset_ctx", "top_learn_reuse", "top_cid_reuse", "top_decomp_back_to_back",
       "top_timeout_bounds", "top_timeout_race", "top_two_timeouts", "top_stash_timeout",
@@ -651,6 +652,7 @@
   `PMAP_TOP_TEST("top_refresh_commit", test_refresh_commit)
   `PMAP_TOP_TEST("top_decomp_length", test_decomp_length)
   `PMAP_TOP_TEST("top_decomp_flag", test_decomp_flag)
+  `PMAP_TOP_TEST("top_decomp_order", test_decomp_order)
   `PMAP_TOP_TEST("top_timeout_bounds", test_timeout_bounds)
   `PMAP_TOP_TEST("top_timeout_race", test_timeout_race)
   `PMAP_TOP_TEST("top_two_timeouts", test_two_timeouts)

@@ -107,16 +107,21 @@ test-top-reuse: $(TOP_TB_BINARY)
 
 # A run that fails today has a target of its own, so dv/known_failures.txt can name it alone.
 TESTS += test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-decomp-length \
-  test-top-decomp-flag
+  test-top-decomp-flag test-top-decomp-order
 
 # single runs with a target of their own, each kept for coverage when it passes
 TOP_SINGLE_RUNS := top_ts_wide_jump:1 top_lsb_widths:1 top_ts_jumps:1 top_decomp_length:1 \
-  top_decomp_flag:1
+  top_decomp_flag:1 top_decomp_order:1 top_decomp_order:2
 top_single_run = @COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh \
   $(TOP_TB_BINARY) $(TOP_TB_BUILD) $(1) 1
 
+# single runs of a target listed in dv/known_failures.txt leave no coverage data
+top_single_target = test-$(subst _,-,$(firstword $(subst :, ,$(1))))
+TOP_SINGLE_KNOWN := $(foreach run,$(TOP_SINGLE_RUNS),\
+  $(if $(filter $(call top_single_target,$(run)),$(shell cat dv/known_failures.txt)),$(run)))
+
 .PHONY: test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-decomp-length \
-  test-top-decomp-flag
+  test-top-decomp-flag test-top-decomp-order
 test-top-ts-wide-jump: $(TOP_TB_BINARY)
 	$(call top_single_run,top_ts_wide_jump)
 
@@ -131,6 +136,15 @@ test-top-decomp-length: $(TOP_TB_BINARY)
 
 test-top-decomp-flag: $(TOP_TB_BINARY)
 	$(call top_single_run,top_decomp_flag)
+
+# both seeds run whatever the first gives
+test-top-decomp-order: $(TOP_TB_BINARY)
+	@status=0; \
+	 for seed in 1 2; do \
+	   COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh \
+	     $(TOP_TB_BINARY) $(TOP_TB_BUILD) top_decomp_order $$seed || status=1; \
+	 done; \
+	 exit $$status
 
 test-top-timeouts: $(TOP_TB_BINARY)
 	@printf '%s\n' $(TOP_TIMEOUT_RUNS) | tr ':' ' ' | \
