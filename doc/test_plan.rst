@@ -303,6 +303,16 @@ Built tests
        ``REASON_DROP_CTX_STATE``, with a readout before and after that differs only in the expiry
        and shows the flag in key word bit 24. Every packet within the limit is rebuilt byte for
        byte, every other one is dropped, and the port 1 counters must match.
+   * - ``top_decomp_order`` (``test-top-decomp-order``, seeds 1 and 2)
+     - The flows of ``top_decomp_length`` set up their contexts with open limits. The compressed
+       packets that follow on the two flows that carry their length, one with and one without the
+       UDP checksum, are held back and sent to the far end one at a time, each under a packet limit
+       one byte above, at or one byte below its own IP length. Each is sent whole and cut one byte
+       behind its length field, which for the flow with the checksum ends the frame inside the
+       checksum bytes. The drop, ``CNT_DROP_FORMAT``, ``CNT_DROP_LENGTH`` and
+       ``CNT_TX_DECOMPRESS`` on port 1 and a readout of the context around each dropped packet are
+       checked against the model, and the next packet of the flow must be rebuilt byte for byte.
+       It fails today (known issue).
    * - ``top_timeout_bounds``
      - Flows of profiles with timeouts of 1, 2 and 3 epochs are touched 40 cycles before and 12
        cycles after the sweep passes their entry, so their timing-out visits fall just over ``T``

@@ -386,8 +386,9 @@
               probe = packet;
           end
           bound = order_limit_e'(limit);
-          label = $sformatf("checksum flag %0b, %s, length %s", flag,
-                            cut != 0 ? "cut inside the checksum" : "whole", bound.name());
+          if (cut != 0) label = "cut inside the checksum";
+          else label = "whole";
+          label = $sformatf("checksum flag %0b, %s, length %s", flag, label, bound.name());
           if (probe == null) begin
             fail({label, ": no held-back compressed packet with a length field"});
             continue;

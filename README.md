@@ -336,8 +336,9 @@ placement itself was not made again. Before the clock tree both forms give the s
   write that removed the entry counted it.
 - A compressed header whose UDP checksum, as its key word's flag gives it, would run past the frame
   end and which also fails the maximum length check is dropped at S19 with `REASON_DROP_LENGTH`,
-  where the order of the checks in the specification gives `REASON_DROP_FORMAT`. The transaction
-  model does not predict this case, so no test checks it.
+  where the order of the checks in the specification gives `REASON_DROP_FORMAT`.
+  `test-top-decomp-order` fails on this one of its twelve cases on both seeds, and the port 1 drop
+  counters it reads after that case differ from the model by one.
 - The lookup picks the length verdict by the key word's checksum flag at S18, one more 2:1 select on
   the context select of the table, the stash and the in-flight path, which was 1.670 ns at its last
   placement. The lookup has not been synthesized or placed since.
