@@ -192,4 +192,4 @@ failing case, its severity, the fix now in the specification and the test or run
      - ``test-lookup`` (length check by the key word's flag), ``test-decompress`` (both payload
        lengths), ``test-ctx_engine`` (IR-DYN flag mismatch, IRs after a flag change),
        ``test-top-decomp-length`` (packets one below, at and over the limit, with and without the
-       checksum)
+       checksum), ``test-top-decomp-order`` (packets also cut inside the checksum bytes)
