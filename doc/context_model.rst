@@ -193,26 +193,26 @@ the verifier alone. Generating and compiling all five takes about a minute more.
    * - ``pipeline_ways``
      - 1,549,611
      - 6,104,759
-     - 96
+     - 267
    * - ``pipeline_short``
      - 17,222
      - 68,474
-     - 1
+     - 4
    * - ``pipeline_rewrite``
      - 5,155,717
      - 27,429,352
-     - 89
+     - 480
    * - ``pipeline_buckets``
      - 4,928,972
      - 20,143,223
-     - 59
+     - 410
    * - ``timeout``
      - 8,740
      - 17,480
      - 0
 
-No run reports an error. These figures were measured while the model still counted a timeout at
-the write that removes the entry. The model now counts it at the visit and has not been run since.
+No run reports an error. The model counts a timeout at the sweep visit that times the entry out,
+as the block does. The times were taken with the machine at a load of 10 to 20.
 
 What the model leaves out
 -------------------------

@@ -331,10 +331,6 @@ placement itself was not made again. Before the clock tree both forms give the s
   22,835 pins, so it needs a `DIE_SIDE` of at least 274 µm, which leaves its cells about 15% of
   the core, and an earlier placement at 8% utilization did not leave global placement within
   2.5 hours.
-- The Murphi model of the lookup counts a timeout at the timing-out visit, as the block and the
-  transaction model do, but `make model` has not been run since that change. Its figures in
-  `doc/context_model.rst` are those of the earlier count, made when the invalidate or the learning
-  write that removed the entry counted it.
 - The lookup picks the format and length verdicts by the key word's checksum flag at S18, one more
   2:1 select on the context select of the table, the stash and the in-flight path, which was
   1.670 ns at its last placement. The lookup has not been synthesized or placed since.
