@@ -291,7 +291,7 @@ Built tests
        every other one is dropped at the far end, and ``CNT_DROP_LENGTH`` on port 1 must equal
        their number with no CRC or context drop. Each context is read out, a sweep later one
        packet of one byte over the limit is dropped, and the readout must be unchanged (the touch
-       included), after which the next packet is rebuilt. It fails today (known issue).
+       included), after which the next packet is rebuilt.
    * - ``top_decomp_flag`` (``test-top-decomp-flag``)
      - Voice flows on the two length carriers change their UDP checksum flag at packets 12 and 24
        and their TOS at packets 6 and 18. The two packets after each flag change must be IRs, the
@@ -312,7 +312,6 @@ Built tests
        checksum bytes. The drop, ``CNT_DROP_FORMAT``, ``CNT_DROP_LENGTH`` and
        ``CNT_TX_DECOMPRESS`` on port 1 and a readout of the context around each dropped packet are
        checked against the model, and the next packet of the flow must be rebuilt byte for byte.
-       It fails today (known issue).
    * - ``top_timeout_bounds``
      - Flows of profiles with timeouts of 1, 2 and 3 epochs are touched 40 cycles before and 12
        cycles after the sweep passes their entry, so their timing-out visits fall just over ``T``
