@@ -174,6 +174,25 @@ module pmap_lsb_roundtrip_checker
     slots = '0;
   end
 
+  function automatic ctx_word_t case_word(input case_t value);
+    ctx_word_t result;
+    result          = '0;
+    result[1:0]     = MACHINE_FULL;
+    result[18:14]   = value.block_used ? 5'd1 : 5'd0;
+    result[64+:16]  = value.sn_current_low;
+    result[80+:16]  = value.sn_current_high;
+    result[96+:16]  = value.sn_previous_low;
+    result[112+:16] = value.sn_previous_high;
+    result[128+:32] = value.ts_current_low;
+    result[160+:32] = value.ts_current_high;
+    result[192+:32] = value.ts_previous_low;
+    result[224+:32] = value.ts_previous_high;
+    result[256+:16] = value.master ? '0 : value.ts_value[15:0] - value.sn_value;
+    result[272+:16] = value.ip_id - value.sn_value;
+    result[288+:16] = value.master ? value.sn_value - 1'b1 : '0;
+    return result;
+  endfunction
+
   always_comb begin
     prep                 = '0;
     prep.valid           = 1'b1;
@@ -185,21 +204,7 @@ module pmap_lsb_roundtrip_checker
     prep.ip_id           = case_s23.ip_id;
     prep.format_eligible = '1;
     prep.format_offsets  = '1;
-
-    word                 = '0;
-    word[1:0]            = MACHINE_FULL;
-    word[18:14]          = case_s23.block_used ? 5'd1 : 5'd0;
-    word[64+:16]         = case_s23.sn_current_low;
-    word[80+:16]         = case_s23.sn_current_high;
-    word[96+:16]         = case_s23.sn_previous_low;
-    word[112+:16]        = case_s23.sn_previous_high;
-    word[128+:32]        = case_s23.ts_current_low;
-    word[160+:32]        = case_s23.ts_current_high;
-    word[192+:32]        = case_s23.ts_previous_low;
-    word[224+:32]        = case_s23.ts_previous_high;
-    word[256+:16]        = prep.dts;
-    word[272+:16]        = prep.did;
-    word[288+:16]        = case_s23.master ? case_s23.sn_value - 1'b1 : '0;
+    word                 = case_word(case_s23);
   end
 
   pmap_ctx_engine_comp_prep u_prep (
@@ -225,6 +230,52 @@ module pmap_lsb_roundtrip_checker
       .sn_width (packet_s24.sn_width),
       .ts_width (packet_s24.ts_width),
       .fit      (fit)
+  );
+
+  // The fit of each field alone is formed again from the case. The preparation must hand the
+  // fit exactly these inputs, so the fit of a format is the two fits joined, and each field's
+  // rule can be proved on its own.
+  ctx_comp_body_t                    body_model;
+  ctx_value_t     [FORMATS-1:0]      sn_offset_model;
+  ctx_ts_t        [FORMATS-1:0]      ts_offset_model;
+  logic           [FORMATS-1:0][4:0] sn_width_model;
+  logic           [FORMATS-1:0][5:0] ts_width_model;
+  logic           [FORMATS-1:0]      sn_fit;
+  logic           [FORMATS-1:0]      ts_fit;
+
+  always_comb begin
+    logic implied;
+    implied = !case_s24.master && (case_s24.k_ts == '0);
+    body_model = comp_body(case_word(case_s24), case_s24.master);
+    for (int unsigned format = 0; format < FORMATS; format++) begin
+      sn_offset_model[format] = (case_s24.master ? 16'd1 : case_s24.sn_value) +
+          16'(offset_of(case_s24.p_sn));
+      ts_offset_model[format] = (case_s24.master ? '0 : case_s24.ts_value) +
+          (implied ? TS_IMPLIED_OFFSET : offset_of(case_s24.p_ts));
+      sn_width_model[format] = case_s24.k_sn;
+      ts_width_model[format] = implied ? 6'(TS_IMPLIED_WIDTH) : case_s24.k_ts;
+    end
+  end
+
+  // a width of zero passes a timestamp and one of 16 passes SN
+  pmap_ctx_engine_fit u_sn_fit (
+      .sn_gaps  (body_model.sn.gaps),
+      .ts_gaps  ('0),
+      .sn_offset(sn_offset_model),
+      .ts_offset('0),
+      .sn_width (sn_width_model),
+      .ts_width ('0),
+      .fit      (sn_fit)
+  );
+
+  pmap_ctx_engine_fit u_ts_fit (
+      .sn_gaps  ('0),
+      .ts_gaps  (body_model.ts.gaps),
+      .sn_offset('0),
+      .ts_offset(ts_offset_model),
+      .sn_width ({FORMATS{5'(SN_WHOLE)}}),
+      .ts_width (ts_width_model),
+      .fit      (ts_fit)
   );
 
   // conservative range of a field
@@ -272,10 +323,12 @@ module pmap_lsb_roundtrip_checker
       !(case_s24.master && carries_ts);
 
   // expected verdict of the width rule
+  logic expect_sn;
+  logic expect_ts;
   logic expect_fit;
 
   always_comb begin
-    expect_fit = fits(
+    expect_sn = fits(
       {
         16'd0, case_s24.sn_value
       },
@@ -291,23 +344,16 @@ module pmap_lsb_roundtrip_checker
       32'(case_s24.k_sn),
       SN_WHOLE
     );
-    if (!case_s24.master) begin
-      if (carries_ts) begin
-        expect_fit &= fits(
-            case_s24.ts_value,
-            ts_low,
-            ts_high,
-            offset_of(
-                case_s24.p_ts
-            ),
-            32'(case_s24.k_ts),
-            TS_WHOLE
-        );
-      end else begin
-        expect_fit &=
-            fits(case_s24.ts_value, ts_low, ts_high, TS_IMPLIED_OFFSET, TS_IMPLIED_WIDTH, TS_WHOLE);
-      end
+    if (case_s24.master) begin
+      expect_ts = 1'b1;
+    end else if (carries_ts) begin
+      expect_ts = fits(case_s24.ts_value, ts_low, ts_high, offset_of(case_s24.p_ts),
+                       32'(case_s24.k_ts), TS_WHOLE);
+    end else begin
+      expect_ts =
+          fits(case_s24.ts_value, ts_low, ts_high, TS_IMPLIED_OFFSET, TS_IMPLIED_WIDTH, TS_WHOLE);
     end
+    expect_fit = expect_sn && expect_ts;
   end
 
   // decompressor: the compressor's low bits of each field, decoded against the references
@@ -375,6 +421,45 @@ module pmap_lsb_roundtrip_checker
       ((primary.ts_scaled == case_s24.ts_value) && (primary.dts == dts)));
   assign rule_agrees = !check || !format_valid || (fit[0] == expect_fit);
 
+  // The same two properties by field. Together they give both of the above, and each one
+  // reads the values of a single field, so a proof can take one width of that field at a time.
+  // An implied timestamp is the value within 2^15 of the reference whose low half is SN + DTS.
+  logic        fit_joined;
+  logic        sn_rule_agrees;
+  logic        ts_rule_agrees;
+  logic        sn_returned;
+  logic        ts_returned;
+  logic        did_follows;
+  logic        dts_follows;
+  logic [15:0] implied_low;
+  logic [15:0] implied_step;
+  logic [31:0] implied_value;
+  logic        implied_follows;
+  logic [15:0] value_step;
+  logic        implied_returns;
+
+  assign fit_joined = !check || (fit[0] == (sn_fit[0] && ts_fit[0]));
+  assign sn_rule_agrees = !check || !format_valid || (sn_fit[0] == expect_sn);
+  assign ts_rule_agrees = !check || !format_valid || (ts_fit[0] == expect_ts);
+  assign sn_returned = !(check && format_valid && sn_in_range && expect_sn) ||
+      (primary.sn == case_s24.sn_value);
+  assign ts_returned = !(check && format_valid && !case_s24.master && carries_ts && ts_in_range &&
+      expect_ts) || (primary.ts_scaled == case_s24.ts_value);
+  assign did_follows = !check || !format_valid ||
+      (primary.did == (case_s24.carries_ip_id ? case_s24.ip_id - primary.sn : did));
+  assign dts_follows = !check || !format_valid ||
+      (primary.dts == (carries_ts ? primary.ts_scaled[15:0] - primary.sn : dts));
+
+  assign implied_low = primary.sn + dts;
+  assign implied_step = implied_low - case_s24.ts_reference[15:0];
+  assign implied_value = case_s24.ts_reference + {{16{implied_step[15]}}, implied_step};
+  assign implied_follows = !check || !format_valid || case_s24.master || carries_ts ||
+      (primary.ts_scaled == implied_value);
+  assign value_step = case_s24.ts_value[15:0] - case_s24.ts_reference[15:0];
+  assign implied_returns = !(check && format_valid && !case_s24.master && !carries_ts &&
+      ts_in_range && expect_ts) ||
+      (case_s24.ts_reference + {{16{value_step[15]}}, value_step} == case_s24.ts_value);
+
   // edges of the interval and the timestamp's high half, for reach
   logic [15:0] sn_top;
   logic [15:0] sn_bottom;
@@ -411,6 +496,55 @@ module pmap_lsb_roundtrip_checker
         case_s24.k_ts,
         expect_fit
     );
+
+  lsb_fit_joined :
+  assert property (@(posedge clk) fit_joined)
+  else $error("pmap_lsb_roundtrip: fit %0d is not the SN fit and the TS fit joined", fit[0]);
+
+  lsb_sn_width_rule :
+  assert property (@(posedge clk) sn_rule_agrees)
+  else
+    $error(
+        "pmap_lsb_roundtrip: SN fit %0d for SN %h k_sn %0d",
+        sn_fit[0],
+        case_s24.sn_value,
+        case_s24.k_sn
+    );
+
+  lsb_ts_width_rule :
+  assert property (@(posedge clk) ts_rule_agrees)
+  else
+    $error(
+        "pmap_lsb_roundtrip: TS fit %0d for TS %h k_ts %0d",
+        ts_fit[0],
+        case_s24.ts_value,
+        case_s24.k_ts
+    );
+
+  lsb_sn_roundtrip :
+  assert property (@(posedge clk) sn_returned)
+  else $error("pmap_lsb_roundtrip: SN %h decoded as %h", case_s24.sn_value, primary.sn);
+
+  lsb_ts_roundtrip :
+  assert property (@(posedge clk) ts_returned)
+  else $error("pmap_lsb_roundtrip: TS %h decoded as %h", case_s24.ts_value, primary.ts_scaled);
+
+  lsb_did_follows :
+  assert property (@(posedge clk) did_follows)
+  else $error("pmap_lsb_roundtrip: DID %h does not follow SN %h", primary.did, primary.sn);
+
+  lsb_dts_follows :
+  assert property (@(posedge clk) dts_follows)
+  else $error("pmap_lsb_roundtrip: DTS %h does not follow SN %h", primary.dts, primary.sn);
+
+  lsb_implied_follows :
+  assert property (@(posedge clk) implied_follows)
+  else $error("pmap_lsb_roundtrip: implied TS %h, expected %h", primary.ts_scaled, implied_value);
+
+  lsb_implied_returns :
+  assert property (@(posedge clk) implied_returns)
+  else
+    $error("pmap_lsb_roundtrip: TS %h is not the implied value of its low half", case_s24.ts_value);
 
   sn_wrap_at_top :
   cover property (@(posedge clk) checked && sn_wrapped && (case_s24.sn_value == sn_top));

@@ -38,6 +38,21 @@ module pmap_lsb_roundtrip_formal
     end
   end
 
+  // A proof task may take one timestamp width, or every width the other tasks leave out. The
+  // width is held where the checker judges it, because an induction step starts from any state.
+`ifdef TS_WIDTH
+  always_comb begin
+    assume (u_checker.case_s24.k_ts == K_TS_W'(`TS_WIDTH));
+  end
+`endif
+
+`ifdef TS_OTHER_WIDTHS
+  always_comb begin
+    assume (((u_checker.case_s24.k_ts == '0) || (u_checker.case_s24.k_ts > K_TS_W'(16))) &&
+            (u_checker.case_s24.k_ts != K_TS_W'(32)));
+  end
+`endif
+
   // every input is free in every step, so each step starts a new case
   pmap_lsb_roundtrip_checker u_checker (
       .clk             (clk),
