@@ -134,9 +134,8 @@ failing case, its severity, the fix now in the specification and the test or run
        ``top_lsb_widths`` (every width chosen by the rule over loss windows of 1 and 3),
        ``top_ts_jumps`` (``TS_scaled`` jumps of 2^16 and more, carried or implied),
        ``formal lsb_roundtrip`` (complete proof that every value the rule accepts decodes back
-       from any reference in the conservative range; it does not finish within its time limit, a
-       known issue), ``test-formal-sva-ts-jumps`` (the same properties under random timestamp
-       jumps of multiples of 2^16)
+       from any reference in the conservative range), ``test-formal-sva-ts-jumps`` (the same
+       properties under random timestamp jumps of multiples of 2^16)
    * - 13
      - A short frame whose IP or UDP length does not match its frame (trailing bytes, or a truncated
        packet) is sent without a length field. The far end infers the lengths from the frame and

@@ -398,7 +398,14 @@ Built tests
        properties of ``pmap_lsb_roundtrip_checker`` hold: a value the fit accepts comes back equal
        (``SN``, ``TS_scaled``, ``DTS`` and the IP ID), and the fit equals the width rule of the
        specification over 16 bits for ``SN`` and 32 bits for ``TS_scaled``, the implied timestamp
-       judged at width 16 with ``p = 32,768``. Covers reach an ``SN`` wrap at the top and the
+       judged at width 16 with ``p = 32,768``. The proof takes both properties by field, as
+       checker properties that together give them: the fit of a format is the ``SN`` fit and the
+       ``TS_scaled`` fit joined, each of these equals its own rule, each field comes back equal,
+       ``DTS`` and the IP ID follow from the decoded ``SN`` and ``TS_scaled``, and an implied
+       timestamp is the value within 2^15 of its reference whose low half is ``SN + DTS``. Each
+       ``k_ts`` a format can carry is a task of its own. Only the join of the two fits reads the
+       preparation's registers (induction depth 6), and every other property holds in any state
+       (depth 1). Covers reach an ``SN`` wrap at the top and the
        bottom edge of the interval, a carried and an implied timestamp whose high half differs
        from the reference's, and an implied IP ID. The same checker runs in ``test-formal-sva``
        on random windows near a 16-bit and a 32-bit wrap. There the timestamp stays within 32,000

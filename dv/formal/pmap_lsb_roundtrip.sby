@@ -1,30 +1,32 @@
-# The round trip and the width rule are proved as the checker's properties by field, which
-# together give both. The SN task takes every k_sn at once. A timestamp task takes one k_ts, and
-# ts_other takes 0 and every width no format can carry, so the timestamp tasks cover all 64
-# values. The implied task covers the timestamp left out, and join covers the fit of the two
-# fields together and the IP-ID offset.
+# The checker's properties by field together give the round trip and the width rule in
+# full. sn_rule and sn_trip take every k_sn at once. Each ts task takes one k_ts, and ts_other
+# takes 0 and every width no format can carry, so the ts tasks cover all 64 values. The
+# implied task covers a timestamp left out, offsets covers DTS and DID against the decoded
+# fields, and join covers the fit of the two fields together.
 [tasks]
-sn: field
-implied: field
+sn_rule field
+sn_trip field
+implied field
+offsets field
 join
-ts_k1: field ts
-ts_k2: field ts
-ts_k3: field ts
-ts_k4: field ts
-ts_k5: field ts
-ts_k6: field ts
-ts_k7: field ts
-ts_k8: field ts
-ts_k9: field ts
-ts_k10: field ts
-ts_k11: field ts
-ts_k12: field ts
-ts_k13: field ts
-ts_k14: field ts
-ts_k15: field ts
-ts_k16: field ts
-ts_k32: field ts
-ts_other: field ts
+ts_k1 field ts
+ts_k2 field ts
+ts_k3 field ts
+ts_k4 field ts
+ts_k5 field ts
+ts_k6 field ts
+ts_k7 field ts
+ts_k8 field ts
+ts_k9 field ts
+ts_k10 field ts
+ts_k11 field ts
+ts_k12 field ts
+ts_k13 field ts
+ts_k14 field ts
+ts_k15 field ts
+ts_k16 field ts
+ts_k32 field ts
+ts_other field ts
 cover
 
 [options]
@@ -38,8 +40,10 @@ cover: mode cover
 cover: depth 7
 timeout 300
 
+# bitwuzla takes minutes over the DTS sums of a narrow timestamp, which yices proves in seconds
 [engines]
-smtbmc bitwuzla
+~offsets: smtbmc bitwuzla
+offsets: smtbmc yices
 
 [script]
 ~ts: read_slang -f pmap_lsb_roundtrip.f
@@ -62,10 +66,12 @@ ts_k16: read_slang -D TS_WIDTH=16 -f pmap_lsb_roundtrip.f
 ts_k32: read_slang -D TS_WIDTH=32 -f pmap_lsb_roundtrip.f
 ts_other: read_slang -D TS_OTHER_WIDTHS -f pmap_lsb_roundtrip.f
 prep -top pmap_lsb_roundtrip_formal
-sn: chformal -assert -remove pmap_lsb_roundtrip_formal/u_checker.lsb_* pmap_lsb_roundtrip_formal/u_checker.lsb_sn_* %d
+sn_rule: chformal -assert -remove pmap_lsb_roundtrip_formal/u_checker.lsb_* pmap_lsb_roundtrip_formal/u_checker.lsb_sn_width_rule %d
+sn_trip: chformal -assert -remove pmap_lsb_roundtrip_formal/u_checker.lsb_* pmap_lsb_roundtrip_formal/u_checker.lsb_sn_roundtrip %d
 implied: chformal -assert -remove pmap_lsb_roundtrip_formal/u_checker.lsb_* pmap_lsb_roundtrip_formal/u_checker.lsb_implied_* %d
-join: chformal -assert -remove pmap_lsb_roundtrip_formal/u_checker.lsb_* pmap_lsb_roundtrip_formal/u_checker.lsb_fit_joined pmap_lsb_roundtrip_formal/u_checker.lsb_did_follows %u %d
-ts: chformal -assert -remove pmap_lsb_roundtrip_formal/u_checker.lsb_* pmap_lsb_roundtrip_formal/u_checker.lsb_ts_* pmap_lsb_roundtrip_formal/u_checker.lsb_dts_follows %u %d
+offsets: chformal -assert -remove pmap_lsb_roundtrip_formal/u_checker.lsb_* pmap_lsb_roundtrip_formal/u_checker.lsb_did_follows pmap_lsb_roundtrip_formal/u_checker.lsb_dts_follows %u %d
+join: chformal -assert -remove pmap_lsb_roundtrip_formal/u_checker.lsb_* pmap_lsb_roundtrip_formal/u_checker.lsb_fit_joined %d
+ts: chformal -assert -remove pmap_lsb_roundtrip_formal/u_checker.lsb_* pmap_lsb_roundtrip_formal/u_checker.lsb_ts_width_rule pmap_lsb_roundtrip_formal/u_checker.lsb_ts_roundtrip %u %d
 
 [files]
 rtl/pmap_pkg.sv

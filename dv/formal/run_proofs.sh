@@ -9,10 +9,9 @@ export TMPDIR=/tmp
 
 mkdir -p "$build_dir"
 
-# a task line may end in its tags after a colon
 tasks_of() {
   awk '/^\[/ { in_tasks = ($0 == "[tasks]"); next }
-       in_tasks && NF && !/^#/ { sub(/:.*/, ""); print $1 }' "$1"
+       in_tasks && NF { print $1 }' "$1"
 }
 
 runs=()

@@ -153,8 +153,8 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Same, decompression traffic | 100 Gb/s | lowest 1.44 times the Ethernet packet rate (102 bytes: 196.3 against 136.0 Mpps) and 1.17 times the bare byte rate, judged on the compressed ingress frames, every frame rebuilt | `throughput` |
 | Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
-| Proofs | | 26 SymbiYosys tasks in a clean-clone CI run on 8 cores: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, and the time base; bounded to depth 13 for the context engine, where nothing is compressed from the none state (207 s), and the decompressor loop against a sequential reference times out at 300 s (known issue); three of the 26 tasks time out and are listed; the compressor loop and the LSB round trip below | `formal` |
-| LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | no counterexample, but k-induction at depth 6 (complete) does not finish within its 300 s limit, nor within 3,600 s run alone (known issue); 5 of 5 covers reached in 30 s | `formal` (`lsb_roundtrip`, run alone) |
+| Proofs | | 48 SymbiYosys tasks: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (207 s in a clean-clone CI run on 8 cores), and the decompressor loop against a sequential reference times out at 300 s (known issue); two tasks time out and are listed; the compressor loop and the LSB round trip below | `formal` |
+| LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | proved complete in 23 tasks by field and timestamp width (k-induction, depth 1, and 6 for the join of the two fits), the longest 106 s (`sn_rule`); 5 of 5 covers reached in 18 s. The file took 373 s of wall time and 310 s of CPU time with two jobs at a machine load of about 20. Copies with one-line faults fail: the compressor's SN offset one too high (`join`), the decoder's select compare made strict (`sn_trip`) and the SN fit one bit wider (`sn_rule`) | `formal` (`lsb_roundtrip`, run alone, `FORMAL_JOBS=2`) |
 | Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 117 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 70 s. With UDP-RTP flows no assertion fails through step 8, and step 9 does not finish within the task's 600 s limit, nor within 1,800 s run alone (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
 | Coverage | 90% of lines and branches | 99.3% of lines (1,011 of 1,018) and 99.8% of branches (1,180 of 1,182), every unit at or above 90%, 32 of 32 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 65 drawn and 63 in the table (37 in control logic): 59 killed, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
@@ -355,17 +355,10 @@ placement itself was not made again. Before the clock tree both forms give the s
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
-- The LSB round-trip proof (`formal lsb_roundtrip`) finds no counterexample since the windows of
-  `TS_scaled` hold the whole 32-bit value, but k-induction at depth 6 (smtbmc with bitwuzla) does
-  not finish within its 300 s limit in CI, nor within 3,600 s run alone. With the round-trip property removed on a
-  copy, the width-rule property alone is proved in 546 s. With the width rule removed, the round
-  trip alone did not finish in 15 minutes, and abc pdr did not finish the whole file in 1,500 s.
-  All five covers are reached in 30 s. These times were taken on the shared machine at a load of about 25.
-  The compressor forwarding proof with UDP-RTP flows (`formal ctx_engine_comp_forward:bmc_rtp`)
-  likewise finds no failure through step 8 (3 minutes), and step 9 does not finish within 1,800 s
-  run alone. Its limit in CI is 600 s, three times its longest passing task. Both stay listed. The same properties pass as bound assertions in
-  `test-formal-sva` and in `test-formal-sva-ts-jumps`, which moves one timestamp in ten by a
-  multiple of 2^16 and leaves values below the interval of a 16-bit field.
+- The compressor forwarding proof with UDP-RTP flows (`formal ctx_engine_comp_forward:bmc_rtp`)
+  finds no failure through step 8 (3 minutes), and step 9 does not finish within 1,800 s run
+  alone. Its limit in CI is 600 s, three times its longest passing task. It stays listed. The same
+  properties pass as bound assertions in `test-formal-sva` and in `test-formal-sva-ts-jumps`.
 - The CI run misses its CPU aim. A clean-clone `.ci/run` with an empty HOME passed in 44 min 37 s
   of wall time and used 187 min 49 s of CPU time (user 10,509 s, system 760 s) on the 8-core
   machine, with other work running beside it, against aims of 45 and 150 minutes. On two cores that
