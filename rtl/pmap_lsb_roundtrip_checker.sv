@@ -421,9 +421,9 @@ module pmap_lsb_roundtrip_checker
       ((primary.ts_scaled == case_s24.ts_value) && (primary.dts == dts)));
   assign rule_agrees = !check || !format_valid || (fit[0] == expect_fit);
 
-  // The same two properties by field. Together they give both of the above, and each one
-  // reads the values of a single field, so a proof can take one width of that field at a time.
-  // An implied timestamp is the value within 2^15 of the reference whose low half is SN + DTS.
+  // The same two properties split by field, which together give both of the above. None of
+  // them needs the widths of both fields fixed, so a proof can take one width at a time. An
+  // implied timestamp is the value within 2^15 of the reference whose low half is SN + DTS.
   logic        fit_joined;
   logic        sn_rule_agrees;
   logic        ts_rule_agrees;
@@ -470,7 +470,8 @@ module pmap_lsb_roundtrip_checker
   assign sn_wrapped = !case_s24.master && (32'(case_s24.k_sn) < SN_WHOLE) &&
       (case_s24.sn_value < case_s24.sn_reference);
 
-  // Each property is one expression, so the formal harness proves this same text.
+  // Each property is one expression, so the formal harness proves this same text. It proves the
+  // first two through the split properties that follow them.
   lsb_roundtrip :
   assert property (@(posedge clk) !checked || returned)
   else
