@@ -81,20 +81,70 @@ def one_path(text, path):
     if not driven:
         fail(f"no driven pins on the path in {path}")
     fanout, pin = max(driven, key=lambda row: row[0])
+    group = re.search(r"^Path Group: (\S+)", text, re.MULTILINE)
     return {
         "slack": number(slack, "slack", False),
         "startpoint": match(r"^Startpoint: (\S+)", text, "startpoint", path),
         "endpoint": match(r"^Endpoint: (\S+)", text, "endpoint", path),
+        "group": group.group(1) if group else None,
         "cells": len(driven) - 1,
         "fanout": f"{fanout} {pin}",
     }
 
 
-def setup_path(path):
+def all_paths(path):
     parts = read_text(path).split("Startpoint: ")[1:]
     if not parts:
         fail(f"no path in {path}")
-    return min((one_path("Startpoint: " + part, path) for part in parts), key=lambda found: found["slack"])
+    return [one_path("Startpoint: " + part, path) for part in parts]
+
+
+def setup_path(path):
+    return min(all_paths(path), key=lambda found: found["slack"])
+
+
+# Each unit instance is a path group of its own in the linked design.
+def unit_register_paths(path, units):
+    paths = {}
+    for found in all_paths(path):
+        if found["group"] in units:
+            if found["group"] in paths:
+                fail(f"two paths of group {found['group']} in {path}")
+            paths[found["group"]] = found
+    missing = sorted(set(units) - set(paths))
+    if missing:
+        fail(f"no register-to-register path into {' '.join(missing)} in {path}")
+    return paths
+
+
+def bus_name(name):
+    name = re.sub(r"\$_[A-Z0-9_]+_$", "", name)
+    return re.sub(r"\[[0-9]+\]", "[*]", name)
+
+
+# Failing endpoints by the unit they end in and the register or port they start at,
+# each group with its worst path, in the same order in both files.
+def failing_groups(report_dir, units, failing_total):
+    groups_file = report_dir / "failing_groups.txt"
+    paths_file = report_dir / "failing_paths.txt"
+    groups = []
+    for name, value in fields(groups_file):
+        if name != "group" or len(value) != 3:
+            fail(f"unparsed line in {groups_file}: {name} {' '.join(value)}")
+        groups.append((value[0], value[1], int(number(value[2], f"endpoints of group {value[0]} {value[1]}"))))
+    paths = all_paths(paths_file) if groups else []
+    if len(paths) != len(groups):
+        fail(f"{len(groups)} groups in {groups_file} and {len(paths)} paths in {paths_file}")
+    if sum(count for _, _, count in groups) != failing_total:
+        fail(f"the groups of {groups_file} hold {sum(count for _, _, count in groups)} endpoints, not {failing_total}")
+    for (unit, start, _), found in zip(groups, paths):
+        if unit != "other" and unit not in units:
+            fail(f"unknown unit {unit} in {groups_file}")
+        if bus_name(found["startpoint"]) != start or (unit != "other" and found["group"] != unit):
+            fail(f"the path of group {unit} {start} in {paths_file} starts at {found['startpoint']}")
+        if found["slack"] >= 0:
+            fail(f"the path of group {unit} {start} in {paths_file} does not fail")
+    return [(unit, start, count, found) for (unit, start, count), found in zip(groups, paths)]
 
 
 def flop_memories(path):
@@ -183,6 +233,9 @@ def main():
     worst = setup_path(report_dir / "setup_path.txt")
     register = setup_path(report_dir / "register_path.txt")
     units, failing = unit_paths(report_dir, arguments.units.split()) if arguments.units else ({}, None)
+    if units:
+        unit_registers = unit_register_paths(report_dir / "register_path.txt", list(units))
+        groups = failing_groups(report_dir, list(units), failing)
     scripts = abc_scripts(arguments.logs.split())
 
     lines = [
@@ -223,6 +276,21 @@ def main():
             f"unit {unit} path_cells {path['cells']}",
             f"unit {unit} worst_fanout {path['fanout']}",
         ]
+        register = unit_registers[unit]
+        lines += [
+            f"unit {unit} register_minimum_period_ns {(period - register['slack']) / 1000.0:.3f}",
+            f"unit {unit} register_startpoint {register['startpoint']}",
+            f"unit {unit} register_endpoint {register['endpoint']}",
+            f"unit {unit} register_path_cells {register['cells']}",
+            f"unit {unit} register_worst_fanout {register['fanout']}",
+        ]
+    if units:
+        for unit, start, count, path in sorted(groups, key=lambda group: (group[3]["slack"], group[0], group[1])):
+            lines.append(
+                f"failing_group {unit} {start} endpoints {count}"
+                f" minimum_period_ns {(period - path['slack']) / 1000.0:.3f}"
+                f" endpoint {path['endpoint']} path_cells {path['cells']} worst_fanout {path['fanout']}"
+            )
     print("\n".join(lines))
 
     if errors:
