@@ -115,12 +115,18 @@ between units are therefore timed as they are, and only the ports of `pmap_top` 
 and output delays. Logic is not optimized across a partition boundary and constants do not
 propagate into a unit, so the cell count is somewhat above that of a flat run. A partition is
 synthesized again only when a file of its list changes, and the partitions inside a unit share the
-unit's list. `build/synth/report.txt` gives the cells, the macros by type, the worst setup path of the
-design, the ABC script of every partition, and for every unit instance its cells, its worst setup
-path (the worst path ending inside it) and its number of failing endpoints. Before placement only
-data pins are timed, and paths through the unbuffered reset net are left out. With three partitions
-at a time (`make -j3 synth`) the longest partitions, the decompressor and the compressor of the
-engine, take about 10 minutes each, and the link and timing take 8 to 17 minutes and 12.8 GB.
+unit's list. Each unit instance of the linked design is a path group of its own.
+`build/synth/report.txt` gives the cells, the macros by type, the worst setup path of the design,
+the ABC script of every partition, and for every unit instance its cells, its worst setup path (the
+worst path ending inside it), its worst register-to-register path and its number of failing
+endpoints. It also lists the failing endpoints in groups, by the unit they end in and the register
+or port their worst path starts at with bit indices dropped, each group with the cells and the
+largest fan-out on its worst path. Before placement only data pins are timed, and paths through the
+unbuffered reset net are left out. With two partitions at a time on two threads each
+(`make -j2 synth NUM_CORES=2`) on a shared, loaded machine, the partitions took 95 minutes. The
+longest were the control plane (30 minutes), the engine's compressor (29) and decompressor (21) and
+the CRC unit (19), and none needed more than 1.4 GiB. The link and timing then took 10 minutes and
+10.5 GiB.
 
 `make synth-unit` runs one unit alone, with 30% of the period as input and output delay on its own
 ports, so a unit's worst path there often starts at a port. `SYNTH_HIERARCHICAL=1` on it keeps the
@@ -159,38 +165,54 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Coverage | 90% of lines and branches | 99.3% of lines (1,011 of 1,018) and 99.8% of branches (1,180 of 1,182), every unit at or above 90%, 32 of 32 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 65 drawn and 63 in the table (37 in control logic): 59 killed, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,689 generic cells before mapping | `elab` |
-| Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 3,110,122 cells (280,960 sequential), 1,536 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 6.810 ns, inside the lookup through a net of 139 loads, and 114,559 failing endpoints in four units (table below) | `synth` |
+| Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 2,457,265 cells (285,553 sequential), 1,664 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 2.019 ns, from the lookup's S19 stash decision to the image's S20 register through 45 cells with no net above 10 loads, and 15,266 failing endpoints in three units (tables below) | `synth` |
 
-Per unit, the worst setup path ending inside each instance of `pmap_top` comes from `make synth`
-(full build, the whole design timed before placement at the slow corner, with no delay budgets
-between units). The cells of the CRC unit include its three lanes and those of the context engine
-its 27 row decoders. The placed figure is from `make place-unit UNIT=<module>` (layout size, placed
-with buffering, 30% of the period on the unit's own ports).
+Per unit, the worst setup path ending inside each instance of `pmap_top` and the worst
+register-to-register path among them come from `make synth` (full build, the whole design timed
+before placement at the slow corner, with no delay budgets between units). The cells of the CRC
+unit include its three lanes and those of the context engine its 27 row decoders. The placed figure
+is from `make place-unit UNIT=<module>` (layout size, placed with buffering, 30% of the period on
+the unit's own ports).
 
-| Instance | Cells | Worst setup path (ns) | Failing endpoints | Start and end | Placed (ns) |
-|---|---|---|---|---|---|
-| `u_ctrl` | 236,686 | 1.445 | 0 | `u_egress/egress_pipe_en[0]` to `u_counters.global_count_q[63]` | |
-| `u_timebase` | 15,320 (128 macros) | 6.040 | 3,200 | `u_lookup/lookup_timebase_copy_wr_data[4]` to a sweep-copy macro, 3 cells behind a lookup net of 146 loads | 1.364 |
-| `u_ingress` | 75,794 | 1.484 | 0 | port `s0_axis_tkeep[25]` to `window_length_q[4]` | not run |
-| `u_parser` | 203,795 | 0.896 | 0 | `u_ingress/ingress_hdrbuf_wr_data[12]` to the layer 0 extract action | |
-| `u_classifier` | 23,756 | 0.647 | 0 | `u_parser` layer 5 PHV to `match_pick_vector_s13[1]` | |
-| `u_decompress_unpack` | 15,159 | 1.164 | 0 | `u_parser` layer 5 PHV to `front_s13[46]` | |
-| `u_decompress_image` | 9,282 | 5.990 | 562 | `u_lookup/inflight_data[373]` through a lookup net of 144 loads to `decompress_crc_base_request_s20[144]`, 12 cells | |
-| `u_lookup` | 266,645 (896 macros) | 6.810 | 78,260 | `lookup_timebase_copy_wr_data[24]` through a net of 139 loads to `u_stash/stash_decide_context_s19[23]`, 21 cells | 1.770 register to register (the sweep's record of sent invalidates), S18 1.715; 2.825 port to port (known issue) |
-| `u_ctx_engine` | 640,325 (512 macros) | 5.742 | 32,537 | `u_lookup/inflight_data[372]` through a lookup net of 139 loads to `key_kind_s20[0]`, 7 cells | not run |
-| `u_compress` | 75,328 | 1.457 | 0 | `u_ctx_engine/u_comp/u_effective_pick.select_copy_n[3]` to `u_pack.compress_crc_out_request_s26[220]` | not run |
-| `u_decompress_rebuild` | 42,094 | 1.322 | 0 | `u_ctx_engine/u_decomp/decoded_s25[981]` to `u_result_register.out_data[1409]` | |
-| `u_crc` | 1,316,847 | 0.937 | 0 | `u_constgen` column register to `u_constgen.constgen_lane_constants` | |
-| `u_deparser` | 65,450 (16 macros) | 0.934 | 0 | `u_action_select.valid_q[8]` to `expected_base_s35[14]` | |
-| `u_realigner` | 90,619 (16 macros) | 1.114 | 0 | `g_port[1].u_port.present_count_q[2]` to `next_byte_q[7]` | |
-| `u_egress` | 29,810 | 0.854 | 0 | port `m1_axis_tready` to a skid entry | |
-| `u_action_select` (pipe delay) | 18 | 0.450 | 0 | `u_egress/egress_pipe_en[0]` to `valid_q[1]` | |
+| Instance | Cells | Worst setup path (ns) | Register to register (ns) | Failing endpoints | Start and end of the worst path | Placed (ns) |
+|---|---|---|---|---|---|---|
+| `u_ctrl` | 236,409 | 1.411 | 1.411 | 0 | `u_egress/egress_pipe_en[0]` to `u_counters.global_count_q[63]` | |
+| `u_timebase` | 15,431 (128 macros) | 1.362 | 1.362 | 0 | `write_clear_done_q[2]` to a sweep-copy macro, 5 cells through a net of 32 loads | 1.364 |
+| `u_ingress` | 75,794 | 1.484 | 1.343 | 0 | port `s0_axis_tkeep[25]` to `window_length_q[4]` | not run |
+| `u_parser` | 203,795 | 0.896 | 0.896 | 0 | `u_ingress/ingress_hdrbuf_wr_data[12]` to the layer 0 extract action | |
+| `u_classifier` | 23,756 | 0.647 | 0.647 | 0 | `u_parser` layer 5 PHV to `match_pick_vector_s13[1]` | |
+| `u_decompress_unpack` | 15,276 | 1.190 | 1.190 | 0 | `u_parser` layer 5 PHV to `front_s13[47]` | |
+| `u_decompress_image` | 9,282 | 2.019 | 2.019 | 562 | `u_lookup/u_stash/stash_decide_index_s19[4]` to `decompress_crc_base_request_s20[328]`, 45 cells | |
+| `u_lookup` | 260,852 (896 macros) | 1.950 | 1.950 | 14,490 | `u_table/write_bucket_q[144]` to a key-table macro, one inverter of 57 loads | 1.770 register to register (the sweep's record of sent invalidates), S18 1.715; 2.825 port to port (known issue) |
+| `u_ctx_engine` | 698,711 (640 macros) | 1.794 | 1.794 | 214 | `u_lookup/inflight_data[407]` to `key_stage[438]`, 38 cells | not run |
+| `u_compress` | 75,328 | 1.510 | 1.510 | 0 | `u_ctx_engine/u_comp/u_effective_pick.select_copy_n[3]` to `u_pack.compress_crc_out_request_s26[220]` | not run |
+| `u_decompress_rebuild` | 42,094 | 1.322 | 1.322 | 0 | `u_ctx_engine/u_decomp/decoded_s25[981]` to `u_result_register.out_data[1409]` | |
+| `u_crc` | 611,446 | 0.930 | 0.930 | 0 | `u_constgen.g_width[3].polynomial_q[31]` to `u_constgen.constgen_lane_constants` | |
+| `u_deparser` | 65,450 (16 macros) | 0.934 | 0.934 | 0 | `u_action_select.valid_q[8]` to `expected_base_s35[14]` | |
+| `u_realigner` | 90,619 (16 macros) | 1.114 | 1.114 | 0 | `g_port[1].u_port.present_count_q[2]` to `next_byte_q[7]` | |
+| `u_egress` | 29,810 | 0.854 | 0.820 | 0 | port `m1_axis_tready` to a skid entry | |
+| `u_action_select` (pipe delay) | 18 | 0.432 | 0.432 | 0 | `u_egress/egress_pipe_en[0]` to `valid_q[1]` | |
 
-The `u_crc` row above was measured when every CRC lane still took 32 constant rows for each width
-and bank and selected one set of eight. The lanes now take only the 50 rows per bank that the
-constant store holds and select among them. The two partition runs of `make synth`
-(`make build/synth/pmap_crc_lane/pmap_crc_lane.v build/synth/pmap_crc/pmap_crc.v`, cell counts
-from yosys `stat`) give the unit as it is now. The whole design has not been linked and timed again.
+The failing endpoints fall into eight groups by the register their worst path starts at and the unit
+it ends in. A net of tens of loads with no buffer is one that placement buffers (`repair_design`).
+ABC splits the nets between the cells it maps into buffer trees of at most 10 loads, but not a net
+that leaves its logic for the pins of many macros. A path whose largest fan-out is 10 therefore has
+its delay in its cells.
+
+| Start | End | Failing endpoints | Worst path (ns) | Cells | Largest fan-out | Cause |
+|---|---|---|---|---|---|---|
+| `u_lookup/u_stash/stash_decide_index_s19` | `u_decompress_image`, `decompress_crc_base_request_s20` | 562 | 2.019 | 45 | 10 | logic depth: stash entry select (1.0 ns), S19 decision and the unregistered `lookup_ctx_result_s19` into the image |
+| `u_lookup/u_table/write_bucket_q` | `u_lookup`, key-table macro write addresses | 6,272 | 1.950 | 1 | 57 | unbuffered net: one inverter drives the address pins of 56 macros (1.81 ns on that net) |
+| `u_lookup/u_table/read_bucket_q` | `u_lookup`, key-table macro read addresses | 6,272 | 1.946 | 1 | 56 | unbuffered net, as above |
+| `u_lookup/inflight_data` | `u_lookup`, `u_table/newest_write` | 146 | 1.857 | 38 | 10 | logic depth: in-flight compare and S19 decision in `u_decide` (1.61 ns) |
+| `u_lookup/inflight_data` | `u_ctx_engine`, `key_stage` | 8 | 1.794 | 38 | 10 | logic depth, the same decision into the engine's `key_stage` register |
+| `u_lookup/u_stash/stash_decide_index_s19` | `u_ctx_engine`, `key_kind_s20` | 204 | 1.784 | 41 | 10 | logic depth: stash entry select and S19 decision |
+| `u_lookup/u_stash/stash_decide_index_s19` | `u_lookup`, `u_table/newest_write` | 1,800 | 1.783 | 40 | 10 | logic depth, as above, into the in-flight table |
+| `u_ctx_engine/forward_copy_s24` | `u_ctx_engine`, `u_decomp/decoded_s25` | 2 | 1.748 | 37 | 10 | logic depth: the decompressor's S24 decode (1.42 ns in `u_decomp`) |
+
+The CRC lanes take only the 50 constant rows per bank that the constant store holds and select
+among them. Before that change every lane took 32 rows for each width and bank and selected one set
+of eight. The cell counts of the two partitions come from yosys `stat` in the same `make synth` run.
 
 | Partition | Cells | Sequential cells |
 |---|---|---|
@@ -259,25 +281,27 @@ placement itself was not made again. Before the clock tree both forms give the s
   proof harness.
 
 - Timing is not closed at 575 MHz. `make synth` times the full design whole before placement at
-  6.810 ns, with 114,559 failing endpoints in four units, on the RTL before the context store split
-  its write data per 8 banks and before the lookup's in-flight word copies below. Every worst path
-  among them started at the lookup's newest in-flight word (`inflight_data`, then also driven out
-  as the sweep-copy write data), whose bits reached the data pins of every key-table and sweep-copy
-  macro and the S17 and S18 compares through nets of 139 to 146 loads: to
-  `u_stash/stash_decide_context_s19` inside the lookup (6.810 ns, 21 cells), to the time base's
-  sweep-copy macros (6.040 ns, 3 cells), to the image's `decompress_crc_base_request_s20`
-  (5.990 ns, 12 cells) and to the engine's `key_kind_s20` (5.742 ns, 7 cells). That word is now
-  held in register copies per macro group and per consumer (`doc/architecture.rst`, Memories), and
-  each way of the key table is one `pmap_ram_1r1w` that takes its address and word copies through
-  the `COPIES` and `DATA_COPIES` parameters, as the context store does. `make synth` has not been
-  rerun since. `make pnr` and the netlist-level reset test have not been run.
+  2.019 ns, with 15,266 failing endpoints in three units: the lookup (14,490), the image (562) and
+  the engine (214). Their eight groups are listed under Measured results. Two of them (12,544
+  endpoints) are the key-table read and write address copies (`u_table.read_bucket_q`,
+  `u_table.write_bucket_q`), each bit of which reaches the address pins of 56 macros through one
+  unbuffered inverter of 56 or 57 loads, a net that placement buffers. The six others are logic
+  depth, with no net above 10 loads. Five start at the stash's `stash_decide_index_s19` or at the
+  in-flight entries (`inflight_data`), go through the stash entry select or the in-flight compare
+  and then the S19 decision in `u_decide`, and end at the table's copy of the S19 write
+  (`u_table.newest_write`, 1.857 ns) or, through the unregistered `lookup_ctx_result_s19`, at the
+  engine's `key_stage` and `key_kind_s20` (1.794 ns) and the image's
+  `decompress_crc_base_request_s20` (2.019 ns). The sixth is the
+  engine's own S24 decode from `forward_copy_s24` to `u_decomp/decoded_s25` (1.748 ns, 9 ps late).
+  The in-flight word copies removed the nets of 139 to 146 loads that set the earlier figure
+  (6.810 ns, 114,559 failing endpoints), and no path through the time base's sweep-copy macros
+  fails any more. `make pnr` and the netlist-level reset test have not been run.
   `make synth-unit UNIT=pmap_lookup` (full size, before placement) gives 228,223 cells (31,194
   sequential, 896 `fakeregfile_128x64` macros). Its worst register-to-register path is 2.457 ns,
-  from a key-table read address copy (`u_table.read_bucket_q`) back to its own enable through one
-  unbuffered inverter of 57 loads (the address pins of 56 macros), a net that placement buffers.
-  In its netlist no in-flight word register drives more than 14 loads, the key-table word copies
-  drive 17, and the stash's entry copy 37. The worst port path is `lookup_ctx_result_s19`, 565 ps
-  past its 30% output budget (below).
+  from a key-table read address copy (`u_table.read_bucket_q`) back to its own enable through the
+  same inverter of 57 loads. In its netlist no in-flight word register drives more than 14 loads,
+  the key-table word copies drive 17, and the stash's entry copy 37. The worst port path is
+  `lookup_ctx_result_s19`, 565 ps past its 30% output budget (below).
 - Placed at the layout size (`make place-unit UNIT=pmap_lookup`, second attempt after the S18
   rework, on the RTL before the in-flight word copies), the lookup's S18 paths met the period with
   little margin (1.715 ns into `table_decide_word_s19`, 1.670 ns into `table_decide_context_s19`)
@@ -300,19 +324,20 @@ placement itself was not made again. Before the clock tree both forms give the s
   stash form their write data per 8 banks with selects of their own (`doc/context_engine.rst`).
   `make synth-unit UNIT=pmap_ctx_engine_store` (512 macros) gave 0.762 ns register to register on
   the 256-bit state word, where the engine before the copies gave 21.2 ns through one slot register
-  of 513 loads. The store of the 320-bit word (640 macros) has not been synthesized again.
+  of 513 loads. The store of the 320-bit word (640 macros) has been synthesized only as a partition
+  of `make synth`, where no failing path ends in it.
   `make synth-unit UNIT=pmap_ctx_engine_comp` with the 32-bit timestamp windows gives 132,801 cells
   and 1.238 ns register to register (from a select copy of `u_other_pick` to
   `effective_ways_s25`, 24 cells), against 94,200 cells and 1.080 ns with 16-bit windows. In
-  `make synth` the worst path ending in the engine starts in the lookup (above), and the engine's
-  own paths behind it were not listed.
+  `make synth` the worst path ending in the engine starts in the lookup (above), and its own worst
+  path, from `forward_copy_s24` to `u_decomp/decoded_s25` (37 cells), is 1.748 ns.
   The compressor's path into the forwarded final state took 3.51 ns through a buffer of 137 loads
   and now takes 1.065 ns, and the macro write data arrive at 1.264 ns. Those two figures come from
   `make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report step
   cannot read the black box, so its netlist was timed with OpenSTA outside the make targets. The
   engine has not been placed.
-- `pmap_ingress` (1.484 ns) is within 15% of the period before placement in `make synth` and has
-  not been placed.
+- `pmap_ingress` (1.484 ns from a port, 1.343 ns register to register) is within 15% of the period
+  before placement in `make synth` and has not been placed.
 - `make pnr` has not reached placement. The layout build is synthesized whole, and in the one run
   made so far yosys was still in technology mapping (ABC) after four and a half hours, when the run
   was stopped, with only its first step
@@ -325,7 +350,7 @@ placement itself was not made again. Before the clock tree both forms give the s
   them from the clock at one of the block's registers, and that unit has not been run again.
 - The context engine, the lookup, the ingress and the CRC unit have not been placed since the RTL
   changes above. The compressor (75,328 cells) took about 50 minutes on two threads from synthesis
-  to `repair_design`, 28 of them in global placement. The context engine (640,325 cells in
+  to `repair_design`, 28 of them in global placement. The context engine (698,711 cells in
   `make synth`), the lookup and the CRC unit (611,446) are several times larger. The ingress has
   22,835 pins, so it needs a `DIE_SIDE` of at least 274 µm, which leaves its cells about 15% of
   the core, and an earlier placement at 8% utilization did not leave global placement within
@@ -340,7 +365,8 @@ placement itself was not made again. Before the clock tree both forms give the s
   model does not predict this case, so no test checks it.
 - The lookup picks the length verdict by the key word's checksum flag at S18, one more 2:1 select on
   the context select of the table, the stash and the in-flight path, which was 1.670 ns at its last
-  placement. The lookup has not been synthesized or placed since.
+  placement. The lookup has been synthesized since in `make synth` (groups under Measured results)
+  but not placed.
 - OpenSTA warns (`STA-1111`) that some arcs of the XOR, XNOR and half-adder cells in the
   fast-corner library have no match in the slow-corner library. Its effect on the fast-corner
   figures has not been checked.
