@@ -291,11 +291,11 @@ placement itself was not made again. Before the clock tree both forms give the s
   and then the S19 decision in `u_decide`, and end at the table's copy of the S19 write
   (`u_table.newest_write`, 1.857 ns) or, through the unregistered `lookup_ctx_result_s19`, at the
   engine's `key_stage` and `key_kind_s20` (1.794 ns) and the image's
-  `decompress_crc_base_request_s20` (2.019 ns). The sixth is the
-  engine's own S24 decode from `forward_copy_s24` to `u_decomp/decoded_s25` (1.748 ns, 9 ps late).
-  The in-flight word copies removed the nets of 139 to 146 loads that set the earlier figure
-  (6.810 ns, 114,559 failing endpoints), and no path through the time base's sweep-copy macros
-  fails any more. `make pnr` and the netlist-level reset test have not been run.
+  `decompress_crc_base_request_s20` (2.019 ns). The sixth is the engine's own S24 decode from
+  `forward_copy_s24` to `u_decomp/decoded_s25` (1.748 ns, 9 ps late). No failing path runs through
+  the in-flight word nets of 139 to 146 loads that set the earlier figure (6.810 ns, 114,559
+  failing endpoints, before the word copies), and no path into the time base's sweep-copy macros
+  fails. `make pnr` and the netlist-level reset test have not been run.
   `make synth-unit UNIT=pmap_lookup` (full size, before placement) gives 228,223 cells (31,194
   sequential, 896 `fakeregfile_128x64` macros). Its worst register-to-register path is 2.457 ns,
   from a key-table read address copy (`u_table.read_bucket_q`) back to its own enable through the
