@@ -181,3 +181,41 @@ route-unit: unit-check
 .PHONY: pnr
 pnr:
 	$(call LAYOUT_REPORT,$(PNR_BUILD),pmap_top,rtl/pmap_full.f,finish,routed,pmap,SYNTH_HIERARCHICAL=1)
+
+# Netlist reset check of one unit, or of the top, in Icarus from unknown values. The
+# netlist is the layout-size synthesis of the unit's place-unit work area, or of the
+# pnr work area for pmap_top, and only the flow's synthesis step is run to make it.
+# NETLIST names another netlist of the same module, such as a routed one.
+IVERILOG ?= iverilog
+VVP ?= vvp
+NETLIST_RESET_BUILD := build/netlist-reset
+NETLIST_RESET_TOP = $(filter pmap_top,$(UNIT))
+NETLIST_RESET_WORK = $(if $(NETLIST_RESET_TOP),$(PNR_BUILD),$(PLACE_UNIT_BUILD)/$(UNIT))
+NETLIST_RESET_NICKNAME = $(if $(NETLIST_RESET_TOP),pmap,$(UNIT))
+NETLIST_RESET_LIST = $(if $(NETLIST_RESET_TOP),rtl/pmap_full.f,$(UNIT_FILE_LIST))
+NETLIST_RESET_FLOW = $(CURDIR)/$(NETLIST_RESET_WORK)/results/asap7/$(NETLIST_RESET_NICKNAME)/base/1_2_yosys.v
+NETLIST_RESET_RUN = $(NETLIST_RESET_BUILD)/$(UNIT)
+STDCELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+REGFILE_MODELS := dv/models/pmap_regfile_model.sv $(wildcard dv/models/fakeregfile_*.sv)
+
+.PHONY: netlist-reset
+netlist-reset:
+	@test -n "$(UNIT)" || (echo "UNIT is not set"; exit 1)
+	@test -n "$(NETLIST_RESET_LIST)" || (echo "no file list for $(UNIT)"; exit 1)
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
+ifeq ($(NETLIST),)
+	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(CURDIR)/$(NETLIST_RESET_WORK) PMAP_BUILD=layout \
+	  NUM_CORES=$(NUM_CORES) DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(NETLIST_RESET_NICKNAME) \
+	  PMAP_FILE_LIST=$(CURDIR)/$(NETLIST_RESET_LIST) \
+	  $(if $(NETLIST_RESET_TOP),SYNTH_HIERARCHICAL=1) $(NETLIST_RESET_FLOW)
+endif
+	@mkdir -p $(NETLIST_RESET_RUN)
+	$(PYTHON) dv/netlist/netlist_ports.py $(or $(NETLIST),$(NETLIST_RESET_FLOW)) $(UNIT) \
+	  dv/netlist/control_outputs.txt > $(NETLIST_RESET_RUN)/netlist_ports.svh
+	$(IVERILOG) -g2012 -o $(NETLIST_RESET_RUN)/sim -s tb_netlist_reset -I $(NETLIST_RESET_RUN) \
+	  dv/netlist/tb_netlist_reset.sv $(or $(NETLIST),$(NETLIST_RESET_FLOW)) $(STDCELL_MODELS) \
+	  $(REGFILE_MODELS) > $(NETLIST_RESET_RUN)/build.log 2>&1 || (tail -n 40 $(NETLIST_RESET_RUN)/build.log; exit 1)
+	$(VVP) -n $(NETLIST_RESET_RUN)/sim > $(NETLIST_RESET_RUN)/run.log 2>&1; \
+	  result=$$?; cat $(NETLIST_RESET_RUN)/run.log; \
+	  [ $$result -eq 0 ] && grep -q '^PASS netlist-reset' $(NETLIST_RESET_RUN)/run.log
