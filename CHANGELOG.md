@@ -1,0 +1,59 @@
+# Changelog
+
+## 1.0
+
+Pirongia-MAP takes one packet header per cycle from two 512-bit AXI4-Stream ports and releases the
+first egress beat of every packet exactly 48 enabled cycles after its header was admitted, on one
+575 MHz clock on ASAP7.
+
+### Features
+
+- Ingress slot frame with slot lending and beat-credit shaping for both ports.
+- Six-layer TCAM-driven parser and ternary profile classifier.
+- Four-way context lookup with a CRC-32 bucket hash per way, a stash and in-flight writes.
+- Context engine with forwarding and one step of speculation in both update loops.
+- Compressor, and decompressor with unpack, CRC images, decode and rebuild.
+- CRC-3, CRC-7, CRC-8 and CRC-32 lanes with programmable polynomials and in-line repair.
+- Deparser with the header buffer and IPv4 checksum, payload realigner and egress skid buffers.
+- Time base with the timeout sweep and a 24-bit epoch.
+- Control plane with banked tables, atomic commit, context insert, delete and readout, counters
+  and interrupts, and the register header `sw/pmap_regs.h`.
+- IP-only, UDP and UDP-RTP profiles over IPv4 and IPv6, chosen per carrier and per flow.
+  IPv4 options and IPv6 extension headers pass unchanged with their own pass reasons.
+
+### Changes
+
+- Shared package, RAM wrapper with register-file tiling, reset synchronizer and synthesis scripts.
+- Ingress, egress and time base with their unit tests.
+- Interface specification, design review table and architecture notes.
+- Top level, transaction model, scapy traffic generator and top-level testbench.
+- Control plane and register header.
+- Deparser, payload realigner, parser, classifier and parse programs.
+- CRC unit with its constant generator, lanes and column helper.
+- Context lookup with hashing, stash, in-flight table, learning and sweep decision.
+- Decompressor unpack, decode and rebuild.
+- Throughput sweep, reset tests at the top, SymbiYosys proofs with bound assertions.
+- Compressor profile fit, timestamp scaling and header packing.
+- Murphi models of the lookup and context pipeline.
+- Context engine with forwarding and both update loops.
+- Context, compressor, decompressor and CRC in the transaction model and the scoreboard.
+- Whole context path connected in the top.
+- Coverage target and full-build synthesis with per-unit figures.
+- IPv6 extension headers passed and counted, CRC-32 checked against `zlib.crc32`.
+- Bucket hash per lookup way and the 24-bit epoch.
+- Insert and delete outcomes in `CTX_RESULT`.
+- Top-level tests of profiles, modes, refresh, LSB widths, lengths, CRC settings, context
+  operations, counters, table fill and timeouts.
+- Register copies per consumer group in the lookup and context engine for 575 MHz.
+- Full design synthesized in partitions and timed whole.
+- Count-based refresh once the count reaches N, also after a commit that lowers N.
+- Proof of the LSB round trip.
+- Exact maximum length check with the UDP checksum flag in the decompression key word.
+- Compiler cache and a single coverage build for the tests and mutants.
+- Proof of the compressor loop against a sequential model of compression.
+- Elaboration fails on an unknown constant that feeds logic.
+- Timeouts counted at the timing-out visit, with a bounded invalidate wait.
+- `TS_scaled` judged over 32 bits in a ten-word context state word.
+- Unit layout runs to placement and routing, with port delays timed from a register's clock.
+- Layout build synthesized with the module hierarchy kept.
+- Netlist reset check in Icarus from unknown values.
