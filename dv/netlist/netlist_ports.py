@@ -19,6 +19,8 @@ def fail(message):
 def read_ports(netlist, module):
     ports = {}
     found = False
+    if not pathlib.Path(netlist).is_file():
+        fail(f"{netlist} not found")
     with open(netlist) as text:
         for line in text:
             if not found:

@@ -80,6 +80,7 @@ make lint test elab formal mutants coverage
 | `coverage` | line and branch coverage of the RTL over every unit and top-level run, and the test plan's cover points, against 90% per unit (exclusions with reasons in `dv/coverage/exclusions.tsv`) |
 | `model` | the Murphi models of the lookup and context pipeline (outside CI, needs the `rumur` package) |
 | `synth`, `synth-unit UNIT=<module>`, `place-unit UNIT=<module>`, `route-unit UNIT=<module>`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
+| `netlist-reset UNIT=<module>` | the layout-size netlist of a unit or of `pmap_top` in Icarus from unknown values, with every control output known in reset and after it (outside CI) |
 
 Every testbench is built once, with line and branch coverage of the RTL and the test plan's cover
 points. `dv/coverage/rtl_only.vlt` leaves the testbenches, memory models and bound checkers
@@ -160,6 +161,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 65 drawn and 63 in the table (37 in control logic): 59 killed, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,689 generic cells before mapping | `elab` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 3,110,122 cells (280,960 sequential), 1,536 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 6.810 ns, inside the lookup through a net of 139 loads, and 114,559 failing endpoints in four units (table below) | `synth` |
+| Control outputs in and after reset, netlist started from unknown values in Icarus | every control output known after reset | known in the last six cycles of reset and 64 cycles after it for the time base (synthesized and routed) and the lookup at the layout size, and the ingress and control plane at full size (Netlist reset check below). The egress and the top have not been run | `netlist-reset UNIT=<module>` |
 
 Per unit, the worst setup path ending inside each instance of `pmap_top` comes from `make synth`
 (full build, the whole design timed before placement at the slow corner, with no delay budgets
@@ -245,6 +247,42 @@ the slow corner has 0.886 ns of slack, and its worst setup path is a port path t
 The compressor's global placement was made under the earlier constraints, which timed port delays
 from the ideal clock edge. Its run was resumed at `repair_design` under the present ones, so the
 placement itself was not made again. Before the clock tree both forms give the same timing.
+
+### Netlist reset check
+
+`make netlist-reset UNIT=<module>` simulates the synthesized netlist of a unit in Icarus with the
+platform's `*RVT*.v` and `empty.v` cell models and the register-file models of `dv/models`, so
+every flop and every memory word starts unknown. The netlist is the flow's `1_2_yosys.v` of the
+layout build in the unit's `place-unit` work area, or in the `build/pnr` work area for `pmap_top`.
+The target runs the flow's synthesis step alone when that netlist is missing or older than its
+sources. `NETLIST=<file>` checks another netlist of the same module, such as a routed `6_final.v`
+or a partition netlist of `make synth`.
+
+The testbench (`dv/netlist/tb_netlist_reset.sv`) lowers `rst_n` just after time zero, holds it
+for eight cycles, releases it and runs 64 more cycles. Inputs whose names end in `ready`,
+`pipe_en` or `init_done` are held high and all other inputs low, so no transfer is offered. Every
+output of a checked module is listed in `dv/netlist/control_outputs.txt` as control, as data, or
+as a packed struct whose leading valid bit is control. A control output must be 0 or 1 in the
+last six cycles of reset and in every cycle after it. The run fails with the names of the unknown
+control outputs, and it also fails on an output missing from the list, a listed port missing from
+the netlist, a missing netlist or a compile error. Data outputs are not checked.
+
+| Module | Netlist | Cells (macros) | Control outputs | Result | Icarus time and memory |
+|---|---|---|---|---|---|
+| `pmap_timebase` | layout build, synthesis of `route-unit` | 12,266 (8) | 8 | pass | 5 s, 0.14 GB |
+| `pmap_timebase` | layout build, routed (`6_final.v` of `route-unit`) | 14,265 (8) | 8 | pass | 5 s, 0.15 GB |
+| `pmap_lookup` | layout build, synthesis of `place-unit` | 102,297 (56) | 9 | pass | 42 s, 1.2 GB |
+| `pmap_ingress` | full build, partition of `make synth` | 75,794 | 7 | pass | 105 s, 0.8 GB |
+| `pmap_ctrl` | full build, partition of `make synth` | 236,409 | 15 | pass | 191 s, 3.1 GB |
+
+Cells are the standard cells and macros of the netlist, without tap and filler cells. The check
+can fail. A copy of the time base netlist whose `init_done_q` flop has its reset pin tied high
+fails in the third cycle of reset on `timebase_init_done`, `timebase_stash_visit_valid`,
+`timebase_lookup_invalidate_ready` and `timebase_lookup_clear_valid`, and after reset on
+`timebase_sweep_ptr`, `timebase_lookup_visit_valid` and `timebase_epoch`. A copy of the control
+plane netlist with the reset of `ctrl_bank_active` tied high fails on that output. A lost reset is
+not seen when the flop takes a known value from idle inputs within the first cycles of reset, as
+in a copy of the control plane without the reset of `commit_state_q[0]`, which passes.
 
 ## Known issues
 
