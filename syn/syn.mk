@@ -182,10 +182,10 @@ route-unit: unit-check
 pnr:
 	$(call LAYOUT_REPORT,$(PNR_BUILD),pmap_top,rtl/pmap_full.f,finish,routed,pmap,SYNTH_HIERARCHICAL=1)
 
-# Netlist reset check of one unit, or of the top, in Icarus from unknown values. The
-# netlist is the layout-size synthesis of the unit's place-unit work area, or of the
-# pnr work area for pmap_top, and only the flow's synthesis step is run to make it.
-# NETLIST names another netlist of the same module, such as a routed one.
+# netlist reset check in Icarus from unknown values
+# NETLIST names another netlist of the module, such as a routed one. Without it the flow's
+# synthesis step alone makes the layout-size netlist in the unit's place-unit work area, or
+# in the pnr work area for pmap_top.
 IVERILOG ?= iverilog
 VVP ?= vvp
 NETLIST_RESET_BUILD := build/netlist-reset
@@ -215,7 +215,8 @@ endif
 	  dv/netlist/control_outputs.txt > $(NETLIST_RESET_RUN)/netlist_ports.svh
 	$(IVERILOG) -g2012 -o $(NETLIST_RESET_RUN)/sim -s tb_netlist_reset -I $(NETLIST_RESET_RUN) \
 	  dv/netlist/tb_netlist_reset.sv $(or $(NETLIST),$(NETLIST_RESET_FLOW)) $(STDCELL_MODELS) \
-	  $(REGFILE_MODELS) > $(NETLIST_RESET_RUN)/build.log 2>&1 || (tail -n 40 $(NETLIST_RESET_RUN)/build.log; exit 1)
+	  $(REGFILE_MODELS) > $(NETLIST_RESET_RUN)/build.log 2>&1 \
+	  || (tail -n 40 $(NETLIST_RESET_RUN)/build.log; exit 1)
 	$(VVP) -n $(NETLIST_RESET_RUN)/sim > $(NETLIST_RESET_RUN)/run.log 2>&1; \
 	  result=$$?; cat $(NETLIST_RESET_RUN)/run.log; \
 	  [ $$result -eq 0 ] && grep -q '^PASS netlist-reset' $(NETLIST_RESET_RUN)/run.log
