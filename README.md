@@ -161,7 +161,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 65 drawn and 63 in the table (37 in control logic): 59 killed, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,689 generic cells before mapping | `elab` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 3,110,122 cells (280,960 sequential), 1,536 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 6.810 ns, inside the lookup through a net of 139 loads, and 114,559 failing endpoints in four units (table below) | `synth` |
-| Control outputs in and after reset, netlist started from unknown values in Icarus | every control output known after reset | known in the last six cycles of reset and 64 cycles after it for the time base (synthesized and routed), the lookup, the ingress and the egress at the layout size, and the control plane at full size (Netlist reset check below). The top has not been run | `netlist-reset UNIT=<module>` |
+| Control outputs in and after reset, netlist started from unknown values in Icarus | every control output known after reset | known in the last six cycles of reset and 64 cycles after it for the time base (synthesized and routed), the lookup, the ingress, the egress and the control plane at the layout size (Netlist reset check below). The top has not been run | `netlist-reset UNIT=<module>` |
 
 Per unit, the worst setup path ending inside each instance of `pmap_top` comes from `make synth`
 (full build, the whole design timed before placement at the slow corner, with no delay budgets
@@ -269,11 +269,12 @@ the netlist, a missing netlist or a compile error. Data outputs are not checked.
 
 | Module | Netlist | Cells (macros) | Control outputs | Result | Icarus time and memory |
 |---|---|---|---|---|---|
-| `pmap_timebase` | layout build, synthesis of `route-unit` | 12,266 (8) | 8 | pass | 5 s, 0.14 GB |
+| `pmap_timebase` | layout build, synthesis of `netlist-reset` | 12,266 (8) | 8 | pass | 5 s, 0.14 GB |
 | `pmap_timebase` | layout build, routed (`6_final.v` of `route-unit`) | 14,265 (8) | 8 | pass | 5 s, 0.15 GB |
 | `pmap_lookup` | layout build, synthesis of `place-unit` | 102,297 (56) | 9 | pass | 42 s, 1.2 GB |
 | `pmap_ingress` | layout build, synthesis of `netlist-reset` | 75,794 | 7 | pass | 99 s, 0.8 GB |
 | `pmap_egress` | layout build, synthesis of `netlist-reset` | 29,810 | 3 | pass | 13 s, 0.3 GB |
+| `pmap_ctrl` | layout build, synthesis of `netlist-reset` | 229,065 | 15 | pass | 308 s, 3.1 GB |
 | `pmap_ctrl` | full build, partition of `make synth` | 236,409 | 15 | pass | 191 s, 3.1 GB |
 
 Cells are the standard cells and macros of the netlist, without tap and filler cells. The check
@@ -358,9 +359,9 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   (`1_1_yosys_canonicalize`) finished. The layout build is far above the 60,000 cells that 24 GB can
   route, so the units are taken through the flow alone (Layout above).
 - The netlist reset check (`make netlist-reset`) has not been run on the top, because no netlist
-  of the layout build has been written yet (`make pnr` above). The control plane has been checked
-  on its full-build partition netlist only. Icarus took 3.1 GB for the control plane's 236,409
-  cells, about 13 kB per cell, and at that rate 8 GB holds about 600,000 cells.
+  of the layout build has been written yet (`make pnr` above). Icarus took 3.1 GB for the
+  control plane's 229,065 cells, about 13 kB per cell, and at that rate 8 GB holds about 600,000
+  cells.
 - `make route-unit` has routed one unit, the time base. Its first run on the decompressor image
   (`UNIT=pmap_decompress_image DIE_SIDE=55`) stopped in clock tree synthesis, where hold repair
   ran out of buffers (`RSZ-0060`) on 1,223 input-to-register paths that missed hold by up to
