@@ -271,7 +271,7 @@ the netlist, a missing netlist or a compile error. Data outputs are not checked.
 |---|---|---|---|---|---|
 | `pmap_timebase` | layout build, synthesis of `netlist-reset` | 12,266 (8) | 8 | pass | 5 s, 0.14 GB |
 | `pmap_timebase` | layout build, routed (`6_final.v` of `route-unit`) | 14,265 (8) | 8 | pass | 5 s, 0.15 GB |
-| `pmap_lookup` | layout build, synthesis of `place-unit` | 102,297 (56) | 9 | pass | 42 s, 1.2 GB |
+| `pmap_lookup` | layout build, synthesis of `netlist-reset` | 102,297 (56) | 9 | pass | 42 s, 1.2 GB |
 | `pmap_ingress` | layout build, synthesis of `netlist-reset` | 75,794 | 7 | pass | 99 s, 0.8 GB |
 | `pmap_egress` | layout build, synthesis of `netlist-reset` | 29,810 | 3 | pass | 13 s, 0.3 GB |
 | `pmap_ctrl` | layout build, synthesis of `netlist-reset` | 229,065 | 15 | pass | 308 s, 3.1 GB |
