@@ -81,6 +81,7 @@ make lint test elab formal mutants coverage
 | `coverage` | line and branch coverage of the RTL over every unit and top-level run, and the test plan's cover points, against 90% per unit (exclusions with reasons in `dv/coverage/exclusions.tsv`) |
 | `model` | the Murphi models of the lookup and context pipeline (outside CI, needs the `rumur` package) |
 | `synth`, `synth-unit UNIT=<module>`, `place-unit UNIT=<module>`, `route-unit UNIT=<module>`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
+| `netlist-reset UNIT=<module>` | the layout-size netlist of a unit or of `pmap_top` in Icarus from unknown values, with every control output known in reset and after it (outside CI) |
 
 Every testbench is built once, with line and branch coverage of the RTL and the test plan's cover
 points. `dv/coverage/rtl_only.vlt` leaves the testbenches, memory models and bound checkers
@@ -167,6 +168,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 66 drawn and 64 in the table (38 in control logic): 60 killed, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,962 generic cells before mapping | `elab` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 2,457,265 cells (285,553 sequential), 1,664 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 2.019 ns, from the lookup's S19 stash decision to the image's S20 register through 45 cells with no net above 10 loads, and 15,266 failing endpoints in three units (tables below) | `synth` |
+| Control outputs in and after reset, netlist started from unknown values in Icarus | every control output known after reset | known in the last six cycles of reset and 64 cycles after it for the time base (synthesized and routed), the lookup, the ingress, the egress and the control plane at the layout size (Netlist reset check below). The top has not been run | `netlist-reset UNIT=<module>` |
 
 Per unit, the worst setup path ending inside each instance of `pmap_top` and the worst
 register-to-register path among them come from `make synth` (full build, the whole design timed
@@ -269,6 +271,44 @@ The compressor's global placement was made under the earlier constraints, which 
 from the ideal clock edge. Its run was resumed at `repair_design` under the present ones, so the
 placement itself was not made again. Before the clock tree both forms give the same timing.
 
+### Netlist reset check
+
+`make netlist-reset UNIT=<module>` simulates the synthesized netlist of a unit in Icarus with the
+platform's `*RVT*.v` and `empty.v` cell models and the register-file models of `dv/models`, so
+every flop and every memory word starts unknown. The netlist is the flow's `1_2_yosys.v` of the
+layout build in the unit's `place-unit` work area, or in the `build/pnr` work area for `pmap_top`.
+The target runs the flow's synthesis step alone when that netlist is missing or older than its
+sources. `NETLIST=<file>` checks another netlist of the same module, such as a routed `6_final.v`
+or a partition netlist of `make synth`.
+
+The testbench (`dv/netlist/tb_netlist_reset.sv`) lowers `rst_n` just after time zero, holds it
+for eight cycles, releases it and runs 64 more cycles. Inputs whose names end in `ready`,
+`pipe_en` or `init_done` are held high and all other inputs low, so no transfer is offered. Every
+output of a checked module is listed in `dv/netlist/control_outputs.txt` as control, as data, or
+as a packed struct whose leading valid bit is control. A control output must be 0 or 1 in the
+last six cycles of reset and in every cycle after it. The run fails with the names of the unknown
+control outputs, and it also fails on an output missing from the list, a listed port missing from
+the netlist, a missing netlist or a compile error. Data outputs are not checked.
+
+| Module | Netlist | Cells (macros) | Control outputs | Result | Icarus time and memory |
+|---|---|---|---|---|---|
+| `pmap_timebase` | layout build, synthesis of `netlist-reset` | 12,266 (8) | 8 | pass | 5 s, 0.14 GB |
+| `pmap_timebase` | layout build, routed (`6_final.v` of `route-unit`) | 14,265 (8) | 8 | pass | 5 s, 0.15 GB |
+| `pmap_lookup` | layout build, synthesis of `netlist-reset` | 102,297 (56) | 9 | pass | 42 s, 1.2 GB |
+| `pmap_ingress` | layout build, synthesis of `netlist-reset` | 75,794 | 7 | pass | 99 s, 0.8 GB |
+| `pmap_egress` | layout build, synthesis of `netlist-reset` | 29,810 | 3 | pass | 13 s, 0.3 GB |
+| `pmap_ctrl` | layout build, synthesis of `netlist-reset` | 229,065 | 15 | pass | 308 s, 3.1 GB |
+| `pmap_ctrl` | full build, partition of `make synth` | 236,409 | 15 | pass | 191 s, 3.1 GB |
+
+Cells are the standard cells and macros of the netlist, without tap and filler cells. The check
+can fail. A copy of the time base netlist whose `init_done_q` flop has its reset pin tied high
+fails in the third cycle of reset on `timebase_init_done`, `timebase_stash_visit_valid`,
+`timebase_lookup_invalidate_ready` and `timebase_lookup_clear_valid`, and after reset on
+`timebase_sweep_ptr`, `timebase_lookup_visit_valid` and `timebase_epoch`. A copy of the control
+plane netlist with the reset of `ctrl_bank_active` tied high fails on that output. A lost reset is
+not seen when the flop takes a known value from idle inputs within the first cycles of reset, as
+in a copy of the control plane without the reset of `commit_state_q[0]`, which passes.
+
 ## Known issues
 
 - The forwarding proof of the context engine's decompressor loop (`formal ctx_engine_forward`,
@@ -296,7 +336,7 @@ placement itself was not made again. Before the clock tree both forms give the s
   `forward_copy_s24` to `u_decomp/decoded_s25` (1.748 ns, 9 ps late). No failing path runs through
   the in-flight word nets of 139 to 146 loads that set the earlier figure (6.810 ns, 114,559
   failing endpoints, before the word copies), and no path into the time base's sweep-copy macros
-  fails. `make pnr` and the netlist-level reset test have not been run.
+  fails. `make pnr` has not been run.
   `make synth-unit UNIT=pmap_lookup` (full size, before placement) gives 228,223 cells (31,194
   sequential, 896 `fakeregfile_128x64` macros). Its worst register-to-register path is 2.457 ns,
   from a key-table read address copy (`u_table.read_bucket_q`) back to its own enable through the
@@ -344,6 +384,10 @@ placement itself was not made again. Before the clock tree both forms give the s
   was stopped, with only its first step
   (`1_1_yosys_canonicalize`) finished. The layout build is far above the 60,000 cells that 24 GB can
   route, so the units are taken through the flow alone (Layout above).
+- The netlist reset check (`make netlist-reset`) has not been run on the top, because no netlist
+  of the layout build has been written yet (`make pnr` above). Icarus took 3.1 GB for the
+  control plane's 229,065 cells, about 13 kB per cell, and at that rate 8 GB holds about 600,000
+  cells.
 - `make route-unit` has routed one unit, the time base. Its first run on the decompressor image
   (`UNIT=pmap_decompress_image DIE_SIDE=55`) stopped in clock tree synthesis, where hold repair
   ran out of buffers (`RSZ-0060`) on 1,223 input-to-register paths that missed hold by up to
