@@ -176,7 +176,7 @@ with buffering, 30% of the period on the unit's own ports).
 | `u_classifier` | 23,756 | 0.647 | 0 | `u_parser` layer 5 PHV to `match_pick_vector_s13[1]` | |
 | `u_decompress_unpack` | 15,159 | 1.164 | 0 | `u_parser` layer 5 PHV to `front_s13[46]` | |
 | `u_decompress_image` | 9,282 | 5.990 | 562 | `u_lookup/inflight_data[373]` through a lookup net of 144 loads to `decompress_crc_base_request_s20[144]`, 12 cells | |
-| `u_lookup` | 266,645 (896 macros) | 6.810 | 78,260 | `lookup_timebase_copy_wr_data[24]` through a net of 139 loads to `u_stash/stash_decide_context_s19[23]`, 21 cells | 1.770 register to register (the sweep's record of sent invalidates), S18 1.715; 2.825 port to port (known issue) |
+| `u_lookup` | 266,645 (896 macros) | 6.810 | 78,260 | `lookup_timebase_copy_wr_data[24]` through a net of 139 loads to `u_stash/stash_decide_context_s19[23]`, 21 cells | 1.769 register to register (S19 decision into `u_table.write_word_q`), S18 1.768; `lookup_ctx_result_s19` output 282 ps past its budget (known issue) |
 | `u_ctx_engine` | 640,325 (512 macros) | 5.742 | 32,537 | `u_lookup/inflight_data[372]` through a lookup net of 139 loads to `key_kind_s20[0]`, 7 cells | not run |
 | `u_compress` | 75,328 | 1.457 | 0 | `u_ctx_engine/u_comp/u_effective_pick.select_copy_n[3]` to `u_pack.compress_crc_out_request_s26[220]` | not run |
 | `u_decompress_rebuild` | 42,094 | 1.322 | 0 | `u_ctx_engine/u_decomp/decoded_s25[981]` to `u_result_register.out_data[1409]` | |
@@ -233,6 +233,7 @@ on all paths, port paths included. A placed figure is timed with an ideal clock.
 | `pmap_timebase` | `route-unit UNIT=pmap_timebase` | routed | 15,628 (8 `fakeregfile_128x64`) | 1,942 | 42.4% | 0.387 | 0.005 | yes | 0 | 0 | 33.922 |
 | `pmap_decompress_image` | `route-unit UNIT=pmap_decompress_image DIE_SIDE=55` | placed (stopped in clock tree synthesis, known issues) | 11,020 | 1,529 | 59.2% | 0.384 | 0.038 | yes | not routed | not routed | 2.075 |
 | `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed | 79,130 | 11,563 | 37.4% | 0.063 | 0.036 | yes | not routed | not routed | 20.867 |
+| `pmap_lookup` | `place-unit UNIT=pmap_lookup` | placed | 123,411 (56 `fakeregfile_128x64`) | 15,869 | 41.7% | -0.282 | 0.004 | no | not routed | not routed | 217.823 |
 
 In the compressor (13,377 pins) the worst setup path runs from the `ctx_compress_result_s25` input
 to `u_pack.compress_crc_out_request_s26`. The worst register-to-register path, from
@@ -245,6 +246,16 @@ the slow corner has 0.886 ns of slack, and its worst setup path is a port path t
 The compressor's global placement was made under the earlier constraints, which timed port delays
 from the ideal clock edge. Its run was resumed at `repair_design` under the present ones, so the
 placement itself was not made again. Before the clock tree both forms give the same timing.
+
+The lookup (10,249 pins) misses the period after placement, with 595 failing setup endpoints. Its
+worst register-to-register path has -0.047 ns of slack at the slow corner. It runs from the stash
+entry copy `u_stash.compare_write` through the S19 decision into the key-table write word
+`u_table.write_word_q` (1.769 ns, 33 cells). The S18 compare into `u_table.table_decide_word_s19`
+arrives at 1.768 ns (-0.038 ns). The worst port paths are the unregistered
+`lookup_ctx_result_s19` outputs, which leave 1.500 ns after the clock from the same stash copy
+against a budget of 1.217 ns (-0.282 ns), and the sweep visit input
+`timebase_lookup_visit_location`, which reaches `u_sweep.request_invalidate` 1.268 ns after its
+30% input delay (-0.060 ns).
 
 ## Known issues
 
@@ -278,21 +289,20 @@ placement itself was not made again. Before the clock tree both forms give the s
   In its netlist no in-flight word register drives more than 14 loads, the key-table word copies
   drive 17, and the stash's entry copy 37. The worst port path is `lookup_ctx_result_s19`, 565 ps
   past its 30% output budget (below).
-- Placed at the layout size (`make place-unit UNIT=pmap_lookup`, second attempt after the S18
-  rework, on the RTL before the in-flight word copies), the lookup's S18 paths met the period with
-  little margin (1.715 ns into `table_decide_word_s19`, 1.670 ns into `table_decide_context_s19`)
-  and the S19 decision reached `inflight_data` in 1.603 ns. Four paths missed, and three of them
-  have since been changed in the RTL. The sweep's record of sent invalidates (1.770 ns from
-  `inflight_data` through the visit overlay, the expiry compare and the request select) now takes
-  its ID from the registered requests. The sweep visit input reached the
-  `lookup_timebase_invalidate` outputs combinationally (2.825 ns against 1.217 ns with the 30% port
-  budgets), and the table request is now registered and offered in the next enabled cycle. The
-  `timebase_epoch` input reached the S18 stash candidates 22 ps late, and the table and the stash
-  now read the epoch at S18 from copies of their own. The fourth path remains. The
-  `lookup_ctx_result_s19` outputs are not registered and arrive at 1.623 ns from the
-  `crc_lookup_ir_fail_s19` input, so the engine and the image at S19 get less than a full cycle.
-  Registering them moves the first stage of both consumers and the stage budget, and has not been
-  done. The lookup has not been placed again since these changes.
+- The lookup misses the period after placement at the layout size (`make place-unit
+  UNIT=pmap_lookup`, Layout above), with 595 failing setup endpoints at the slow corner. Two
+  register-to-register groups miss. The S19 decision from the stash entry copy
+  `u_stash.compare_write` into the key-table write word `u_table.write_word_q` takes 1.769 ns
+  (-0.047 ns), and the S18 compare into `u_table.table_decide_word_s19` takes 1.768 ns
+  (-0.038 ns). At the previous placement, before the in-flight word copies, the S18 path took
+  1.715 ns. The `lookup_ctx_result_s19` outputs are still not registered and leave 1.500 ns after
+  the clock against their 1.217 ns budget (-0.282 ns), so the engine and the image at S19 get less
+  than a full cycle. Registering them moves the first stage of both consumers and the stage budget,
+  and has not been done. The sweep visit input `timebase_lookup_visit_location` reaches the
+  registered invalidate request `u_sweep.request_invalidate` 60 ps late. The earlier misses
+  through the sweep's record of sent invalidates, from the sweep visit input to the
+  `lookup_timebase_invalidate` outputs, and from `timebase_epoch` to the S18 stash candidates no
+  longer appear among the worst paths.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is picked by one-hot ends. Every
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
@@ -323,13 +333,21 @@ placement itself was not made again. Before the clock tree both forms give the s
   ran out of buffers (`RSZ-0060`) on 1,223 input-to-register paths that missed hold by up to
   125 ps, because the port delays were timed from the ideal clock edge. The constraints now time
   them from the clock at one of the block's registers, and that unit has not been run again.
-- The context engine, the lookup, the ingress and the CRC unit have not been placed since the RTL
-  changes above. The compressor (75,328 cells) took about 50 minutes on two threads from synthesis
-  to `repair_design`, 28 of them in global placement. The context engine (640,325 cells in
-  `make synth`), the lookup and the CRC unit (611,446) are several times larger. The ingress has
-  22,835 pins, so it needs a `DIE_SIDE` of at least 274 µm, which leaves its cells about 15% of
-  the core, and an earlier placement at 8% utilization did not leave global placement within
-  2.5 hours.
+- The context engine, the ingress and the CRC unit have not been placed since the RTL changes
+  above. The lookup (123,411 cells at the layout size) took 86 minutes on three threads from
+  synthesis to `repair_design` with a peak of 2.1 GB, 45 minutes of it in global placement and
+  16 in macro placement. The compressor (75,328 cells) took about 50 minutes on two threads,
+  28 of them in global placement. The context engine (640,325 cells in `make synth`) is to be
+  placed in its three parts. The state store has 1,188 pins, the compressor part 5,269 (a
+  `DIE_SIDE` of at least 64 µm) and the decompressor part 12,186 (at least 147 µm). The
+  compressor part's 132,801 cells in `make synth-unit` need more than that side at 40%
+  utilization, so its cells set its size. A run of the state store was stopped before its
+  synthesis began, because no layout slot of the machine came free in time, and the other two
+  parts have not been run. The CRC lane (`pmap_crc_lane`) has 58,979 pins, nearly all of them its
+  58,356-bit constant input, so it needs a `DIE_SIDE` of at least 708 µm for its 70,854 cells and
+  has not been run. The ingress has 22,835 pins, so it needs a `DIE_SIDE` of at least 274 µm,
+  which leaves its cells about 15% of the core, and an earlier placement at 8% utilization did not
+  leave global placement within 2.5 hours.
 - The Murphi model of the lookup (`make model`, outside CI) still counts a timeout when its
   invalidate or a learning write removes the entry. The block and the transaction model count it at
   the timing-out visit. The model's other properties do not depend on when the count is made, but
@@ -339,8 +357,8 @@ placement itself was not made again. Before the clock tree both forms give the s
   where the order of the checks in the specification gives `REASON_DROP_FORMAT`. The transaction
   model does not predict this case, so no test checks it.
 - The lookup picks the length verdict by the key word's checksum flag at S18, one more 2:1 select on
-  the context select of the table, the stash and the in-flight path, which was 1.670 ns at its last
-  placement. The lookup has not been synthesized or placed since.
+  the context select of the table, the stash and the in-flight path. That select is in the placed
+  lookup above, whose S18 paths miss the period by up to 38 ps.
 - OpenSTA warns (`STA-1111`) that some arcs of the XOR, XNOR and half-adder cells in the
   fast-corner library have no match in the slow-corner library. Its effect on the fast-corner
   figures has not been checked.
