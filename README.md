@@ -247,8 +247,7 @@ The compressor's global placement was made under the earlier constraints, which 
 from the ideal clock edge. Its run was resumed at `repair_design` under the present ones, so the
 placement itself was not made again. Before the clock tree both forms give the same timing.
 
-The lookup (10,249 pins) misses the period after placement, with 595 failing setup endpoints. Its
-worst register-to-register path has -0.047 ns of slack at the slow corner. It runs from the stash
+The lookup (10,249 pins) misses the period after placement. Its worst register-to-register path has -0.047 ns of slack at the slow corner. It runs from the stash
 entry copy `u_stash.compare_write` through the S19 decision into the key-table write word
 `u_table.write_word_q` (1.769 ns, 33 cells). The S18 compare into `u_table.table_decide_word_s19`
 arrives at 1.768 ns (-0.038 ns). The worst port paths are the unregistered
@@ -290,19 +289,16 @@ against a budget of 1.217 ns (-0.282 ns), and the sweep visit input
   drive 17, and the stash's entry copy 37. The worst port path is `lookup_ctx_result_s19`, 565 ps
   past its 30% output budget (below).
 - The lookup misses the period after placement at the layout size (`make place-unit
-  UNIT=pmap_lookup`, Layout above), with 595 failing setup endpoints at the slow corner. Two
-  register-to-register groups miss. The S19 decision from the stash entry copy
-  `u_stash.compare_write` into the key-table write word `u_table.write_word_q` takes 1.769 ns
-  (-0.047 ns), and the S18 compare into `u_table.table_decide_word_s19` takes 1.768 ns
-  (-0.038 ns). At the previous placement, before the in-flight word copies, the S18 path took
-  1.715 ns. The `lookup_ctx_result_s19` outputs are still not registered and leave 1.500 ns after
-  the clock against their 1.217 ns budget (-0.282 ns), so the engine and the image at S19 get less
-  than a full cycle. Registering them moves the first stage of both consumers and the stage budget,
-  and has not been done. The sweep visit input `timebase_lookup_visit_location` reaches the
-  registered invalidate request `u_sweep.request_invalidate` 60 ps late. The earlier misses
-  through the sweep's record of sent invalidates, from the sweep visit input to the
-  `lookup_timebase_invalidate` outputs, and from `timebase_epoch` to the S18 stash candidates no
-  longer appear among the worst paths.
+  UNIT=pmap_lookup`, Layout above). Of its 595 failing setup endpoints 71 are register to
+  register, all in the table: 51 bits of `u_table.table_decide_word_s19`, 16 of the key-table write
+  word `u_table.write_word_q` and 4 of `u_table.newest_write`. At the previous placement, before
+  the in-flight word copies, the S18 path into `table_decide_word_s19` took 1.715 ns. From the
+  inputs 96 endpoints miss, 57 bits of `u_table.write_word_q`, 34 of `u_sweep.request_invalidate`
+  and 5 of the front's PHV registers. The `lookup_ctx_result_s19` outputs are still not
+  registered, so the engine and the image at S19 get less than a full cycle. Registering them
+  moves the first stage of both consumers and the stage budget, and has not been done. The sweep's
+  record of sent invalidates and the S18 stash candidates, which missed at the previous placement,
+  now meet the period.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is picked by one-hot ends. Every
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
@@ -339,9 +335,9 @@ against a budget of 1.217 ns (-0.282 ns), and the sweep visit input
   16 in macro placement. The compressor (75,328 cells) took about 50 minutes on two threads,
   28 of them in global placement. The context engine (640,325 cells in `make synth`) is to be
   placed in its three parts. The state store has 1,188 pins, the compressor part 5,269 (a
-  `DIE_SIDE` of at least 64 µm) and the decompressor part 12,186 (at least 147 µm). The
-  compressor part's 132,801 cells in `make synth-unit` need more than that side at 40%
-  utilization, so its cells set its size. A run of the state store was stopped before its
+  `DIE_SIDE` of at least 64 µm) and the decompressor part 12,186 (at least 147 µm). At 40%
+  utilization the compressor part's 132,801 cells in `make synth-unit` need a far larger die than
+  its pins do. A run of the state store was stopped before its
   synthesis began, because no layout slot of the machine came free in time, and the other two
   parts have not been run. The CRC lane (`pmap_crc_lane`) has 58,979 pins, nearly all of them its
   58,356-bit constant input, so it needs a `DIE_SIDE` of at least 708 µm for its 70,854 cells and
