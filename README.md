@@ -247,14 +247,14 @@ The compressor's global placement was made under the earlier constraints, which 
 from the ideal clock edge. Its run was resumed at `repair_design` under the present ones, so the
 placement itself was not made again. Before the clock tree both forms give the same timing.
 
-The lookup (10,249 pins) misses the period after placement. Its worst register-to-register path has -0.047 ns of slack at the slow corner. It runs from the stash
-entry copy `u_stash.compare_write` through the S19 decision into the key-table write word
-`u_table.write_word_q` (1.769 ns, 33 cells). The S18 compare into `u_table.table_decide_word_s19`
-arrives at 1.768 ns (-0.038 ns). The worst port paths are the unregistered
-`lookup_ctx_result_s19` outputs, which leave 1.500 ns after the clock from the same stash copy
-against a budget of 1.217 ns (-0.282 ns), and the sweep visit input
-`timebase_lookup_visit_location`, which reaches `u_sweep.request_invalidate` 1.268 ns after its
-30% input delay (-0.060 ns).
+The lookup (10,249 pins) misses the period after placement. Its worst register-to-register path has
+-0.047 ns of slack at the slow corner. It runs from the stash entry copy `u_stash.compare_write`
+through the S19 decision into the key-table write word `u_table.write_word_q` (1.769 ns, 33 cells).
+The S18 compare into `u_table.table_decide_word_s19` arrives at 1.768 ns (-0.038 ns). The worst port
+paths are the unregistered `lookup_ctx_result_s19` outputs, which leave 1.500 ns after the clock
+from the same stash copy against a budget of 1.217 ns (-0.282 ns), and the sweep visit input
+`timebase_lookup_visit_location`, which reaches `u_sweep.request_invalidate` 1.268 ns after its 30%
+input delay (-0.060 ns).
 
 ## Known issues
 
