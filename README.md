@@ -289,16 +289,18 @@ input delay (-0.060 ns).
   drive 17, and the stash's entry copy 37. The worst port path is `lookup_ctx_result_s19`, 565 ps
   past its 30% output budget (below).
 - The lookup misses the period after placement at the layout size (`make place-unit
-  UNIT=pmap_lookup`, Layout above). Of its 595 failing setup endpoints 71 are register to
-  register, all in the table: 51 bits of `u_table.table_decide_word_s19`, 16 of the key-table write
-  word `u_table.write_word_q` and 4 of `u_table.newest_write`. At the previous placement, before
-  the in-flight word copies, the S18 path into `table_decide_word_s19` took 1.715 ns. From the
-  inputs 96 endpoints miss, 57 bits of `u_table.write_word_q`, 34 of `u_sweep.request_invalidate`
-  and 5 of the front's PHV registers. The `lookup_ctx_result_s19` outputs are still not
-  registered, so the engine and the image at S19 get less than a full cycle. Registering them
-  moves the first stage of both consumers and the stage budget, and has not been done. The sweep's
-  record of sent invalidates and the S18 stash candidates, which missed at the previous placement,
-  now meet the period.
+  UNIT=pmap_lookup`, Layout above). Of its 595 failing setup endpoints 71 are register to register,
+  all in the table: 51 bits of `u_table.table_decide_word_s19`, 16 of the key-table write word
+  `u_table.write_word_q` and 4 of `u_table.newest_write`. At the previous placement, before the
+  in-flight word copies, the S18 path into `table_decide_word_s19` took 1.715 ns. The S18 path from
+  `u_front.front_item_s18` into `u_table.table_decide_context_s19` now meets the period with 17 ps
+  to spare. From the inputs 96 endpoints miss, 57 bits of `u_table.write_word_q`, 34 of
+  `u_sweep.request_invalidate` and 5 of the front's PHV registers. At the outputs 428 bits miss, 417
+  of `lookup_ctx_result_s19` and 11 of `lookup_ctx_ctrl_s19`. These outputs are still not
+  registered, so the engine and the image at S19 get less than a full cycle. Registering them moves
+  the first stage of both consumers and the stage budget, and has not been done. The sweep's record
+  of sent invalidates, the `lookup_timebase_invalidate` outputs and the S18 stash candidates, which
+  missed at the previous placement, now meet the period.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is picked by one-hot ends. Every
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
