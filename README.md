@@ -186,7 +186,7 @@ the unit's own ports).
 | `u_classifier` | 23,756 | 0.647 | 0.647 | 0 | `u_parser` layer 5 PHV to `match_pick_vector_s13[1]` | |
 | `u_decompress_unpack` | 15,276 | 1.190 | 1.190 | 0 | `u_parser` layer 5 PHV to `front_s13[47]` | |
 | `u_decompress_image` | 9,282 | 2.019 | 2.019 | 562 | `u_lookup/u_stash/stash_decide_index_s19[4]` to `decompress_crc_base_request_s20[328]`, 45 cells | |
-| `u_lookup` | 260,852 (896 macros) | 1.950 | 1.950 | 14,490 | `u_table/write_bucket_q[144]` to a key-table macro, one inverter of 57 loads | 1.770 register to register (the sweep's record of sent invalidates), S18 1.715; 2.825 port to port (known issue) |
+| `u_lookup` | 260,852 (896 macros) | 1.950 | 1.950 | 14,490 | `u_table/write_bucket_q[144]` to a key-table macro, one inverter of 57 loads | 1.769 register to register (S19 decision into `u_table.write_word_q`), S18 1.768; `lookup_ctx_result_s19` output 282 ps past its budget (known issue) |
 | `u_ctx_engine` | 698,711 (640 macros) | 1.794 | 1.794 | 214 | `u_lookup/inflight_data[407]` to `key_stage[438]`, 38 cells | not run |
 | `u_compress` | 75,328 | 1.510 | 1.510 | 0 | `u_ctx_engine/u_comp/u_effective_pick.select_copy_n[3]` to `u_pack.compress_crc_out_request_s26[220]` | not run |
 | `u_decompress_rebuild` | 42,094 | 1.322 | 1.322 | 0 | `u_ctx_engine/u_decomp/decoded_s25[981]` to `u_result_register.out_data[1409]` | |
@@ -258,6 +258,7 @@ on all paths, port paths included. A placed figure is timed with an ideal clock.
 | `pmap_timebase` | `route-unit UNIT=pmap_timebase` | routed | 15,628 (8 `fakeregfile_128x64`) | 1,942 | 42.4% | 0.387 | 0.005 | yes | 0 | 0 | 33.922 |
 | `pmap_decompress_image` | `route-unit UNIT=pmap_decompress_image DIE_SIDE=55` | placed (stopped in clock tree synthesis, known issues) | 11,020 | 1,529 | 59.2% | 0.384 | 0.038 | yes | not routed | not routed | 2.075 |
 | `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed | 79,130 | 11,563 | 37.4% | 0.063 | 0.036 | yes | not routed | not routed | 20.867 |
+| `pmap_lookup` | `place-unit UNIT=pmap_lookup` | placed | 123,411 (56 `fakeregfile_128x64`) | 15,869 | 41.7% | -0.282 | 0.004 | no | not routed | not routed | 217.823 |
 
 In the compressor (13,377 pins) the worst setup path runs from the `ctx_compress_result_s25` input
 to `u_pack.compress_crc_out_request_s26`. The worst register-to-register path, from
@@ -270,6 +271,15 @@ the slow corner has 0.886 ns of slack, and its worst setup path is a port path t
 The compressor's global placement was made under the earlier constraints, which timed port delays
 from the ideal clock edge. Its run was resumed at `repair_design` under the present ones, so the
 placement itself was not made again. Before the clock tree both forms give the same timing.
+
+The lookup (10,249 pins) misses the period after placement. Its worst register-to-register path has
+-0.047 ns of slack at the slow corner. It runs from the stash entry copy `u_stash.compare_write`
+through the S19 decision into the key-table write word `u_table.write_word_q` (1.769 ns, 33 cells).
+The S18 compare into `u_table.table_decide_word_s19` arrives at 1.768 ns (-0.038 ns). The worst port
+paths are the unregistered `lookup_ctx_result_s19` outputs, which leave 1.500 ns after the clock
+from the same stash copy against a budget of 1.217 ns (-0.282 ns), and the sweep visit input
+`timebase_lookup_visit_location`, which reaches `u_sweep.request_invalidate` 1.268 ns after its 30%
+input delay (-0.060 ns).
 
 ### Netlist reset check
 
@@ -343,21 +353,19 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   same inverter of 57 loads. In its netlist no in-flight word register drives more than 14 loads,
   the key-table word copies drive 17, and the stash's entry copy 37. The worst port path is
   `lookup_ctx_result_s19`, 565 ps past its 30% output budget (below).
-- Placed at the layout size (`make place-unit UNIT=pmap_lookup`, second attempt after the S18
-  rework, on the RTL before the in-flight word copies), the lookup's S18 paths met the period with
-  little margin (1.715 ns into `table_decide_word_s19`, 1.670 ns into `table_decide_context_s19`)
-  and the S19 decision reached `inflight_data` in 1.603 ns. Four paths missed, and three of them
-  have since been changed in the RTL. The sweep's record of sent invalidates (1.770 ns from
-  `inflight_data` through the visit overlay, the expiry compare and the request select) now takes
-  its ID from the registered requests. The sweep visit input reached the
-  `lookup_timebase_invalidate` outputs combinationally (2.825 ns against 1.217 ns with the 30% port
-  budgets), and the table request is now registered and offered in the next enabled cycle. The
-  `timebase_epoch` input reached the S18 stash candidates 22 ps late, and the table and the stash
-  now read the epoch at S18 from copies of their own. The fourth path remains. The
-  `lookup_ctx_result_s19` outputs are not registered and arrive at 1.623 ns from the
-  `crc_lookup_ir_fail_s19` input, so the engine and the image at S19 get less than a full cycle.
-  Registering them moves the first stage of both consumers and the stage budget, and has not been
-  done. The lookup has not been placed again since these changes.
+- The lookup misses the period after placement at the layout size (`make place-unit
+  UNIT=pmap_lookup`, Layout above). Of its 595 failing setup endpoints 71 are register to register,
+  all in the table: 51 bits of `u_table.table_decide_word_s19`, 16 of the key-table write word
+  `u_table.write_word_q` and 4 of `u_table.newest_write`. At the previous placement, before the
+  in-flight word copies, the S18 path into `table_decide_word_s19` took 1.715 ns. The S18 path from
+  `u_front.front_item_s18` into `u_table.table_decide_context_s19` now meets the period with 17 ps
+  to spare. From the inputs 96 endpoints miss, 57 bits of `u_table.write_word_q`, 34 of
+  `u_sweep.request_invalidate` and 5 of the front's PHV registers. At the outputs 428 bits miss, 417
+  of `lookup_ctx_result_s19` and 11 of `lookup_ctx_ctrl_s19`. These outputs are still not
+  registered, so the engine and the image at S19 get less than a full cycle. Registering them moves
+  the first stage of both consumers and the stage budget, and has not been done. The sweep's record
+  of sent invalidates, the `lookup_timebase_invalidate` outputs and the S18 stash candidates, which
+  missed at the previous placement, now meet the period.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is picked by one-hot ends. Every
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
@@ -393,17 +401,24 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   ran out of buffers (`RSZ-0060`) on 1,223 input-to-register paths that missed hold by up to
   125 ps, because the port delays were timed from the ideal clock edge. The constraints now time
   them from the clock at one of the block's registers, and that unit has not been run again.
-- The context engine, the lookup, the ingress and the CRC unit have not been placed since the RTL
-  changes above. The compressor (75,328 cells) took about 50 minutes on two threads from synthesis
-  to `repair_design`, 28 of them in global placement. The context engine (698,711 cells in
-  `make synth`), the lookup and the CRC unit (611,446) are several times larger. The ingress has
-  22,835 pins, so it needs a `DIE_SIDE` of at least 274 µm, which leaves its cells about 15% of
-  the core, and an earlier placement at 8% utilization did not leave global placement within
-  2.5 hours.
-- The lookup picks the format and length verdicts by the key word's checksum flag at S18, one more
-  2:1 select on the context select of the table, the stash and the in-flight path, which was
-  1.670 ns at its last placement. The lookup has been synthesized since in `make synth` (groups
-  under Measured results).
+- The context engine, the ingress and the CRC unit have not been placed since the RTL changes
+  above. The lookup (123,411 cells at the layout size) took 86 minutes on three threads from
+  synthesis to `repair_design` with a peak of 2.1 GB, 45 minutes of it in global placement and
+  16 in macro placement. The compressor (75,328 cells) took about 50 minutes on two threads,
+  28 of them in global placement. The context engine (698,711 cells in `make synth`) is to be
+  placed in its three parts. The state store has 1,188 pins, the compressor part 5,269 (a
+  `DIE_SIDE` of at least 64 µm) and the decompressor part 12,186 (at least 147 µm). At 40%
+  utilization the compressor part's 132,801 cells in `make synth-unit` need a far larger die than
+  its pins do. A run of the state store was stopped before its
+  synthesis began, because no layout slot of the machine came free in time, and the other two
+  parts have not been run. The CRC lane (`pmap_crc_lane`) has 58,979 pins, nearly all of them its
+  58,356-bit constant input, so it needs a `DIE_SIDE` of at least 708 µm for its 70,854 cells and
+  has not been run. The ingress has 22,835 pins, so it needs a `DIE_SIDE` of at least 274 µm,
+  which leaves its cells about 15% of the core, and an earlier placement at 8% utilization did not
+  leave global placement within 2.5 hours.
+- The lookup picks the format and length verdicts by the key word's checksum flag at S18, one more 2:1 select on
+  the context select of the table, the stash and the in-flight path. That select is in the placed
+  lookup above, whose S18 paths miss the period by up to 38 ps.
 - OpenSTA warns (`STA-1111`) that some arcs of the XOR, XNOR and half-adder cells in the
   fast-corner library have no match in the slow-corner library. Its effect on the fast-corner
   figures has not been checked.
