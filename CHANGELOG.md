@@ -21,6 +21,9 @@ first egress beat of every packet exactly 48 enabled cycles after its header was
 - IP-only, UDP and UDP-RTP profiles over IPv4 and IPv6, chosen per carrier and per flow.
   IPv4 options and IPv6 extension headers pass unchanged with their own pass reasons.
 
+Timing is not closed at 575 MHz and the layout build has not been routed. The README lists
+these and the other known issues with their figures.
+
 ### Changes
 
 - Shared package, RAM wrapper with register-file tiling, reset synchronizer and synthesis scripts.
@@ -57,3 +60,7 @@ first egress beat of every packet exactly 48 enabled cycles after its header was
 - Unit layout runs to placement and routing, with port delays timed from a register's clock.
 - Layout build synthesized with the module hierarchy kept.
 - Netlist reset check in Icarus from unknown values.
+- A compressed header cut inside its UDP checksum is dropped for its format ahead of the length
+  check, and writes nothing.
+- Proof of the LSB round trip split by field and width, so that it finishes.
+- Failing endpoints of the whole-design synthesis grouped by unit and start register.
