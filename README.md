@@ -20,7 +20,7 @@ specified in `doc/interface.rst`.
 
 ## Status
 
-This is release 1.0 (`CHANGELOG.md`). It has every feature of the specification and passes the
+This is release 1.0 (`CHANGELOG.md`). It has the features below and passes the
 test command below, with the known issues listed at the end. It does not yet meet two release
 criteria of the specification: timing is not closed at 575 MHz, and `make pnr` has not taken the
 layout build to a routed design (Layout and Known issues).
