@@ -20,10 +20,10 @@ specified in `doc/interface.rst`.
 
 ## Status
 
-This is release 1.0 (`CHANGELOG.md`). It has the features below and passes the
-test command below, with the known issues listed at the end. It does not yet meet two release
-criteria of the specification: timing is not closed at 575 MHz, and `make pnr` has not taken the
-layout build to a routed design (Layout and Known issues).
+This is release 1.0 (`CHANGELOG.md`). It has the features below and passes the test command,
+with the known issues listed at the end. It does not yet meet two release criteria of the
+specification: timing is not closed at 575 MHz, and `make pnr` has not taken the layout build to a
+routed design (Layout and Known issues).
 
 The whole pipeline runs end to end at the top level. The packet path has ingress with the slot
 frame, lending and beat-credit shaping, the six-layer parser, the classifier, the deparser with the
