@@ -11,7 +11,7 @@ module pmap_crc
     output logic                                       crc_ctrl_generate_done,
     input  crc_request_t                               decompress_crc_ir_request_s16,
     output crc_result_t                                crc_decompress_ir_result_s19,
-    input  crc_request_t                               decompress_crc_base_request_s20,
+    input  crc_request_t                               decompress_crc_base_request_s21,
     output crc_result_t                                crc_decompress_base_result_s23,
     input  crc_request_t                               compress_crc_out_request_s26,
     output crc_result_t                                crc_compress_out_result_s29,
@@ -42,12 +42,14 @@ module pmap_crc
   );
 
   // decompressor base term
-  pmap_crc_lane u_base_lane (
+  pmap_crc_lane #(
+      .STAGES(CRC_BASE_LANE_STAGES)
+  ) u_base_lane (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .pipe_en                (pipe_en),
       .constgen_lane_constants(constgen_lane_constants),
-      .requester_lane_request (decompress_crc_base_request_s20),
+      .requester_lane_request (decompress_crc_base_request_s21),
       .lane_requester_result  (crc_decompress_base_result_s23)
   );
 

@@ -16,6 +16,11 @@ module pmap_crc_checker
 );
 
   localparam int unsigned LAST = CRC_LANE_STAGES - 1;
+  localparam int unsigned BASE_LANE = 1;
+
+  function automatic int unsigned lane_stages(input int unsigned lane);
+    return (lane == BASE_LANE) ? CRC_BASE_LANE_STAGES : CRC_LANE_STAGES;
+  endfunction
 
   logic [CRC_LANES-1:0][CRC_LANE_STAGES-1:0] valid_q;
   logic [CRC_LANES-1:0][CRC_LANE_STAGES-1:0] bank_q;
@@ -73,7 +78,7 @@ module pmap_crc_checker
     target_in_use = target_in_use || (columns_valid_q && (columns_bank_q == target_q));
     for (int unsigned lane = 0; lane < CRC_LANES; lane++) begin
       target_in_use = target_in_use || (request_valid[lane] && (request_bank[lane] == target_q));
-      for (int unsigned stage = 0; stage < CRC_LANE_STAGES; stage++) begin
+      for (int unsigned stage = 0; stage < lane_stages(lane); stage++) begin
         target_in_use = target_in_use ||
             (valid_q[lane][stage] && (bank_q[lane][stage] == target_q));
       end
@@ -111,12 +116,12 @@ bind pmap_crc pmap_crc_checker u_pmap_crc_checker (
     .crc_ctrl_generate_done(crc_ctrl_generate_done),
     .request_valid({
       compress_crc_out_request_s26.valid,
-      decompress_crc_base_request_s20.valid,
+      decompress_crc_base_request_s21.valid,
       decompress_crc_ir_request_s16.valid
     }),
     .request_bank({
       compress_crc_out_request_s26.bank,
-      decompress_crc_base_request_s20.bank,
+      decompress_crc_base_request_s21.bank,
       decompress_crc_ir_request_s16.bank
     }),
     .columns_request_valid(ctx_crc_columns_request_s23.valid),

@@ -1,7 +1,9 @@
 module pmap_crc_lane
   import pmap_pkg::*;
   import pmap_crc_pkg::*;
-(
+#(
+    parameter int unsigned STAGES = CRC_LANE_STAGES
+) (
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 pipe_en,
@@ -64,9 +66,6 @@ module pmap_crc_lane
   logic            [CRC_MAX_W-1:0][   CRC_PARTIALS-1:0]                  partial;
   crc_value_t                                                            tail;
 
-  logic                                                                  valid_d2;
-  logic            [CRC_MAX_W-1:0][   CRC_PARTIALS-1:0]                  partial_d2;
-  crc_value_t                                                            tail_d2;
 
   for (genvar bank = 0; bank < CRC_BANKS; bank++) begin : g_bank_image
     for (genvar width = 0; width < CRC_WIDTHS; width++) begin : g_width_image
@@ -99,47 +98,80 @@ module pmap_crc_lane
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_d2 <= 1'b0;
-    end else if (pipe_en) begin
-      valid_d2 <= valid_d1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      partial_d2 <= partial;
-      tail_d2    <= tail;
-    end
-  end
-
   // stage 3: finish the sums
-  crc_value_t value;
-  logic       valid_d3;
-  crc_value_t value_d3;
+  // A two-stage lane finishes them in stage 2, behind the partial sums.
+  if (STAGES == CRC_LANE_STAGES) begin : g_split_sum
+    logic                                         valid_d2;
+    logic       [CRC_MAX_W-1:0][CRC_PARTIALS-1:0] partial_d2;
+    crc_value_t                                   tail_d2;
+    crc_value_t                                   value;
+    logic                                         valid_d3;
+    crc_value_t                                   value_d3;
 
-  always_comb begin
-    for (int unsigned row = 0; row < CRC_MAX_W; row++) begin
-      value[row] = (^partial_d2[row]) ^ tail_d2[row];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_d2 <= 1'b0;
+      end else if (pipe_en) begin
+        valid_d2 <= valid_d1;
+      end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_d3 <= 1'b0;
-    end else if (pipe_en) begin
-      valid_d3 <= valid_d2;
+    always_ff @(posedge clk) begin
+      if (pipe_en) begin
+        partial_d2 <= partial;
+        tail_d2    <= tail;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      value_d3 <= value;
+    always_comb begin
+      for (int unsigned row = 0; row < CRC_MAX_W; row++) begin
+        value[row] = (^partial_d2[row]) ^ tail_d2[row];
+      end
     end
-  end
 
-  assign lane_requester_result.valid = valid_d3;
-  assign lane_requester_result.value = value_d3;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_d3 <= 1'b0;
+      end else if (pipe_en) begin
+        valid_d3 <= valid_d2;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pipe_en) begin
+        value_d3 <= value;
+      end
+    end
+
+    assign lane_requester_result.valid = valid_d3;
+    assign lane_requester_result.value = value_d3;
+  end else begin : g_joined_sum
+    crc_value_t value;
+    logic       valid_d2;
+    crc_value_t value_d2;
+
+    always_comb begin
+      for (int unsigned row = 0; row < CRC_MAX_W; row++) begin
+        value[row] = (^partial[row]) ^ tail[row];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_d2 <= 1'b0;
+      end else if (pipe_en) begin
+        valid_d2 <= valid_d1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pipe_en) begin
+        value_d2 <= value;
+      end
+    end
+
+    assign lane_requester_result.valid = valid_d2;
+    assign lane_requester_result.value = value_d2;
+  end
 
 endmodule

@@ -1,6 +1,8 @@
 module pmap_crc_lane_checker
   import pmap_crc_pkg::*;
-(
+#(
+    parameter int unsigned STAGES = CRC_LANE_STAGES
+) (
     input logic                           clk,
     input logic                           rst_n,
     input logic                           pipe_en,
@@ -13,11 +15,11 @@ module pmap_crc_lane_checker
     input crc_value_t                     result_value
 );
 
-  localparam int unsigned LAST = CRC_LANE_STAGES - 1;
+  localparam int unsigned LAST = STAGES - 1;
 
-  logic        [CRC_LANE_STAGES-1:0] valid_q;
-  crc_select_e [CRC_LANE_STAGES-1:0] select_q;
-  crc_select_e                       result_select;
+  logic        [STAGES-1:0] valid_q;
+  crc_select_e [STAGES-1:0] select_q;
+  crc_select_e              result_select;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -41,7 +43,7 @@ module pmap_crc_lane_checker
   always_ff @(posedge clk) begin
     if (pipe_en) begin
       select_q[0] <= request_select;
-      for (int unsigned stage = 1; stage < CRC_LANE_STAGES; stage++) begin
+      for (int unsigned stage = 1; stage < STAGES; stage++) begin
         select_q[stage] <= select_q[stage-1];
       end
     end
@@ -71,7 +73,7 @@ module pmap_crc_lane_checker
     $error(
         "pmap_crc_lane: result valid %0b, request %0d enabled cycles ago valid %0b",
         result_valid,
-        CRC_LANE_STAGES,
+        STAGES,
         valid_q[LAST]
     );
 
@@ -84,7 +86,9 @@ module pmap_crc_lane_checker
 
 endmodule
 
-bind pmap_crc_lane pmap_crc_lane_checker u_pmap_crc_lane_checker (
+bind pmap_crc_lane pmap_crc_lane_checker #(
+    .STAGES(STAGES)
+) u_pmap_crc_lane_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .pipe_en       (pipe_en),

@@ -24,6 +24,7 @@ package pmap_crc_pkg;
   // lane
   localparam int unsigned CRC_LANES = 3;
   localparam int unsigned CRC_LANE_STAGES = 3;
+  localparam int unsigned CRC_BASE_LANE_STAGES = 2;
   localparam int unsigned CRC_PARTIAL_BITS = 64;
   localparam int unsigned CRC_PARTIALS = CRC_IMAGE_W / CRC_PARTIAL_BITS;
 

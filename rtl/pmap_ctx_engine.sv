@@ -12,11 +12,11 @@ module pmap_ctx_engine
     input  profile_raw_t                    [1:0][PROFILES-1:0] ctrl_profile_table,
     input  format_raw_t                     [1:0][ FORMATS-1:0] ctrl_format_table,
     input  decomp_fields_t                                      decomp_ctx_fields_s15,
-    input  pkt_ctrl_t                                           lookup_ctx_ctrl_s19,
-    input  phv_t                                                lookup_ctx_phv_s19,
+    input  pkt_ctrl_t                                           lookup_ctx_ctrl_s20,
+    input  phv_t                                                lookup_ctx_phv_s20,
     // the engine reads the context, learned bit, readout error and key
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pmap_lookup_pkg::lookup_result_t                     lookup_ctx_result_s19,
+    input  pmap_lookup_pkg::lookup_result_t                     lookup_ctx_result_s20,
     /* verilator lint_on UNUSEDSIGNAL */
     input  ctx_comp_prep_t                                      compress_ctx_prep_s23,
     input  crc_result_t                                         crc_decompress_base_result_s23,
@@ -45,80 +45,93 @@ module pmap_ctx_engine
   localparam int unsigned KEY_PROFILE_LSB = 16;
   localparam int unsigned LENGTH_BYTES = 2;
 
-  // s19: the operation as the engine sees it
+  // s20: the operation as the engine sees it
   decomp_fields_t [CTX_WRITE_STAGE:FIELDS_FIRST] fields_stage;
-  ctx_slot_t                                     slot_s19;
+  ctx_slot_t                                     slot_s20;
 
   always_comb begin
-    slot_s19         = '0;
-    slot_s19.ctx_id  = lookup_ctx_result_s19.ctx_id;
-    slot_s19.learned = lookup_ctx_result_s19.learned;
-    slot_s19.bank    = lookup_ctx_ctrl_s19.bank;
-    slot_s19.profile = lookup_ctx_result_s19.key[KEY_PROFILE_LSB+:PROFILE_W];
-    if (lookup_ctx_ctrl_s19.valid) begin
-      case (lookup_ctx_ctrl_s19.maint_op)
+    slot_s20         = '0;
+    slot_s20.ctx_id  = lookup_ctx_result_s20.ctx_id;
+    slot_s20.learned = lookup_ctx_result_s20.learned;
+    slot_s20.bank    = lookup_ctx_ctrl_s20.bank;
+    slot_s20.profile = lookup_ctx_result_s20.key[KEY_PROFILE_LSB+:PROFILE_W];
+    if (lookup_ctx_ctrl_s20.valid) begin
+      case (lookup_ctx_ctrl_s20.maint_op)
         MAINT_NONE: begin
-          if (!lookup_ctx_ctrl_s19.drop && lookup_ctx_result_s19.ctx_valid) begin
-            if (lookup_ctx_ctrl_s19.mode == MODE_COMPRESS) begin
-              slot_s19.op = CTX_OP_COMPRESS;
-            end else if (lookup_ctx_ctrl_s19.mode == MODE_DECOMPRESS) begin
-              case (fields_stage[19].packet_type)
-                PACKET_IR:         slot_s19.op = CTX_OP_DECOMP_IR;
-                PACKET_IR_DYN:     slot_s19.op = CTX_OP_DECOMP_DYN;
-                PACKET_COMPRESSED: slot_s19.op = CTX_OP_DECOMP_COMP;
-                PACKET_UNUSED:     slot_s19.op = CTX_OP_IDLE;
-                default:           slot_s19.op = CTX_OP_IDLE;
+          if (!lookup_ctx_ctrl_s20.drop && lookup_ctx_result_s20.ctx_valid) begin
+            if (lookup_ctx_ctrl_s20.mode == MODE_COMPRESS) begin
+              slot_s20.op = CTX_OP_COMPRESS;
+            end else if (lookup_ctx_ctrl_s20.mode == MODE_DECOMPRESS) begin
+              case (fields_stage[CTX_FIRST_STAGE].packet_type)
+                PACKET_IR:         slot_s20.op = CTX_OP_DECOMP_IR;
+                PACKET_IR_DYN:     slot_s20.op = CTX_OP_DECOMP_DYN;
+                PACKET_COMPRESSED: slot_s20.op = CTX_OP_DECOMP_COMP;
+                PACKET_UNUSED:     slot_s20.op = CTX_OP_IDLE;
+                default:           slot_s20.op = CTX_OP_IDLE;
               endcase
             end
           end
         end
         MAINT_INSERT: begin
-          if (lookup_ctx_result_s19.ctx_valid) begin
-            slot_s19.op = CTX_OP_INSERT;
+          if (lookup_ctx_result_s20.ctx_valid) begin
+            slot_s20.op = CTX_OP_INSERT;
           end
         end
-        MAINT_READOUT:                  slot_s19.op = CTX_OP_READOUT;
-        MAINT_DELETE, MAINT_INVALIDATE: slot_s19.op = CTX_OP_IDLE;
-        default:                        slot_s19.op = CTX_OP_IDLE;
+        MAINT_READOUT:                  slot_s20.op = CTX_OP_READOUT;
+        MAINT_DELETE, MAINT_INVALIDATE: slot_s20.op = CTX_OP_IDLE;
+        default:                        slot_s20.op = CTX_OP_IDLE;
       endcase
     end
-    slot_s19.write = (slot_s19.op == CTX_OP_COMPRESS) || (slot_s19.op == CTX_OP_DECOMP_IR) ||
-        (slot_s19.op == CTX_OP_DECOMP_DYN) || (slot_s19.op == CTX_OP_DECOMP_COMP) ||
-        (slot_s19.op == CTX_OP_INSERT);
-    slot_s19.read = ((slot_s19.op == CTX_OP_COMPRESS) && !slot_s19.learned) ||
-        (slot_s19.op == CTX_OP_DECOMP_DYN) || (slot_s19.op == CTX_OP_DECOMP_COMP) ||
-        ((slot_s19.op == CTX_OP_READOUT) && !lookup_ctx_result_s19.readout_error);
+    slot_s20.write = (slot_s20.op == CTX_OP_COMPRESS) || (slot_s20.op == CTX_OP_DECOMP_IR) ||
+        (slot_s20.op == CTX_OP_DECOMP_DYN) || (slot_s20.op == CTX_OP_DECOMP_COMP) ||
+        (slot_s20.op == CTX_OP_INSERT);
+    slot_s20.read = ((slot_s20.op == CTX_OP_COMPRESS) && !slot_s20.learned) ||
+        (slot_s20.op == CTX_OP_DECOMP_DYN) || (slot_s20.op == CTX_OP_DECOMP_COMP) ||
+        ((slot_s20.op == CTX_OP_READOUT) && !lookup_ctx_result_s20.readout_error);
   end
 
   // stage registers
+  // The lookup registers the S20 operation, so the first element of every stage array
+  // is the lookup's own register and the slot there is decoded from it.
   ctx_slots_t                                     slot;
+  ctx_slot_t    [  CTX_LAST_STAGE:CTX_READ_STAGE] slot_q;
   ctx_slot_t                                      slot_s24_next;
   pkt_ctrl_t    [CTX_WRITE_STAGE:CTX_FIRST_STAGE] ctrl_stage;
+  pkt_ctrl_t    [ CTX_WRITE_STAGE:CTX_READ_STAGE] ctrl_q;
   pkt_ctrl_t                                      ctrl_s24_next;
   phv_t         [CTX_WRITE_STAGE:CTX_FIRST_STAGE] phv_stage;
+  phv_t         [ CTX_WRITE_STAGE:CTX_READ_STAGE] phv_q;
   ctx_key_t     [CTX_WRITE_STAGE:CTX_FIRST_STAGE] key_stage;
+  ctx_key_t     [ CTX_WRITE_STAGE:CTX_READ_STAGE] key_q;
   ctx_dynamic_t [CTX_LAST_STAGE-1:CTX_LOOP_STAGE] dynamic_after_stage;
   ctx_dynamic_t                                   dynamic_after_s23;
 
+  assign slot[CTX_FIRST_STAGE] = slot_s20;
+  assign slot[CTX_LAST_STAGE:CTX_READ_STAGE] = slot_q;
+  assign ctrl_stage[CTX_FIRST_STAGE] = lookup_ctx_ctrl_s20;
+  assign ctrl_stage[CTX_WRITE_STAGE:CTX_READ_STAGE] = ctrl_q;
+  assign phv_stage[CTX_FIRST_STAGE] = lookup_ctx_phv_s20;
+  assign phv_stage[CTX_WRITE_STAGE:CTX_READ_STAGE] = phv_q;
+  assign key_stage[CTX_FIRST_STAGE] = lookup_ctx_result_s20.key;
+  assign key_stage[CTX_WRITE_STAGE:CTX_READ_STAGE] = key_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot       <= '0;
-      ctrl_stage <= '0;
+      slot_q <= '0;
+      ctrl_q <= '0;
     end else if (pipe_en) begin
-      slot[CTX_FIRST_STAGE]   <= slot_s19;
-      slot[CTX_FIRST_STAGE+1] <= slot[CTX_FIRST_STAGE];
-      slot[CTX_FIRST_STAGE+2] <= slot[CTX_FIRST_STAGE+1];
-      slot[CTX_DATA_STAGE]    <= slot[CTX_DATA_STAGE-1];
-      slot[CTX_LOOP_STAGE]    <= slot_s24_next;
+      slot_q[CTX_READ_STAGE]   <= slot[CTX_FIRST_STAGE];
+      slot_q[CTX_READ_STAGE+1] <= slot[CTX_READ_STAGE];
+      slot_q[CTX_DATA_STAGE]   <= slot[CTX_DATA_STAGE-1];
+      slot_q[CTX_LOOP_STAGE]   <= slot_s24_next;
       for (int unsigned stage = CTX_WRITE_STAGE; stage <= CTX_LAST_STAGE; stage++) begin
-        slot[stage] <= slot[stage-1];
+        slot_q[stage] <= slot[stage-1];
       end
-      ctrl_stage[CTX_FIRST_STAGE]   <= lookup_ctx_ctrl_s19;
-      ctrl_stage[CTX_FIRST_STAGE+1] <= ctrl_stage[CTX_FIRST_STAGE];
-      ctrl_stage[CTX_FIRST_STAGE+2] <= ctrl_stage[CTX_FIRST_STAGE+1];
-      ctrl_stage[CTX_DATA_STAGE]    <= ctrl_stage[CTX_DATA_STAGE-1];
-      ctrl_stage[CTX_LOOP_STAGE]    <= ctrl_s24_next;
-      ctrl_stage[CTX_WRITE_STAGE]   <= ctrl_stage[CTX_LOOP_STAGE];
+      ctrl_q[CTX_READ_STAGE]   <= ctrl_stage[CTX_FIRST_STAGE];
+      ctrl_q[CTX_READ_STAGE+1] <= ctrl_stage[CTX_READ_STAGE];
+      ctrl_q[CTX_DATA_STAGE]   <= ctrl_stage[CTX_DATA_STAGE-1];
+      ctrl_q[CTX_LOOP_STAGE]   <= ctrl_s24_next;
+      ctrl_q[CTX_WRITE_STAGE]  <= ctrl_stage[CTX_LOOP_STAGE];
     end
   end
 
@@ -128,11 +141,9 @@ module pmap_ctx_engine
       for (int unsigned stage = FIELDS_FIRST + 1; stage <= CTX_WRITE_STAGE; stage++) begin
         fields_stage[stage] <= fields_stage[stage-1];
       end
-      phv_stage[CTX_FIRST_STAGE] <= lookup_ctx_phv_s19;
-      key_stage[CTX_FIRST_STAGE] <= lookup_ctx_result_s19.key;
-      for (int unsigned stage = CTX_FIRST_STAGE + 1; stage <= CTX_WRITE_STAGE; stage++) begin
-        phv_stage[stage] <= phv_stage[stage-1];
-        key_stage[stage] <= key_stage[stage-1];
+      for (int unsigned stage = CTX_READ_STAGE; stage <= CTX_WRITE_STAGE; stage++) begin
+        phv_q[stage] <= phv_stage[stage-1];
+        key_q[stage] <= key_stage[stage-1];
       end
       dynamic_after_stage[CTX_LOOP_STAGE] <= dynamic_after_s23;
       for (int unsigned stage = CTX_LOOP_STAGE + 1; stage < CTX_LAST_STAGE; stage++) begin

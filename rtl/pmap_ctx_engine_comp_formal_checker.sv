@@ -16,8 +16,8 @@ module pmap_ctx_engine_comp_formal_checker
     input logic                                                pipe_en,
     input profile_raw_t                    [1:0][PROFILES-1:0] ctrl_profile_table,
     input format_raw_t                     [1:0][ FORMATS-1:0] ctrl_format_table,
-    input pkt_ctrl_t                                           lookup_ctx_ctrl_s19,
-    input pmap_lookup_pkg::lookup_result_t                     lookup_ctx_result_s19,
+    input pkt_ctrl_t                                           lookup_ctx_ctrl_s20,
+    input pmap_lookup_pkg::lookup_result_t                     lookup_ctx_result_s20,
     input ctx_comp_prep_t                                      compress_ctx_prep_s23,
     input ctx_comp_result_t                                    ctx_compress_result_s25,
     input logic                                                ctx_ctrl_readout_valid,
@@ -379,43 +379,47 @@ module pmap_ctx_engine_comp_formal_checker
     return mask;
   endfunction
 
-  // s19: classification from the engine's inputs
-  operation_t op_s19;
-  ctx_id_t    ctx_id_s19;
-  logic       packet_s19;
+  // s20: classification from the engine's inputs
+  operation_t op_s20;
+  ctx_id_t    ctx_id_s20;
+  logic       packet_s20;
 
-  assign ctx_id_s19 = lookup_ctx_result_s19.ctx_id;
-  assign packet_s19 = lookup_ctx_ctrl_s19.valid && (lookup_ctx_ctrl_s19.maint_op == MAINT_NONE) &&
-      !lookup_ctx_ctrl_s19.drop && lookup_ctx_result_s19.ctx_valid;
+  assign ctx_id_s20 = lookup_ctx_result_s20.ctx_id;
+  assign packet_s20 = lookup_ctx_ctrl_s20.valid && (lookup_ctx_ctrl_s20.maint_op == MAINT_NONE) &&
+      !lookup_ctx_ctrl_s20.drop && lookup_ctx_result_s20.ctx_valid;
 
   always_comb begin
-    op_s19 = '0;
-    op_s19.index = ctx_id_s19[CTX_STASH_FLAG_BIT] ?
-        index_t'(TABLE_LOCATIONS + 32'(ctx_id_s19[STASH_W-1:0])) :
-        index_t'(ctx_id_s19[LOCATION_W-1:0]);
-    op_s19.learned = lookup_ctx_result_s19.learned;
-    op_s19.compress = packet_s19 && (lookup_ctx_ctrl_s19.mode == MODE_COMPRESS);
-    op_s19.decompress = packet_s19 && (lookup_ctx_ctrl_s19.mode == MODE_DECOMPRESS);
-    op_s19.insert = lookup_ctx_ctrl_s19.valid && (lookup_ctx_ctrl_s19.maint_op == MAINT_INSERT) &&
-        lookup_ctx_result_s19.ctx_valid;
-    op_s19.readout = lookup_ctx_ctrl_s19.valid && (lookup_ctx_ctrl_s19.maint_op == MAINT_READOUT);
-    op_s19.readout_error = lookup_ctx_result_s19.readout_error;
-    op_s19.bank = lookup_ctx_ctrl_s19.bank;
-    op_s19.profile = lookup_ctx_result_s19.key[KEY_PROFILE_LSB+:PROFILE_W];
-    op_s19.now = lookup_ctx_ctrl_s19.tod_sample[31:16];
+    op_s20 = '0;
+    op_s20.index = ctx_id_s20[CTX_STASH_FLAG_BIT] ?
+        index_t'(TABLE_LOCATIONS + 32'(ctx_id_s20[STASH_W-1:0])) :
+        index_t'(ctx_id_s20[LOCATION_W-1:0]);
+    op_s20.learned = lookup_ctx_result_s20.learned;
+    op_s20.compress = packet_s20 && (lookup_ctx_ctrl_s20.mode == MODE_COMPRESS);
+    op_s20.decompress = packet_s20 && (lookup_ctx_ctrl_s20.mode == MODE_DECOMPRESS);
+    op_s20.insert = lookup_ctx_ctrl_s20.valid && (lookup_ctx_ctrl_s20.maint_op == MAINT_INSERT) &&
+        lookup_ctx_result_s20.ctx_valid;
+    op_s20.readout = lookup_ctx_ctrl_s20.valid && (lookup_ctx_ctrl_s20.maint_op == MAINT_READOUT);
+    op_s20.readout_error = lookup_ctx_result_s20.readout_error;
+    op_s20.bank = lookup_ctx_ctrl_s20.bank;
+    op_s20.profile = lookup_ctx_result_s20.key[KEY_PROFILE_LSB+:PROFILE_W];
+    op_s20.now = lookup_ctx_ctrl_s20.tod_sample[31:16];
   end
 
   // s20 to s25
   operation_t     [CTX_WRITE_STAGE:CTX_FIRST_STAGE] op_q;
+  operation_t     [ CTX_WRITE_STAGE:CTX_READ_STAGE] op_r;
   ctx_comp_prep_t [ CTX_WRITE_STAGE:CTX_LOOP_STAGE] prep_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_q <= '0;
+      op_r <= '0;
     end else if (pipe_en) begin
-      op_q <= {op_q[CTX_WRITE_STAGE-1:CTX_FIRST_STAGE], op_s19};
+      op_r <= op_q[CTX_WRITE_STAGE-1:CTX_FIRST_STAGE];
     end
   end
+
+  assign op_q[CTX_FIRST_STAGE] = op_s20;
+  assign op_q[CTX_WRITE_STAGE:CTX_READ_STAGE] = op_r;
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
@@ -552,8 +556,8 @@ bind pmap_ctx_engine pmap_ctx_engine_comp_formal_checker u_pmap_ctx_engine_comp_
     .pipe_en                (pipe_en),
     .ctrl_profile_table     (ctrl_profile_table),
     .ctrl_format_table      (ctrl_format_table),
-    .lookup_ctx_ctrl_s19    (lookup_ctx_ctrl_s19),
-    .lookup_ctx_result_s19  (lookup_ctx_result_s19),
+    .lookup_ctx_ctrl_s20    (lookup_ctx_ctrl_s20),
+    .lookup_ctx_result_s20  (lookup_ctx_result_s20),
     .compress_ctx_prep_s23  (compress_ctx_prep_s23),
     .ctx_compress_result_s25(ctx_compress_result_s25),
     .ctx_ctrl_readout_valid (ctx_ctrl_readout_valid),

@@ -19,8 +19,8 @@ module pmap_ctx_engine_formal_checker
     input logic                                                rst_n,
     input logic                                                pipe_en,
     input profile_raw_t                    [1:0][PROFILES-1:0] ctrl_profile_table,
-    input pkt_ctrl_t                                           lookup_ctx_ctrl_s19,
-    input pmap_lookup_pkg::lookup_result_t                     lookup_ctx_result_s19,
+    input pkt_ctrl_t                                           lookup_ctx_ctrl_s20,
+    input pmap_lookup_pkg::lookup_result_t                     lookup_ctx_result_s20,
     input ctx_comp_prep_t                                      compress_ctx_prep_s23,
     input crc_result_t                                         crc_decompress_base_result_s23,
     input crc_columns_result_t                                 crc_ctx_columns_result_s24,
@@ -277,36 +277,37 @@ module pmap_ctx_engine_formal_checker
     return next;
   endfunction
 
-  // s19: classification from the engine's inputs
-  operation_t op_s19;
-  ctx_id_t    ctx_id_s19;
-  logic       packet_s19;
+  // s20: classification from the engine's inputs
+  operation_t op_s20;
+  ctx_id_t    ctx_id_s20;
+  logic       packet_s20;
 
-  assign ctx_id_s19 = lookup_ctx_result_s19.ctx_id;
-  assign packet_s19 = lookup_ctx_ctrl_s19.valid && (lookup_ctx_ctrl_s19.maint_op == MAINT_NONE) &&
-      !lookup_ctx_ctrl_s19.drop && lookup_ctx_result_s19.ctx_valid;
+  assign ctx_id_s20 = lookup_ctx_result_s20.ctx_id;
+  assign packet_s20 = lookup_ctx_ctrl_s20.valid && (lookup_ctx_ctrl_s20.maint_op == MAINT_NONE) &&
+      !lookup_ctx_ctrl_s20.drop && lookup_ctx_result_s20.ctx_valid;
 
   always_comb begin
-    op_s19 = '0;
-    op_s19.index         = ctx_id_s19[CTX_STASH_FLAG_BIT] ?
-        index_t'(TABLE_LOCATIONS + 32'(ctx_id_s19[STASH_W-1:0])) :
-        index_t'(ctx_id_s19[LOCATION_W-1:0]);
-    op_s19.learned = lookup_ctx_result_s19.learned;
-    op_s19.compress = packet_s19 && (lookup_ctx_ctrl_s19.mode == MODE_COMPRESS);
-    op_s19.decompress = packet_s19 && (lookup_ctx_ctrl_s19.mode == MODE_DECOMPRESS);
-    op_s19.insert        = lookup_ctx_ctrl_s19.valid &&
-        (lookup_ctx_ctrl_s19.maint_op == MAINT_INSERT) && lookup_ctx_result_s19.ctx_valid;
-    op_s19.readout = lookup_ctx_ctrl_s19.valid && (lookup_ctx_ctrl_s19.maint_op == MAINT_READOUT);
-    op_s19.readout_error = lookup_ctx_result_s19.readout_error;
-    op_s19.bank = lookup_ctx_ctrl_s19.bank;
-    op_s19.profile = lookup_ctx_result_s19.key[KEY_PROFILE_LSB+:PROFILE_W];
-    op_s19.key_kind = decomp_kind_e'(lookup_ctx_result_s19.key[KEY_KIND_LSB+:KIND_W]);
-    op_s19.key_ipv6 = lookup_ctx_result_s19.key[KEY_IPV6_BIT];
-    op_s19.key_checksum = lookup_ctx_result_s19.key[KEY_CHECKSUM_BIT];
+    op_s20 = '0;
+    op_s20.index         = ctx_id_s20[CTX_STASH_FLAG_BIT] ?
+        index_t'(TABLE_LOCATIONS + 32'(ctx_id_s20[STASH_W-1:0])) :
+        index_t'(ctx_id_s20[LOCATION_W-1:0]);
+    op_s20.learned = lookup_ctx_result_s20.learned;
+    op_s20.compress = packet_s20 && (lookup_ctx_ctrl_s20.mode == MODE_COMPRESS);
+    op_s20.decompress = packet_s20 && (lookup_ctx_ctrl_s20.mode == MODE_DECOMPRESS);
+    op_s20.insert        = lookup_ctx_ctrl_s20.valid &&
+        (lookup_ctx_ctrl_s20.maint_op == MAINT_INSERT) && lookup_ctx_result_s20.ctx_valid;
+    op_s20.readout = lookup_ctx_ctrl_s20.valid && (lookup_ctx_ctrl_s20.maint_op == MAINT_READOUT);
+    op_s20.readout_error = lookup_ctx_result_s20.readout_error;
+    op_s20.bank = lookup_ctx_ctrl_s20.bank;
+    op_s20.profile = lookup_ctx_result_s20.key[KEY_PROFILE_LSB+:PROFILE_W];
+    op_s20.key_kind = decomp_kind_e'(lookup_ctx_result_s20.key[KEY_KIND_LSB+:KIND_W]);
+    op_s20.key_ipv6 = lookup_ctx_result_s20.key[KEY_IPV6_BIT];
+    op_s20.key_checksum = lookup_ctx_result_s20.key[KEY_CHECKSUM_BIT];
   end
 
   // s20 to s25, with the inputs each later stage takes
   operation_t          [CTX_WRITE_STAGE:CTX_FIRST_STAGE] op_q;
+  operation_t          [ CTX_WRITE_STAGE:CTX_READ_STAGE] op_r;
   logic                [ CTX_WRITE_STAGE:CTX_LOOP_STAGE] prep_valid_q;
   logic                [ CTX_WRITE_STAGE:CTX_LOOP_STAGE] growth_ir_q;
   logic                [ CTX_WRITE_STAGE:CTX_LOOP_STAGE] growth_ir_dyn_q;
@@ -316,11 +317,14 @@ module pmap_ctx_engine_formal_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_q <= '0;
+      op_r <= '0;
     end else if (pipe_en) begin
-      op_q <= {op_q[CTX_WRITE_STAGE-1:CTX_FIRST_STAGE], op_s19};
+      op_r <= op_q[CTX_WRITE_STAGE-1:CTX_FIRST_STAGE];
     end
   end
+
+  assign op_q[CTX_FIRST_STAGE] = op_s20;
+  assign op_q[CTX_WRITE_STAGE:CTX_READ_STAGE] = op_r;
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
@@ -646,8 +650,8 @@ bind pmap_ctx_engine pmap_ctx_engine_formal_checker u_pmap_ctx_engine_formal_che
     .rst_n                         (rst_n),
     .pipe_en                       (pipe_en),
     .ctrl_profile_table            (ctrl_profile_table),
-    .lookup_ctx_ctrl_s19           (lookup_ctx_ctrl_s19),
-    .lookup_ctx_result_s19         (lookup_ctx_result_s19),
+    .lookup_ctx_ctrl_s20           (lookup_ctx_ctrl_s20),
+    .lookup_ctx_result_s20         (lookup_ctx_result_s20),
     .compress_ctx_prep_s23         (compress_ctx_prep_s23),
     .crc_decompress_base_result_s23(crc_decompress_base_result_s23),
     .crc_ctx_columns_result_s24    (crc_ctx_columns_result_s24),

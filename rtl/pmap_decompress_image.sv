@@ -19,12 +19,12 @@ module pmap_decompress_image
     input  crc_result_t                     crc_decompress_ir_result_s19,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                            decomp_lookup_ir_fail_s19,
-    // only the bank of the control and the context and key word of the result are read
+    input  logic                            lookup_decomp_bank_s20,
+    // only the context and key word of the result are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pkt_ctrl_t                       lookup_ctx_ctrl_s19,
-    input  pmap_lookup_pkg::lookup_result_t lookup_ctx_result_s19,
+    input  pmap_lookup_pkg::lookup_result_t lookup_decomp_result_s20,
     /* verilator lint_on UNUSEDSIGNAL */
-    output crc_request_t                    decompress_crc_base_request_s20
+    output crc_request_t                    decompress_crc_base_request_s21
 );
 
   localparam int unsigned SEQUENCE_BYTES = 6;
@@ -33,7 +33,7 @@ module pmap_decompress_image
   localparam int unsigned TRAILER_FIXED_BYTES = SEQUENCE_BYTES + CHECKSUM_FIELD_BYTES + DYNAMIC_BYTES;
   localparam int unsigned TRAILER_BYTES = TRAILER_FIXED_BYTES + TS_BYTES + LENGTH_FIELD_BYTES;
   localparam int unsigned TRAILER_LENGTH_W = $clog2(TRAILER_BYTES + 1);
-  localparam int unsigned BASE_DELAY_STAGES = 4;
+  localparam int unsigned BASE_DELAY_STAGES = 5;
   localparam int unsigned CHECK_DELAY_STAGES = 3;
   localparam int unsigned FLAG_DF_BIT = 0;
   localparam int unsigned FLAG_CHECKSUM_BIT = 1;
@@ -297,13 +297,13 @@ module pmap_decompress_image
   assign decomp_lookup_ir_fail_s19 = ir_s19 &&
       (((crc_decompress_ir_result_s19.value ^ ir_check_s19.expected) & ir_check_s19.mask) != '0);
 
-  // s19: base image from the key word of the context
-  logic           base_candidate_s19;
-  base_part_t     base_part_s19;
-  logic           base_s19;
-  decomp_static_t key_static_s19;
-  image_bytes_t   base_image_s19;
-  image_length_t  base_length_s19;
+  // s20: base image from the key word of the context
+  logic           base_candidate_s20;
+  base_part_t     base_part_s20;
+  logic           base_s20;
+  decomp_static_t key_static_s20;
+  image_bytes_t   base_image_s20;
+  image_length_t  base_length_s20;
 
   pmap_pipe_delay #(
       .STAGES(BASE_DELAY_STAGES),
@@ -314,45 +314,45 @@ module pmap_decompress_image
       .pipe_en  (pipe_en),
       .in_valid (base_s15),
       .in_data  (base_part_s15),
-      .out_valid(base_candidate_s19),
-      .out_data (base_part_s19)
+      .out_valid(base_candidate_s20),
+      .out_data (base_part_s20)
   );
 
-  assign base_s19 = base_candidate_s19 && lookup_ctx_result_s19.ctx_valid;
-  assign key_static_s19 = static_fields(lookup_ctx_result_s19.key);
-  assign base_image_s19 = whole_image(
-      key_static_s19, base_part_s19.marker, base_part_s19.trailer.bytes
+  assign base_s20 = base_candidate_s20 && lookup_decomp_result_s20.ctx_valid;
+  assign key_static_s20 = static_fields(lookup_decomp_result_s20.key);
+  assign base_image_s20 = whole_image(
+      key_static_s20, base_part_s20.marker, base_part_s20.trailer.bytes
   );
-  assign base_length_s19 = whole_length(key_static_s19, base_part_s19.trailer.length);
+  assign base_length_s20 = whole_length(key_static_s20, base_part_s20.trailer.length);
 
-  // s20: base request
-  logic          base_valid_s20;
-  logic          base_bank_s20;
-  crc_select_e   base_select_s20;
-  image_length_t base_length_s20;
-  image_bytes_t  base_image_s20;
+  // s21: base request
+  logic          base_valid_s21;
+  logic          base_bank_s21;
+  crc_select_e   base_select_s21;
+  image_length_t base_length_s21;
+  image_bytes_t  base_image_s21;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_valid_s20 <= 1'b0;
+      base_valid_s21 <= 1'b0;
     end else if (pipe_en) begin
-      base_valid_s20 <= base_s19;
+      base_valid_s21 <= base_s20;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      base_bank_s20   <= lookup_ctx_ctrl_s19.bank;
-      base_select_s20 <= crc_select_e'(base_part_s19.crc_index);
-      base_length_s20 <= base_length_s19;
-      base_image_s20  <= base_image_s19;
+      base_bank_s21   <= lookup_decomp_bank_s20;
+      base_select_s21 <= crc_select_e'(base_part_s20.crc_index);
+      base_length_s21 <= base_length_s20;
+      base_image_s21  <= base_image_s20;
     end
   end
 
-  assign decompress_crc_base_request_s20.valid  = base_valid_s20;
-  assign decompress_crc_base_request_s20.bank   = base_bank_s20;
-  assign decompress_crc_base_request_s20.select = base_select_s20;
-  assign decompress_crc_base_request_s20.length = base_length_s20;
-  assign decompress_crc_base_request_s20.image  = CRC_IMAGE_W'(base_image_s20);
+  assign decompress_crc_base_request_s21.valid  = base_valid_s21;
+  assign decompress_crc_base_request_s21.bank   = base_bank_s21;
+  assign decompress_crc_base_request_s21.select = base_select_s21;
+  assign decompress_crc_base_request_s21.length = base_length_s21;
+  assign decompress_crc_base_request_s21.image  = CRC_IMAGE_W'(base_image_s21);
 
 endmodule

@@ -13,13 +13,13 @@ module pmap_decompress_image_checker
     input crc_request_t                    ir_request_s16,
     input crc_result_t                     ir_result_s19,
     input logic                            ir_fail_s19,
-    input pmap_lookup_pkg::lookup_result_t result_s19,
-    input crc_request_t                    base_request_s20
+    input pmap_lookup_pkg::lookup_result_t result_s20,
+    input crc_request_t                    base_request_s21
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned IR_CHECK_STAGES = 3;
-  localparam int unsigned BASE_STAGES = 4;
+  localparam int unsigned BASE_STAGES = 5;
   localparam int unsigned IMAGE_MIN_BYTES = 28;
   localparam int unsigned IMAGE_MAX_BYTES = 70;
 
@@ -47,20 +47,20 @@ module pmap_decompress_image_checker
   logic                       ir_crc32_s16;
   logic [IR_CHECK_STAGES-1:0] ir_chain;
   logic [    BASE_STAGES-1:0] other_chain;
-  logic                       base_s20;
-  logic [                7:0] base_kind_byte_s20;
+  logic                       base_s21;
+  logic [                7:0] base_kind_byte_s21;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ir_s16      <= 1'b0;
       ir_chain    <= '0;
       other_chain <= '0;
-      base_s20    <= 1'b0;
+      base_s21    <= 1'b0;
     end else if (pipe_en) begin
       ir_s16      <= ir_packet;
       ir_chain    <= {ir_chain[IR_CHECK_STAGES-2:0], ir_s16};
       other_chain <= {other_chain[BASE_STAGES-2:0], other_packet};
-      base_s20    <= other_chain[BASE_STAGES-1] && result_s19.ctx_valid;
+      base_s21    <= other_chain[BASE_STAGES-1] && result_s20.ctx_valid;
     end
   end
 
@@ -68,7 +68,7 @@ module pmap_decompress_image_checker
     if (pipe_en) begin
       ir_kind_byte_s16   <= {fields_s15.dynamic.kind, fields_s15.dynamic.ipv6, 5'd0};
       ir_crc32_s16       <= fields_s15.crc_index == CRC_INDEX_32;
-      base_kind_byte_s20 <= {result_s19.key[22:21], result_s19.key[23], 5'd0};
+      base_kind_byte_s21 <= {result_s20.key[22:21], result_s20.key[23], 5'd0};
     end
   end
 
@@ -87,9 +87,9 @@ module pmap_decompress_image_checker
   logic base_image_good;
 
   assign ir_length_good = image_in_length(ir_request_s16);
-  assign base_length_good = image_in_length(base_request_s20);
+  assign base_length_good = image_in_length(base_request_s21);
   assign ir_image_good = ir_length_good && (ir_request_s16.image[7:0] == ir_kind_byte_s16);
-  assign base_image_good = base_length_good && (base_request_s20.image[7:0] == base_kind_byte_s20);
+  assign base_image_good = base_length_good && (base_request_s21.image[7:0] == base_kind_byte_s21);
 
   ir_request_only_for_ir :
   assert property (ir_request_s16.valid == ir_s16)
@@ -121,21 +121,21 @@ module pmap_decompress_image_checker
   else $error("pmap_decompress_image: IR failure outside an IR");
 
   base_request_only_with_context :
-  assert property (base_request_s20.valid == base_s20)
+  assert property (base_request_s21.valid == base_s21)
   else
     $error(
         "pmap_decompress_image: base request valid %0b for a packet with a context %0b",
-        base_request_s20.valid,
-        base_s20
+        base_request_s21.valid,
+        base_s21
     );
 
   base_request_image :
-  assert property (base_request_s20.valid |-> base_image_good)
+  assert property (base_request_s21.valid |-> base_image_good)
   else
     $error(
         "pmap_decompress_image: base image of %0d bytes or kind byte %h",
-        base_request_s20.length,
-        base_request_s20.image[7:0]
+        base_request_s21.length,
+        base_request_s21.image[7:0]
     );
 
 endmodule
@@ -149,6 +149,6 @@ bind pmap_decompress_image pmap_decompress_image_checker u_pmap_decompress_image
     .ir_request_s16  (decompress_crc_ir_request_s16),
     .ir_result_s19   (crc_decompress_ir_result_s19),
     .ir_fail_s19     (decomp_lookup_ir_fail_s19),
-    .result_s19      (lookup_ctx_result_s19),
-    .base_request_s20(decompress_crc_base_request_s20)
+    .result_s20      (lookup_decomp_result_s20),
+    .base_request_s21(decompress_crc_base_request_s21)
 );

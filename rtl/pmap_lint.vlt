@@ -26,7 +26,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_lookup.sv" -match "*front_item_s16*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_ctx_engine.sv" -match "*forward_s24*"
 
 // a maintenance word ends at the lookup, and the engine reads the lookup result instead
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_top.sv" -match "*lookup_ctx_maint_s19*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pmap_top.sv" -match "*lookup_ctx_maint_s20*"
 
 // the lookup forms its key from the header vector, and the classifier's own key output is
 // compared by the classifier testbench only

@@ -30,10 +30,12 @@ module pmap_lookup
     output logic                                                 lookup_timebase_invalidate_valid,
     output maint_t                                               lookup_timebase_invalidate,
     input  logic                                                 timebase_lookup_invalidate_ready,
-    output pkt_ctrl_t                                            lookup_ctx_ctrl_s19,
-    output phv_t                                                 lookup_ctx_phv_s19,
-    output maint_t                                               lookup_ctx_maint_s19,
-    output lookup_result_t                                       lookup_ctx_result_s19,
+    output pkt_ctrl_t                                            lookup_ctx_ctrl_s20,
+    output phv_t                                                 lookup_ctx_phv_s20,
+    output maint_t                                               lookup_ctx_maint_s20,
+    output lookup_result_t                                       lookup_ctx_result_s20,
+    output logic                                                 lookup_decomp_bank_s20,
+    output lookup_result_t                                       lookup_decomp_result_s20,
     output logic                                                 lookup_ctrl_learn_valid,
     output logic                                                 lookup_ctrl_learn_port,
     output logic                                                 lookup_ctrl_no_room_valid,
@@ -51,6 +53,8 @@ module pmap_lookup
   lookup_item_t front_item_s18;
   lookup_item_t front_item_s19;
   pkt_ctrl_t    front_ctrl_s19;
+  phv_t         front_phv_s19;
+  maint_t       front_maint_s19;
 
   pmap_lookup_front u_front (
       .clk                     (clk),
@@ -71,8 +75,8 @@ module pmap_lookup
       .front_item_s18          (front_item_s18),
       .front_item_s19          (front_item_s19),
       .front_ctrl_s19          (front_ctrl_s19),
-      .front_phv_s19           (lookup_ctx_phv_s19),
-      .front_maint_s19         (lookup_ctx_maint_s19)
+      .front_phv_s19           (front_phv_s19),
+      .front_maint_s19         (front_maint_s19)
   );
 
   // in-flight table: writes at S20, S21 and S22
@@ -358,12 +362,14 @@ module pmap_lookup
   end
 
   // S19 decision
-  logic          [       WAYS-1:0] decide_live_way_s19;
-  logic          [STASH_DEPTH-1:0] decide_live_stash_s19;
-  logic                            decide_first_agrees_s19;
-  logic                            decide_ahead_timed_out_s19;
-  lookup_event_t                   decide_event_s19;
-  maint_result_t                   decide_maint_result_s19;
+  logic           [       WAYS-1:0] decide_live_way_s19;
+  logic           [STASH_DEPTH-1:0] decide_live_stash_s19;
+  logic                             decide_first_agrees_s19;
+  logic                             decide_ahead_timed_out_s19;
+  lookup_event_t                    decide_event_s19;
+  maint_result_t                    decide_maint_result_s19;
+  lookup_result_t                   decide_result_s19;
+  pkt_ctrl_t                        decide_ctrl_s19;
 
   pmap_lookup_decide u_decide (
       .time_decide_epoch_s19       (time_epoch_s19),
@@ -392,12 +398,45 @@ module pmap_lookup
       .decide_live_stash_s19       (decide_live_stash_s19),
       .decide_first_agrees_s19     (decide_first_agrees_s19),
       .decide_ahead_timed_out_s19  (decide_ahead_timed_out_s19),
-      .decide_result_s19           (lookup_ctx_result_s19),
-      .decide_ctrl_s19             (lookup_ctx_ctrl_s19),
+      .decide_result_s19           (decide_result_s19),
+      .decide_ctrl_s19             (decide_ctrl_s19),
       .decide_write_s19            (decide_write_s19),
       .decide_event_s19            (decide_event_s19),
       .decide_maint_result_s19     (decide_maint_result_s19)
   );
+
+  // S20 outputs to the engine and the image
+  // The decision leaves through registers of its own per consumer, because it
+  // settles late in the cycle behind the IR verdict input.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_ctx_ctrl_s20   <= '0;
+      lookup_ctx_maint_s20  <= '0;
+      lookup_ctx_result_s20 <= '0;
+    end else if (pipe_en) begin
+      lookup_ctx_ctrl_s20   <= decide_ctrl_s19;
+      lookup_ctx_maint_s20  <= front_maint_s19;
+      lookup_ctx_result_s20 <= decide_result_s19;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_decomp_bank_s20   <= 1'b0;
+      lookup_decomp_result_s20 <= '0;
+    end else if (pipe_en) begin
+      lookup_decomp_bank_s20   <= decide_ctrl_s19.bank;
+      lookup_decomp_result_s20 <= decide_result_s19;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      lookup_ctx_phv_s20 <= front_phv_s19;
+    end
+  end
 
   // counter events one stage after the decision
   lookup_event_t event_s20;
@@ -455,7 +494,7 @@ module pmap_lookup
       .stash_sweep_visit_word          (stash_sweep_visit_word),
       .inflight_write                  (inflight_write),
       .front_sweep_op_s19              (front_item_s19.op),
-      .front_sweep_ctx_id_s19          (lookup_ctx_maint_s19.ctx_id),
+      .front_sweep_ctx_id_s19          (front_maint_s19.ctx_id),
       .timebase_lookup_invalidate_ready(timebase_lookup_invalidate_ready),
       .lookup_timebase_invalidate_valid(lookup_timebase_invalidate_valid),
       .lookup_timebase_invalidate      (lookup_timebase_invalidate),

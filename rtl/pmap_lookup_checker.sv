@@ -23,7 +23,7 @@ module pmap_lookup_checker
     input pkt_ctrl_t                           front_ctrl_s19,
     input lookup_write_t  [INFLIGHT_DEPTH-1:0] inflight_write,
     input lookup_write_t                       decide_write_s19,
-    input lookup_result_t                      lookup_ctx_result_s19,
+    input lookup_result_t                      decide_result_s19,
     input logic           [          WAYS-1:0] decide_live_way_s19,
     input logic           [   STASH_DEPTH-1:0] decide_live_stash_s19,
     input logic                                decide_first_agrees_s19,
@@ -35,7 +35,7 @@ module pmap_lookup_checker
     input logic                                lookup_timebase_invalidate_valid,
     input maint_t                              lookup_timebase_invalidate,
     input logic                                timebase_lookup_invalidate_ready,
-    input maint_t                              lookup_ctx_maint_s19,
+    input maint_t                              front_maint_s19,
     input logic                                table_read_any,
     input logic                                table_read_all
 );
@@ -65,7 +65,7 @@ module pmap_lookup_checker
 
   logic hit_s19;
 
-  assign hit_s19 = lookup_ctx_result_s19.hit;
+  assign hit_s19 = decide_result_s19.hit;
 
   // one live location per key, and it is the first valid match seen at S18
   unique_location :
@@ -86,7 +86,7 @@ module pmap_lookup_checker
   else $error("pmap_lookup: hit is not the first valid match of its candidates");
 
   learned_never_hit :
-  assert property (lookup_ctx_result_s19.learned |-> !hit_s19)
+  assert property (decide_result_s19.learned |-> !hit_s19)
   else $error("pmap_lookup: a learning operation also hit");
 
   // writes come only from decisions of operations that may write
@@ -344,7 +344,7 @@ module pmap_lookup_checker
     wait_free_first = '0;
     for (int record = WAIT_RECORDS - 1; record >= 0; record--) begin
       wait_done[record] = invalidate_decided && wait_valid_q[record] &&
-          (wait_ctx_id_q[record] == lookup_ctx_maint_s19.ctx_id);
+          (wait_ctx_id_q[record] == front_maint_s19.ctx_id);
       queued_match[record] = (wait_ctx_id_q[record] == lookup_timebase_invalidate.ctx_id);
       wait_late[record] = wait_valid_q[record] &&
           (32'(wait_age_q[record]) >= INVALIDATE_DECISION_LIMIT);
@@ -385,8 +385,7 @@ module pmap_lookup_checker
   assert property (invalidate_decided |-> |wait_done)
   else
     $error(
-        "pmap_lookup: invalidate of context %h decided without being queued",
-        lookup_ctx_maint_s19.ctx_id
+        "pmap_lookup: invalidate of context %h decided without being queued", front_maint_s19.ctx_id
     );
 
   invalidate_once :
@@ -405,8 +404,8 @@ module pmap_lookup_checker
 
   // coverage of the forwarding paths
   cover property (inflight_write[NEWEST].valid && key_op(front_item_s19.op) && hit_s19);
-  cover property (lookup_ctx_result_s19.learned && inflight_write[NEWEST].valid);
-  cover property (lookup_ctx_result_s19.timed_out);
+  cover property (decide_result_s19.learned && inflight_write[NEWEST].valid);
+  cover property (decide_result_s19.timed_out);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
@@ -431,7 +430,7 @@ bind pmap_lookup pmap_lookup_checker u_pmap_lookup_checker (
     .front_ctrl_s19                  (front_ctrl_s19),
     .inflight_write                  (inflight_write),
     .decide_write_s19                (decide_write_s19),
-    .lookup_ctx_result_s19           (lookup_ctx_result_s19),
+    .decide_result_s19               (decide_result_s19),
     .decide_live_way_s19             (decide_live_way_s19),
     .decide_live_stash_s19           (decide_live_stash_s19),
     .decide_first_agrees_s19         (decide_first_agrees_s19),
@@ -443,7 +442,7 @@ bind pmap_lookup pmap_lookup_checker u_pmap_lookup_checker (
     .lookup_timebase_invalidate_valid(lookup_timebase_invalidate_valid),
     .lookup_timebase_invalidate      (lookup_timebase_invalidate),
     .timebase_lookup_invalidate_ready(timebase_lookup_invalidate_ready),
-    .lookup_ctx_maint_s19            (lookup_ctx_maint_s19),
+    .front_maint_s19                 (front_maint_s19),
     .table_read_any                  (|u_table.read_enable_q),
     .table_read_all                  (&u_table.read_enable_q)
 );

@@ -154,7 +154,7 @@ module pmap_top
   // crc lanes
   crc_request_t decompress_crc_ir_request_s16;
   crc_result_t crc_decompress_ir_result_s19;
-  crc_request_t decompress_crc_base_request_s20;
+  crc_request_t decompress_crc_base_request_s21;
   crc_result_t crc_decompress_base_result_s23;
   crc_request_t compress_crc_out_request_s26;
   crc_result_t crc_compress_out_result_s29;
@@ -168,10 +168,12 @@ module pmap_top
   logic decomp_lookup_ir_fail_s19;
 
   // lookup results
-  pkt_ctrl_t lookup_ctx_ctrl_s19;
-  phv_t lookup_ctx_phv_s19;
-  maint_t lookup_ctx_maint_s19;
-  lookup_result_t lookup_ctx_result_s19;
+  pkt_ctrl_t lookup_ctx_ctrl_s20;
+  phv_t lookup_ctx_phv_s20;
+  maint_t lookup_ctx_maint_s20;
+  lookup_result_t lookup_ctx_result_s20;
+  logic lookup_decomp_bank_s20;
+  lookup_result_t lookup_decomp_result_s20;
   logic lookup_ctrl_table_timeout_valid;
   logic lookup_ctrl_stash_timeout_valid;
   maint_result_t lookup_ctrl_maint_result;
@@ -456,7 +458,7 @@ module pmap_top
     end
   end
 
-  // decompressor crc images, IR at S16 and base term at S20
+  // decompressor crc images, IR at S16 and base term at S21
   pmap_decompress_image u_decompress_image (
       .clk                            (clk),
       .rst_n                          (rst_n_sync),
@@ -467,12 +469,12 @@ module pmap_top
       .decompress_crc_ir_request_s16  (decompress_crc_ir_request_s16),
       .crc_decompress_ir_result_s19   (crc_decompress_ir_result_s19),
       .decomp_lookup_ir_fail_s19      (decomp_lookup_ir_fail_s19),
-      .lookup_ctx_ctrl_s19            (lookup_ctx_ctrl_s19),
-      .lookup_ctx_result_s19          (lookup_ctx_result_s19),
-      .decompress_crc_base_request_s20(decompress_crc_base_request_s20)
+      .lookup_decomp_bank_s20         (lookup_decomp_bank_s20),
+      .lookup_decomp_result_s20       (lookup_decomp_result_s20),
+      .decompress_crc_base_request_s21(decompress_crc_base_request_s21)
   );
 
-  // context lookup, S13 to S19
+  // context lookup, S13 to S20
   pmap_lookup u_lookup (
       .clk                             (clk),
       .rst_n                           (rst_n_sync),
@@ -502,10 +504,12 @@ module pmap_top
       .lookup_timebase_invalidate_valid(lookup_timebase_invalidate_valid),
       .lookup_timebase_invalidate      (lookup_timebase_invalidate),
       .timebase_lookup_invalidate_ready(timebase_lookup_invalidate_ready),
-      .lookup_ctx_ctrl_s19             (lookup_ctx_ctrl_s19),
-      .lookup_ctx_phv_s19              (lookup_ctx_phv_s19),
-      .lookup_ctx_maint_s19            (lookup_ctx_maint_s19),
-      .lookup_ctx_result_s19           (lookup_ctx_result_s19),
+      .lookup_ctx_ctrl_s20             (lookup_ctx_ctrl_s20),
+      .lookup_ctx_phv_s20              (lookup_ctx_phv_s20),
+      .lookup_ctx_maint_s20            (lookup_ctx_maint_s20),
+      .lookup_ctx_result_s20           (lookup_ctx_result_s20),
+      .lookup_decomp_bank_s20          (lookup_decomp_bank_s20),
+      .lookup_decomp_result_s20        (lookup_decomp_result_s20),
       .lookup_ctrl_learn_valid         (lookup_ctrl_learn_valid),
       .lookup_ctrl_learn_port          (lookup_ctrl_learn_port),
       .lookup_ctrl_no_room_valid       (lookup_ctrl_no_room_valid),
@@ -522,9 +526,9 @@ module pmap_top
       .ctrl_profile_table            (ctrl_profile_table),
       .ctrl_format_table             (ctrl_format_table),
       .decomp_ctx_fields_s15         (decomp_ctx_fields_s15),
-      .lookup_ctx_ctrl_s19           (lookup_ctx_ctrl_s19),
-      .lookup_ctx_phv_s19            (lookup_ctx_phv_s19),
-      .lookup_ctx_result_s19         (lookup_ctx_result_s19),
+      .lookup_ctx_ctrl_s20           (lookup_ctx_ctrl_s20),
+      .lookup_ctx_phv_s20            (lookup_ctx_phv_s20),
+      .lookup_ctx_result_s20         (lookup_ctx_result_s20),
       .compress_ctx_prep_s23         (compress_ctx_prep_s23),
       .crc_decompress_base_result_s23(crc_decompress_base_result_s23),
       .ctx_crc_columns_request_s23   (ctx_crc_columns_request_s23),
@@ -622,7 +626,7 @@ module pmap_top
       .crc_ctrl_generate_done         (crc_ctrl_generate_done),
       .decompress_crc_ir_request_s16  (decompress_crc_ir_request_s16),
       .crc_decompress_ir_result_s19   (crc_decompress_ir_result_s19),
-      .decompress_crc_base_request_s20(decompress_crc_base_request_s20),
+      .decompress_crc_base_request_s21(decompress_crc_base_request_s21),
       .crc_decompress_base_result_s23 (crc_decompress_base_result_s23),
       .compress_crc_out_request_s26   (compress_crc_out_request_s26),
       .crc_compress_out_result_s29    (crc_compress_out_result_s29),

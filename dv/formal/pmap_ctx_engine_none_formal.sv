@@ -35,19 +35,40 @@ module pmap_ctx_engine_none_formal
     slot_index_t index;
   } ghost_op_t;
 
-  crc_columns_request_t ctx_crc_columns_request_s23;
-  pkt_ctrl_t            ctx_compress_ctrl_s25;
-  phv_t                 ctx_compress_phv_s25;
-  ctx_comp_result_t     ctx_compress_result_s25;
-  pkt_ctrl_t            ctx_decomp_ctrl_s25;
-  phv_t                 ctx_decomp_phv_s25;
-  decomp_result_t       ctx_decomp_result_s25;
-  decomp_fields_t       ctx_decomp_fields_s25;
-  ctx_key_t             ctx_decomp_key_s25;
-  logic                 ctx_ctrl_readout_valid;
-  ctx_key_t             ctx_ctrl_readout_key;
-  ctx_word_t            ctx_ctrl_readout_state;
-  logic                 ctx_ctrl_readout_error;
+  crc_columns_request_t            ctx_crc_columns_request_s23;
+  pkt_ctrl_t                       ctx_compress_ctrl_s25;
+  phv_t                            ctx_compress_phv_s25;
+  ctx_comp_result_t                ctx_compress_result_s25;
+  pkt_ctrl_t                       ctx_decomp_ctrl_s25;
+  phv_t                            ctx_decomp_phv_s25;
+  decomp_result_t                  ctx_decomp_result_s25;
+  decomp_fields_t                  ctx_decomp_fields_s25;
+  ctx_key_t                        ctx_decomp_key_s25;
+  logic                            ctx_ctrl_readout_valid;
+  ctx_key_t                        ctx_ctrl_readout_key;
+  ctx_word_t                       ctx_ctrl_readout_state;
+  logic                            ctx_ctrl_readout_error;
+
+  // the lookup's S20 output registers
+  pkt_ctrl_t                       lookup_ctx_ctrl_s20;
+  phv_t                            lookup_ctx_phv_s20;
+  pmap_lookup_pkg::lookup_result_t lookup_ctx_result_s20;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_ctx_ctrl_s20   <= '0;
+      lookup_ctx_result_s20 <= '0;
+    end else if (pipe_en) begin
+      lookup_ctx_ctrl_s20   <= lookup_ctx_ctrl_s19;
+      lookup_ctx_result_s20 <= lookup_ctx_result_s19;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      lookup_ctx_phv_s20 <= lookup_ctx_phv_s19;
+    end
+  end
 
   pmap_ctx_engine u_dut (
       .clk                           (clk),
@@ -56,9 +77,9 @@ module pmap_ctx_engine_none_formal
       .ctrl_profile_table            (ctrl_profile_table),
       .ctrl_format_table             (ctrl_format_table),
       .decomp_ctx_fields_s15         (decomp_ctx_fields_s15),
-      .lookup_ctx_ctrl_s19           (lookup_ctx_ctrl_s19),
-      .lookup_ctx_phv_s19            (lookup_ctx_phv_s19),
-      .lookup_ctx_result_s19         (lookup_ctx_result_s19),
+      .lookup_ctx_ctrl_s20           (lookup_ctx_ctrl_s20),
+      .lookup_ctx_phv_s20            (lookup_ctx_phv_s20),
+      .lookup_ctx_result_s20         (lookup_ctx_result_s20),
       .compress_ctx_prep_s23         (compress_ctx_prep_s23),
       .crc_decompress_base_result_s23(crc_decompress_base_result_s23),
       .ctx_crc_columns_request_s23   (ctx_crc_columns_request_s23),

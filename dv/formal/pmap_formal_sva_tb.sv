@@ -195,7 +195,7 @@ module pmap_formal_sva_tb;
       .timebase_stash_visit_index      (stash_visit_index),
       .lookup_timebase_copy_wr_en      (copy_wr_en),
       .lookup_timebase_copy_wr_addr    (copy_wr_addr),
-      .lookup_timebase_copy_wr_data    ({(WAYS * WAY_WORD_COPIES){copy_wr_data}}),
+      .lookup_timebase_copy_wr_data    ({(WAYS * WAY_WORD_COPIES) {copy_wr_data}}),
       .timebase_lookup_visit_valid     (visit_valid),
       .timebase_lookup_visit_location  (visit_location),
       .timebase_lookup_visit_entry     (visit_entry),
@@ -222,6 +222,9 @@ module pmap_formal_sva_tb;
   pkt_ctrl_t ctx_ctrl_s19;
   phv_t ctx_phv_s19;
   pmap_lookup_pkg::lookup_result_t ctx_lookup_s19;
+  pkt_ctrl_t ctx_ctrl_s20;
+  phv_t ctx_phv_s20;
+  pmap_lookup_pkg::lookup_result_t ctx_lookup_s20;
   pmap_compress_pkg::ctx_comp_prep_t ctx_prep_s23;
   pmap_crc_pkg::crc_result_t ctx_base_s23;
   pmap_crc_pkg::crc_columns_request_t ctx_columns_request_s23;
@@ -247,6 +250,23 @@ module pmap_formal_sva_tb;
   int unsigned ctx_readouts;
   int unsigned ctx_comp_readouts;
 
+  // the lookup's S20 output registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_ctrl_s20   <= '0;
+      ctx_lookup_s20 <= '0;
+    end else if (pipe_en) begin
+      ctx_ctrl_s20   <= ctx_ctrl_s19;
+      ctx_lookup_s20 <= ctx_lookup_s19;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_en) begin
+      ctx_phv_s20 <= ctx_phv_s19;
+    end
+  end
+
   pmap_ctx_engine u_ctx_engine (
       .clk                           (clk),
       .rst_n                         (rst_n),
@@ -254,9 +274,9 @@ module pmap_formal_sva_tb;
       .ctrl_profile_table            (ctx_profile_table),
       .ctrl_format_table             (ctx_format_table),
       .decomp_ctx_fields_s15         (ctx_fields_s15),
-      .lookup_ctx_ctrl_s19           (ctx_ctrl_s19),
-      .lookup_ctx_phv_s19            (ctx_phv_s19),
-      .lookup_ctx_result_s19         (ctx_lookup_s19),
+      .lookup_ctx_ctrl_s20           (ctx_ctrl_s20),
+      .lookup_ctx_phv_s20            (ctx_phv_s20),
+      .lookup_ctx_result_s20         (ctx_lookup_s20),
       .compress_ctx_prep_s23         (ctx_prep_s23),
       .crc_decompress_base_result_s23(ctx_base_s23),
       .ctx_crc_columns_request_s23   (ctx_columns_request_s23),

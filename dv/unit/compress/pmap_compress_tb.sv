@@ -83,7 +83,7 @@ module pmap_compress_tb;
       .crc_ctrl_generate_done         (crc_ctrl_generate_done),
       .decompress_crc_ir_request_s16  ('0),
       .crc_decompress_ir_result_s19   (unused_ir_result),
-      .decompress_crc_base_request_s20('0),
+      .decompress_crc_base_request_s21('0),
       .crc_decompress_base_result_s23 (unused_base_result),
       .compress_crc_out_request_s26   (compress_crc_out_request_s26),
       .crc_compress_out_result_s29    (crc_compress_out_result_s29),

@@ -23,6 +23,9 @@ module pmap_crc_tb;
   logic ctrl_bank_active;
   logic ctrl_crc_generate_start;
   logic crc_ctrl_generate_done;
+  // request to result, S16 to S19, S21 to S23 and S26 to S29
+  localparam int LANE_LATENCY[LANES] = '{3, 2, 3};
+
   crc_request_t lane_request[LANES];
   crc_result_t lane_result[LANES];
   crc_columns_request_t columns_request;
@@ -38,7 +41,7 @@ module pmap_crc_tb;
       .crc_ctrl_generate_done         (crc_ctrl_generate_done),
       .decompress_crc_ir_request_s16  (lane_request[0]),
       .crc_decompress_ir_result_s19   (lane_result[0]),
-      .decompress_crc_base_request_s20(lane_request[1]),
+      .decompress_crc_base_request_s21(lane_request[1]),
       .crc_decompress_base_result_s23 (lane_result[1]),
       .compress_crc_out_request_s26   (lane_request[2]),
       .crc_compress_out_result_s29    (lane_result[2]),
@@ -379,7 +382,7 @@ module pmap_crc_tb;
               item = in_flight[lane].pop_front();
               vector = vectors[item.vector];
               expected = vector.expected ^ item.columns_term;
-              if (enabled_cycles - item.accepted_at != longint'(CRC_LANE_STAGES)) begin
+              if (enabled_cycles - item.accepted_at != longint'(LANE_LATENCY[lane])) begin
                 report_error($sformatf(
                              "%s lane latency %0d enabled cycles",
                              lane_names[lane],

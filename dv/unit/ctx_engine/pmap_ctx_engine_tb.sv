@@ -46,9 +46,9 @@ module pmap_ctx_engine_tb;
   profile_raw_t                    [1:0][PROFILES-1:0] ctrl_profile_table;
   format_raw_t                     [1:0][ FORMATS-1:0] ctrl_format_table;
   decomp_fields_t                                      decomp_ctx_fields_s15;
-  pkt_ctrl_t                                           lookup_ctx_ctrl_s19;
-  phv_t                                                lookup_ctx_phv_s19;
-  pmap_lookup_pkg::lookup_result_t                     lookup_ctx_result_s19;
+  pkt_ctrl_t                                           lookup_ctx_ctrl_s20;
+  phv_t                                                lookup_ctx_phv_s20;
+  pmap_lookup_pkg::lookup_result_t                     lookup_ctx_result_s20;
   prep_t                                               compress_ctx_prep_s23;
   crc_result_t                                         crc_decompress_base_result_s23;
   crc_columns_request_t                                ctx_crc_columns_request_s23;
@@ -76,9 +76,9 @@ module pmap_ctx_engine_tb;
       .ctrl_profile_table            (ctrl_profile_table),
       .ctrl_format_table             (ctrl_format_table),
       .decomp_ctx_fields_s15         (decomp_ctx_fields_s15),
-      .lookup_ctx_ctrl_s19           (lookup_ctx_ctrl_s19),
-      .lookup_ctx_phv_s19            (lookup_ctx_phv_s19),
-      .lookup_ctx_result_s19         (lookup_ctx_result_s19),
+      .lookup_ctx_ctrl_s20           (lookup_ctx_ctrl_s20),
+      .lookup_ctx_phv_s20            (lookup_ctx_phv_s20),
+      .lookup_ctx_result_s20         (lookup_ctx_result_s20),
       .compress_ctx_prep_s23         (compress_ctx_prep_s23),
       .crc_decompress_base_result_s23(crc_decompress_base_result_s23),
       .ctx_crc_columns_request_s23   (ctx_crc_columns_request_s23),
@@ -1027,7 +1027,7 @@ module pmap_ctx_engine_tb;
   // inputs of the next cycle; those of a disabled cycle are noise
   task automatic drive(bit enable);
     slot_c at_s15;
-    slot_c at_s19;
+    slot_c at_s20;
     slot_c at_s23;
     pipe_en <= enable;
     if (wide_phase && (enabled >= wide_start)) begin
@@ -1035,20 +1035,20 @@ module pmap_ctx_engine_tb;
       ctrl_format_table  <= wide_format_table;
     end
     at_s15 = slot_at(enabled + PRIOR_DEPTH);
-    at_s19 = slot_at(enabled);
+    at_s20 = slot_at(enabled - 1);
     at_s23 = slot_at(enabled - POST_DEPTH);
     if (!enable) begin
       decomp_ctx_fields_s15 <= decomp_fields_t'({32{$urandom()}});
-      lookup_ctx_ctrl_s19 <= pkt_ctrl_t'({16{$urandom()}});
-      lookup_ctx_result_s19 <= pmap_lookup_pkg::lookup_result_t'({32{$urandom()}});
+      lookup_ctx_ctrl_s20 <= pkt_ctrl_t'({16{$urandom()}});
+      lookup_ctx_result_s20 <= pmap_lookup_pkg::lookup_result_t'({32{$urandom()}});
       compress_ctx_prep_s23 <= prep_noise();
       crc_decompress_base_result_s23 <= crc_result_t'({$urandom(), $urandom()});
       return;
     end
     decomp_ctx_fields_s15 <= (at_s15 != null) ? at_s15.fields : '0;
-    lookup_ctx_ctrl_s19 <= (at_s19 != null) ? at_s19.ctrl : '0;
-    lookup_ctx_phv_s19 <= (at_s19 != null) ? at_s19.phv : '0;
-    lookup_ctx_result_s19 <= (at_s19 != null) ? at_s19.result : '0;
+    lookup_ctx_ctrl_s20 <= (at_s20 != null) ? at_s20.ctrl : '0;
+    lookup_ctx_phv_s20 <= (at_s20 != null) ? at_s20.phv : '0;
+    lookup_ctx_result_s20 <= (at_s20 != null) ? at_s20.result : '0;
     compress_ctx_prep_s23 <= (at_s23 != null) ? at_s23.prep : '0;
     crc_decompress_base_result_s23.valid <= at_s23 != null;
     crc_decompress_base_result_s23.value <= (at_s23 != null) ? at_s23.base : '0;

@@ -27,9 +27,9 @@ module pmap_decompress_image_tb;
   crc_request_t                              ir_request_s16;
   crc_result_t                               ir_result_s19;
   logic                                      ir_fail_s19;
-  pkt_ctrl_t                                 lookup_ctx_ctrl_s19;
-  lookup_result_t                            lookup_ctx_result_s19;
-  crc_request_t                              base_request_s20;
+  logic                                      lookup_decomp_bank_s20;
+  lookup_result_t                            lookup_decomp_result_s20;
+  crc_request_t                              base_request_s21;
   crc_result_t                               base_result_s23;
   // the compressor lane and the column helper are idle here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -47,9 +47,9 @@ module pmap_decompress_image_tb;
       .decompress_crc_ir_request_s16  (ir_request_s16),
       .crc_decompress_ir_result_s19   (ir_result_s19),
       .decomp_lookup_ir_fail_s19      (ir_fail_s19),
-      .lookup_ctx_ctrl_s19            (lookup_ctx_ctrl_s19),
-      .lookup_ctx_result_s19          (lookup_ctx_result_s19),
-      .decompress_crc_base_request_s20(base_request_s20)
+      .lookup_decomp_bank_s20         (lookup_decomp_bank_s20),
+      .lookup_decomp_result_s20       (lookup_decomp_result_s20),
+      .decompress_crc_base_request_s21(base_request_s21)
   );
 
   pmap_crc u_crc (
@@ -62,7 +62,7 @@ module pmap_decompress_image_tb;
       .crc_ctrl_generate_done         (crc_ctrl_generate_done),
       .decompress_crc_ir_request_s16  (ir_request_s16),
       .crc_decompress_ir_result_s19   (ir_result_s19),
-      .decompress_crc_base_request_s20(base_request_s20),
+      .decompress_crc_base_request_s21(base_request_s21),
       .crc_decompress_base_result_s23 (base_result_s23),
       .compress_crc_out_request_s26   ('0),
       .crc_compress_out_result_s29    (out_result_s29),
@@ -651,24 +651,24 @@ module pmap_decompress_image_tb;
     return quiet_item();
   endfunction
 
-  // s15 and s19 inputs from the slots
+  // s15 and s20 inputs from the slots
   function automatic void drive_inputs();
     class_lookup_ctrl_s15 = stage[FIRST_STAGE].ctrl;
-    class_lookup_phv_s15  = stage[FIRST_STAGE].phv;
+    class_lookup_phv_s15 = stage[FIRST_STAGE].phv;
     decomp_ctx_fields_s15 = stage[FIRST_STAGE].fields;
-    lookup_ctx_ctrl_s19   = stage[19].ctrl;
-    lookup_ctx_result_s19 = stage[19].result;
+    lookup_decomp_bank_s20 = stage[20].ctrl.bank;
+    lookup_decomp_result_s20 = stage[20].result;
   endfunction
 
   // every cycle is checked; the counts take each packet once, when it moves
   function automatic void check_outputs();
     item_c at_s16;
     item_c at_s19;
-    item_c at_s20;
+    item_c at_s21;
     item_c at_s23;
     at_s16 = stage[16];
     at_s19 = stage[19];
-    at_s20 = stage[20];
+    at_s21 = stage[21];
     at_s23 = stage[23];
 
     if (ir_request_s16.valid !== at_s16.ir) begin
@@ -700,12 +700,12 @@ module pmap_decompress_image_tb;
       end
     end
 
-    if (base_request_s20.valid !== at_s20.base) begin
-      report_error($sformatf("base request valid %b for %s", base_request_s20.valid, at_s20.name));
+    if (base_request_s21.valid !== at_s21.base) begin
+      report_error($sformatf("base request valid %b for %s", base_request_s21.valid, at_s21.name));
     end
-    if (shifted && !at_s20.base && !at_s20.ir && at_s20.ctrl.valid) begin
-      if (at_s20.fields.valid && (at_s20.fields.packet_type != PACKET_IR) &&
-          !at_s20.result.ctx_valid) begin
+    if (shifted && !at_s21.base && !at_s21.ir && at_s21.ctrl.valid) begin
+      if (at_s21.fields.valid && (at_s21.fields.packet_type != PACKET_IR) &&
+          !at_s21.result.ctx_valid) begin
         no_context++;
       end else begin
         quiet_checked++;

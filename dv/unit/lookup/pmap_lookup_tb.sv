@@ -47,10 +47,12 @@ module pmap_lookup_tb;
   maint_t                                               timebase_ingress_maint;
   logic                                                 ingress_timebase_maint_ready;
   logic                                                 timebase_init_done;
-  pkt_ctrl_t                                            lookup_ctx_ctrl_s19;
-  phv_t                                                 lookup_ctx_phv_s19;
-  maint_t                                               lookup_ctx_maint_s19;
-  lookup_result_t                                       lookup_ctx_result_s19;
+  pkt_ctrl_t                                            lookup_ctx_ctrl_s20;
+  phv_t                                                 lookup_ctx_phv_s20;
+  maint_t                                               lookup_ctx_maint_s20;
+  lookup_result_t                                       lookup_ctx_result_s20;
+  logic                                                 lookup_decomp_bank_s20;
+  lookup_result_t                                       lookup_decomp_result_s20;
   logic                                                 lookup_ctrl_learn_valid;
   logic                                                 lookup_ctrl_learn_port;
   logic                                                 lookup_ctrl_no_room_valid;
@@ -87,10 +89,12 @@ module pmap_lookup_tb;
       .lookup_timebase_invalidate_valid(lookup_timebase_invalidate_valid),
       .lookup_timebase_invalidate      (lookup_timebase_invalidate),
       .timebase_lookup_invalidate_ready(timebase_lookup_invalidate_ready),
-      .lookup_ctx_ctrl_s19             (lookup_ctx_ctrl_s19),
-      .lookup_ctx_phv_s19              (lookup_ctx_phv_s19),
-      .lookup_ctx_maint_s19            (lookup_ctx_maint_s19),
-      .lookup_ctx_result_s19           (lookup_ctx_result_s19),
+      .lookup_ctx_ctrl_s20             (lookup_ctx_ctrl_s20),
+      .lookup_ctx_phv_s20              (lookup_ctx_phv_s20),
+      .lookup_ctx_maint_s20            (lookup_ctx_maint_s20),
+      .lookup_ctx_result_s20           (lookup_ctx_result_s20),
+      .lookup_decomp_bank_s20          (lookup_decomp_bank_s20),
+      .lookup_decomp_result_s20        (lookup_decomp_result_s20),
       .lookup_ctrl_learn_valid         (lookup_ctrl_learn_valid),
       .lookup_ctrl_learn_port          (lookup_ctrl_learn_port),
       .lookup_ctrl_no_room_valid       (lookup_ctrl_no_room_valid),
@@ -133,45 +137,85 @@ module pmap_lookup_tb;
 
   assign copy_way = lookup_timebase_copy_wr_addr[LOCATION_W-1-:WAY_W];
 
-  lookup_bench bench;
-  int unsigned cycle_count;
-  logic        invalidate_turn;
+  lookup_bench    bench;
+  int unsigned    cycle_count;
+  logic           invalidate_turn;
+
+  // The decision is checked against the model at S19, inside the lookup. The S20 outputs
+  // must then carry the decision of the last enabled edge, to both consumers.
+  logic           decided_known = 1'b0;
+  pkt_ctrl_t      decided_ctrl;
+  phv_t           decided_phv;
+  maint_t         decided_maint;
+  lookup_result_t decided_result;
+
+  function automatic void check_outputs_s20();
+    if (!rst_n) begin
+      if ((lookup_ctx_ctrl_s20 !== '0) || (lookup_ctx_maint_s20 !== '0) ||
+          (lookup_ctx_result_s20 !== '0) || (lookup_decomp_bank_s20 !== 1'b0) ||
+          (lookup_decomp_result_s20 !== '0)) begin
+        bench.report_error("S20 outputs not cleared in reset");
+      end
+      return;
+    end
+    if (!decided_known) begin
+      return;
+    end
+    if ((lookup_ctx_ctrl_s20 !== decided_ctrl) || (lookup_ctx_phv_s20 !== decided_phv) ||
+        (lookup_ctx_maint_s20 !== decided_maint) || (lookup_ctx_result_s20 !== decided_result)) begin
+      bench.report_error("S20 outputs to the engine differ from the last decision");
+    end
+    if ((lookup_decomp_bank_s20 !== decided_ctrl.bank) ||
+        (lookup_decomp_result_s20 !== decided_result)) begin
+      bench.report_error("S20 outputs to the image differ from the last decision");
+    end
+  endfunction
 
   // stage inputs, registered from the bench at every edge
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     sample_t observed;
     cycle_count++;
-    observed.rst_n            = rst_n;
-    observed.pipe_en          = pipe_en;
-    observed.init_done        = timebase_init_done;
-    observed.epoch            = lookup_epoch;
-    observed.bucket_s16       = u_dut.front_item_s16.bucket;
-    observed.pointer          = timebase_sweep_ptr;
-    observed.ctrl             = lookup_ctx_ctrl_s19;
-    observed.phv              = lookup_ctx_phv_s19;
-    observed.maint            = lookup_ctx_maint_s19;
-    observed.result           = lookup_ctx_result_s19;
-    observed.write            = u_dut.inflight_write[0];
-    observed.ram_wr_en        = u_dut.table_ram_wr_en;
-    observed.ram_wr_addr      = u_dut.table_ram_wr_addr;
-    observed.ram_wr_data      = u_dut.table_ram_wr_data;
-    observed.clear_valid      = timebase_lookup_clear_valid;
-    observed.copy_wr_en       = lookup_timebase_copy_wr_en;
-    observed.copy_wr_addr     = lookup_timebase_copy_wr_addr;
-    observed.copy_wr_data     = lookup_timebase_copy_wr_data[copy_way][0];
-    observed.learn_valid      = lookup_ctrl_learn_valid;
-    observed.learn_port       = lookup_ctrl_learn_port;
-    observed.no_room_valid    = lookup_ctrl_no_room_valid;
+    observed.rst_n               = rst_n;
+    observed.pipe_en             = pipe_en;
+    observed.init_done           = timebase_init_done;
+    observed.epoch               = lookup_epoch;
+    observed.bucket_s16          = u_dut.front_item_s16.bucket;
+    observed.pointer             = timebase_sweep_ptr;
+    observed.ctrl                = u_dut.decide_ctrl_s19;
+    observed.phv                 = u_dut.front_phv_s19;
+    observed.maint               = u_dut.front_maint_s19;
+    observed.result              = u_dut.decide_result_s19;
+    observed.write               = u_dut.inflight_write[0];
+    observed.ram_wr_en           = u_dut.table_ram_wr_en;
+    observed.ram_wr_addr         = u_dut.table_ram_wr_addr;
+    observed.ram_wr_data         = u_dut.table_ram_wr_data;
+    observed.clear_valid         = timebase_lookup_clear_valid;
+    observed.copy_wr_en          = lookup_timebase_copy_wr_en;
+    observed.copy_wr_addr        = lookup_timebase_copy_wr_addr;
+    observed.copy_wr_data        = lookup_timebase_copy_wr_data[copy_way][0];
+    observed.learn_valid         = lookup_ctrl_learn_valid;
+    observed.learn_port          = lookup_ctrl_learn_port;
+    observed.no_room_valid       = lookup_ctrl_no_room_valid;
     observed.table_timeout_valid = lookup_ctrl_table_timeout_valid;
     observed.stash_timeout_valid = lookup_ctrl_stash_timeout_valid;
-    observed.maint_result     = lookup_ctrl_maint_result;
-    observed.invalidate_valid = lookup_timebase_invalidate_valid;
-    observed.invalidate       = lookup_timebase_invalidate;
-    observed.invalidate_ready = timebase_lookup_invalidate_ready;
-    observed.maint_ready      = ingress_timebase_maint_ready;
-    observed.queued           = timebase_ingress_maint;
+    observed.maint_result        = lookup_ctrl_maint_result;
+    observed.invalidate_valid    = lookup_timebase_invalidate_valid;
+    observed.invalidate          = lookup_timebase_invalidate;
+    observed.invalidate_ready    = timebase_lookup_invalidate_ready;
+    observed.maint_ready         = ingress_timebase_maint_ready;
+    observed.queued              = timebase_ingress_maint;
+    check_outputs_s20();
     bench.step(observed);
+    if (!rst_n) begin
+      decided_known = 1'b0;
+    end else if (pipe_en) begin
+      decided_known  = 1'b1;
+      decided_ctrl   = observed.ctrl;
+      decided_phv    = observed.phv;
+      decided_maint  = observed.maint;
+      decided_result = observed.result;
+    end
     parser_class_ctrl_s12    <= bench.stage[S12].ctrl_s12;
     parser_class_phv_s12     <= bench.stage[S12].phv;
     parser_class_maint_s12   <= bench.stage[S12].maint;
