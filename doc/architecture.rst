@@ -98,11 +98,14 @@ spends the same number of stages in it.
        writes and the stash, and the length check is made for every profile, kind, IP version and
        UDP checksum flag. At S18 the RAM words are compared and the newest word is chosen. Timeout
        status and the learn decision at S19, from the epoch and sweep positions registered at S18.
-       IR CRC finished. Context ID known at S19.
+       IR CRC finished. Context ID known at S19. The decision is registered at S20, with one copy
+       for the context engine and one for the decompressor's image builder.
    * - S20 to S23
      - context engine, CRC
-     - State read issued at S21, data at S23, everything the update needs that does not depend on an
-       older packet of the same context.
+     - Operation decoded at S20 from the lookup's registers. State read issued at S21, data at S23,
+       everything the update needs that does not depend on an older packet of the same context.
+       The decompressor's base image is formed at S20 and its CRC requested at S21 from a
+       two-stage lane, with the result at S23.
    * - S24 to S25
      - context engine
      - The update, with forwarding from S26 to S28 and one step of speculation on the packet at
@@ -212,7 +215,10 @@ contributed by each bit of the aligned 72-byte image. The generator shifts one b
 per cycle, so a run takes 72 cycles. Each CRC lane decodes its request's bank and width into one of
 eight constant sets at its first stage. At its second stage every set ANDs its rows with its own
 copy of the image, which is zero unless the set is in use, and the rows are ORed per CRC bit ahead
-of the XOR trees. CRC bits above the requested width therefore come out zero. The column helper
+of the XOR trees. CRC bits above the requested width therefore come out zero. The IR and output
+lanes register 64-bit partial sums and finish them at a third stage. The base-term lane
+(``CRC_BASE_LANE_STAGES``) finishes them at its second stage, because its request leaves the image
+builder at S21 and the engine needs the result at S23. The column helper
 multiplexes the stored rows of the requested bank and width over the last 24 bytes of the image,
 which are all it can reach, and returns zero columns above the width.
 

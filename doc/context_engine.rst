@@ -26,7 +26,7 @@ Stages
    * - Stage
      - Work
    * - S20
-     - Operation kind from the lookup result: compression packet, decompression IR, IR-DYN or
+     - Operation kind decoded from the lookup's S20 registers: compression packet, decompression IR, IR-DYN or
        compressed packet, insert, readout. A format or IR-DYN that does not suit the context's kind
        and IP version is marked for a drop.
    * - S21
@@ -382,9 +382,10 @@ Ports
    * - ``decomp_ctx_fields_s15``
      - in
      - Unpacked compressed header, carried to S25.
-   * - ``lookup_ctx_ctrl_s19``, ``lookup_ctx_phv_s19``, ``lookup_ctx_result_s19``
+   * - ``lookup_ctx_ctrl_s20``, ``lookup_ctx_phv_s20``, ``lookup_ctx_result_s20``
      - in
-     - Packet control, header vector and lookup result (context, learned, key word).
+     - Packet control, header vector and lookup result (context, learned, key word), registered in
+       the lookup. The engine has no register of its own at S20.
    * - ``compress_ctx_prep_s23``
      - in
      - Compressor preparation.

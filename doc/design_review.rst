@@ -166,8 +166,8 @@ failing case, its severity, the fix now in the specification and the test or run
      - ``test-lookup`` (timeout race and two timeouts in one bucket), ``make model`` (timeout
        model), ``top_timeout_bounds``
    * - 16
-     - A compressed packet's CRC base term is requested from the CRC lane at S20, before the context
-       state is read at S21 to S23. An IR-DYN one slot ahead changes the TOS, or the UDP checksum
+     - A compressed packet's CRC base term is requested from the CRC lane at S21, before the context
+       state arrives at S23. An IR-DYN one slot ahead changes the TOS, or the UDP checksum
        flag, and the base term still covers the old value and shifts the image by the checksum
        bytes. The packet fails its CRC, or a CRC-3 passes it with a wrong header.
      - Data corruption
