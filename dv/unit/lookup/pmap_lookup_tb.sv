@@ -149,11 +149,14 @@ module pmap_lookup_tb;
   maint_t         decided_maint;
   lookup_result_t decided_result;
 
+  // A reset low from time zero gives the flops no edge before the first clock, so the reset
+  // values are checked from the second edge on.
   function automatic void check_outputs_s20();
     if (!rst_n) begin
-      if ((lookup_ctx_ctrl_s20 !== '0) || (lookup_ctx_maint_s20 !== '0) ||
-          (lookup_ctx_result_s20 !== '0) || (lookup_decomp_bank_s20 !== 1'b0) ||
-          (lookup_decomp_result_s20 !== '0)) begin
+      if ((cycle_count > 1) &&
+          ((lookup_ctx_ctrl_s20 !== '0) || (lookup_ctx_maint_s20 !== '0) ||
+           (lookup_ctx_result_s20 !== '0) || (lookup_decomp_bank_s20 !== 1'b0) ||
+           (lookup_decomp_result_s20 !== '0))) begin
         bench.report_error("S20 outputs not cleared in reset");
       end
       return;

@@ -276,8 +276,9 @@ placement itself was not made again. Before the clock tree both forms give the s
   from a key-table read address copy (`u_table.read_bucket_q`) back to its own enable through one
   unbuffered inverter of 57 loads (the address pins of 56 macros), a net that placement buffers.
   In its netlist no in-flight word register drives more than 14 loads, the key-table word copies
-  drive 17, and the stash's entry copy 37. The worst port path is `lookup_ctx_result_s19`, 565 ps
-  past its 30% output budget (below).
+  drive 17, and the stash's entry copy 37. In that run, made before the lookup registered its
+  decision at S20, the worst port path was `lookup_ctx_result_s19`, 565 ps past its 30% output
+  budget (below).
 - Placed at the layout size (`make place-unit UNIT=pmap_lookup`, second attempt after the S18
   rework, on the RTL before the in-flight word copies), the lookup's S18 paths met the period with
   little margin (1.715 ns into `table_decide_word_s19`, 1.670 ns into `table_decide_context_s19`)
@@ -288,11 +289,14 @@ placement itself was not made again. Before the clock tree both forms give the s
   `lookup_timebase_invalidate` outputs combinationally (2.825 ns against 1.217 ns with the 30% port
   budgets), and the table request is now registered and offered in the next enabled cycle. The
   `timebase_epoch` input reached the S18 stash candidates 22 ps late, and the table and the stash
-  now read the epoch at S18 from copies of their own. The fourth path remains. The
-  `lookup_ctx_result_s19` outputs are not registered and arrive at 1.623 ns from the
-  `crc_lookup_ir_fail_s19` input, so the engine and the image at S19 get less than a full cycle.
-  Registering them moves the first stage of both consumers and the stage budget, and has not been
-  done. The lookup has not been placed again since these changes.
+  now read the epoch at S18 from copies of their own. The fourth path was the unregistered
+  `lookup_ctx_result_s19` outputs, which arrived at 1.623 ns from the `crc_lookup_ir_fail_s19`
+  input and left the engine and the image less than a full cycle. The lookup now registers its
+  decision at S20, in one copy for the engine (`lookup_ctx_ctrl_s20`, `lookup_ctx_result_s20`) and
+  one for the image (`lookup_decomp_bank_s20`, `lookup_decomp_result_s20`). The engine decodes its
+  S20 operation from those registers, and the image requests the base term at S21 from a CRC lane
+  that finishes its sums in two stages, so the latency stays 48. `make synth-unit UNIT=pmap_lookup` has not been run since, and the lookup has
+  not been placed again since these changes.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is picked by one-hot ends. Every
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
