@@ -295,8 +295,8 @@ placement itself was not made again. Before the clock tree both forms give the s
   decision at S20, in one copy for the engine (`lookup_ctx_ctrl_s20`, `lookup_ctx_result_s20`) and
   one for the image (`lookup_decomp_bank_s20`, `lookup_decomp_result_s20`). The engine decodes its
   S20 operation from those registers, and the image requests the base term at S21 from a CRC lane
-  that finishes its sums in two stages, so the latency stays 48. `make synth-unit UNIT=pmap_lookup` has not been run since, and the lookup has
-  not been placed again since these changes.
+  that finishes its sums in two stages, so the latency stays 48. Neither
+  `make synth-unit UNIT=pmap_lookup` nor a placement of the lookup has been run since.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is picked by one-hot ends. Every
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
