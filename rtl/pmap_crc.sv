@@ -42,9 +42,7 @@ module pmap_crc
   );
 
   // decompressor base term
-  pmap_crc_lane #(
-      .STAGES(CRC_BASE_LANE_STAGES)
-  ) u_base_lane (
+  pmap_crc_base_lane u_base_lane (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .pipe_en                (pipe_en),

@@ -66,7 +66,6 @@ module pmap_crc_lane
   logic            [CRC_MAX_W-1:0][   CRC_PARTIALS-1:0]                  partial;
   crc_value_t                                                            tail;
 
-
   for (genvar bank = 0; bank < CRC_BANKS; bank++) begin : g_bank_image
     for (genvar width = 0; width < CRC_WIDTHS; width++) begin : g_width_image
       assign set_image[bank][width] = image_d1 & {CRC_IMAGE_W{set_used_d1[bank][width]}};

@@ -51,6 +51,7 @@ rtl/pmap_ctx_engine_store.sv
 rtl/pmap_ctx_engine.sv
 rtl/pmap_crc_constgen.sv
 rtl/pmap_crc_lane.sv
+rtl/pmap_crc_base_lane.sv
 rtl/pmap_crc_columns.sv
 rtl/pmap_crc.sv
 rtl/pmap_deparser_rebuild.sv

@@ -6,6 +6,7 @@ rtl/pmap_decompress_pkg.sv
 rtl/pmap_pipe_delay.sv
 rtl/pmap_crc_constgen.sv
 rtl/pmap_crc_lane.sv
+rtl/pmap_crc_base_lane.sv
 rtl/pmap_crc_columns.sv
 rtl/pmap_crc.sv
 rtl/pmap_decompress_image.sv

@@ -92,7 +92,7 @@ SYNTH_CHILDREN_pmap_lookup := pmap_lookup_front pmap_lookup_table pmap_lookup_st
 SYNTH_CHILDREN_pmap_ctx_engine := pmap_ctx_engine_comp pmap_ctx_engine_comp_prep pmap_ctx_engine_decomp \
   pmap_ctx_engine_store
 SYNTH_CHILDREN_pmap_ctx_engine_decomp := pmap_decompress_decode
-SYNTH_CHILDREN_pmap_crc := pmap_crc_lane
+SYNTH_CHILDREN_pmap_crc := pmap_crc_lane pmap_crc_base_lane
 
 # partitions kept hierarchical through mapping
 SYNTH_HIERARCHICAL_PARTITIONS ?=

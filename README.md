@@ -108,8 +108,9 @@ that survives it runs the whole test. The four lint runs go side by side.
 synthesis runs once per partition: each unit instance of `pmap_top`, the top's own logic, the
 lookup's front, table, stash, decision and sweep, the context engine's state store, compressor,
 compressor preparation, decompressor and row decoder (`pmap_decompress_decode`, 27 instances), and
-the CRC lane (3 instances). A partition's children are black boxes in its own run, so a partition that is
-instantiated several times is synthesized once. OpenSTA then links the netlists with the cell and
+the CRC lane of the IR check and the compressor output (2 instances), and the two-stage lane of
+the decompressor's base term (`pmap_crc_base_lane`). A partition's children are black boxes in its
+own run, so a partition that is instantiated several times is synthesized once. OpenSTA then links the netlists with the cell and
 register-file libraries, reads `syn/constraint.sdc` and times the design at the slow corner. Paths
 between units are therefore timed as they are, and only the ports of `pmap_top` carry the 30% input
 and output delays. Logic is not optimized across a partition boundary and constants do not
