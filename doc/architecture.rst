@@ -217,8 +217,8 @@ eight constant sets at its first stage. At its second stage every set ANDs its r
 copy of the image, which is zero unless the set is in use, and the rows are ORed per CRC bit ahead
 of the XOR trees. CRC bits above the requested width therefore come out zero. The IR and output
 lanes register 64-bit partial sums and finish them at a third stage. The base-term lane
-(``CRC_BASE_LANE_STAGES``) finishes them at its second stage, because its request leaves the image
-builder at S21 and the engine needs the result at S23. The column helper
+(``pmap_crc_base_lane``, ``CRC_BASE_LANE_STAGES``) finishes them at its second stage, because its
+request leaves the image builder at S21 and the engine needs the result at S23. The column helper
 multiplexes the stored rows of the requested bank and width over the last 24 bytes of the image,
 which are all it can reach, and returns zero columns above the width.
 
