@@ -364,7 +364,8 @@ Built tests
        -127 to +64 bytes and every frame length from 64 to 1,518 bytes. The CRC test checks every
        width against a bitwise model and the 32-bit example setting against zlib's ``crc32``
        alone, on random, all-zero and all-one images of every length from 0 to 72 bytes. The lookup
-       test checks every decision against a sequential key-table model. The decompressor image test
+       test checks every decision against a sequential key-table model, and both copies of its S20
+       outputs against the decision of the last enabled cycle. The decompressor image test
        checks every IR verdict and base term from the real CRC lanes against a bitwise CRC of the
        specification's image.
    * - ``make formal``, ``test-formal-sva``
