@@ -296,8 +296,12 @@ placement itself was not made again. Before the clock tree both forms give the s
   decision at S20, in one copy for the engine (`lookup_ctx_ctrl_s20`, `lookup_ctx_result_s20`) and
   one for the image (`lookup_decomp_bank_s20`, `lookup_decomp_result_s20`). The engine decodes its
   S20 operation from those registers, and the image requests the base term at S21 from a CRC lane
-  that finishes its sums in two stages, so the latency stays 48. Neither
-  `make synth-unit UNIT=pmap_lookup` nor a placement of the lookup has been run since.
+  that finishes its sums in two stages, so the latency stays 48. With these registers,
+  `make synth-unit UNIT=pmap_lookup` (full size, before placement) gives 239,091 cells (33,784
+  sequential, 896 `fakeregfile_128x64` macros). Its worst setup path, port paths included, is
+  1.946 ns (207 ps over the period) from the key-table read address copy `u_table.read_bucket_q`
+  through the unbuffered inverter of 56 loads described above, and the S20 outputs now leave from
+  registers. The lookup has not been placed since.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is picked by one-hot ends. Every
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
