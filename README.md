@@ -115,8 +115,9 @@ that survives it runs the whole test. The four lint runs go side by side.
 synthesis runs once per partition: each unit instance of `pmap_top`, the top's own logic, the
 lookup's front, table, stash, decision and sweep, the context engine's state store, compressor,
 compressor preparation, decompressor and row decoder (`pmap_decompress_decode`, 27 instances), and
-the CRC lane (3 instances). A partition's children are black boxes in its own run, so a partition that is
-instantiated several times is synthesized once. OpenSTA then links the netlists with the cell and
+the CRC lane of the IR check and the compressor output (2 instances), and the two-stage lane of
+the decompressor's base term (`pmap_crc_base_lane`). A partition's children are black boxes in its
+own run, so a partition that is instantiated several times is synthesized once. OpenSTA then links the netlists with the cell and
 register-file libraries, reads `syn/constraint.sdc` and times the design at the slow corner. Paths
 between units are therefore timed as they are, and only the ports of `pmap_top` carry the 30% input
 and output delays. Logic is not optimized across a partition boundary and constants do not
@@ -171,7 +172,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 117 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 70 s. With UDP-RTP flows no assertion fails through step 8, and step 9 does not finish within the task's 600 s limit, nor within 1,800 s run alone (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
 | Coverage | 90% of lines and branches | 99.3% of lines (1,011 of 1,018) and 99.8% of branches (1,180 of 1,182), every unit at or above 90%, 32 of 32 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 66 drawn and 64 in the table (38 in control logic): 60 killed, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
-| Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,962 generic cells before mapping | `elab` |
+| Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,703 generic cells (before the format check merge; rerun below) before mapping | `elab` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 2,457,265 cells (285,553 sequential), 1,664 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 2.019 ns, from the lookup's S19 stash decision to the image's S20 register through 45 cells with no net above 10 loads, and 15,266 failing endpoints in three units (tables below) | `synth` |
 | Control outputs in and after reset, netlist started from unknown values in Icarus | every control output known after reset | known in the last six cycles of reset and 64 cycles after it for the time base (synthesized and routed), the lookup, the ingress, the egress and the control plane at the layout size (Netlist reset check below). The top has not been run | `netlist-reset UNIT=<module>` |
 
@@ -356,21 +357,32 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   sequential, 896 `fakeregfile_128x64` macros). Its worst register-to-register path is 2.457 ns,
   from a key-table read address copy (`u_table.read_bucket_q`) back to its own enable through the
   same inverter of 57 loads. In its netlist no in-flight word register drives more than 14 loads,
-  the key-table word copies drive 17, and the stash's entry copy 37. The worst port path is
-  `lookup_ctx_result_s19`, 565 ps past its 30% output budget (below).
+  the key-table word copies drive 17, and the stash's entry copy 37. In that run, made before the
+  lookup registered its decision at S20, the worst port path was `lookup_ctx_result_s19`, 565 ps
+  past its 30% output budget.
 - The lookup misses the period after placement at the layout size (`make place-unit
-  UNIT=pmap_lookup`, Layout above). Of its 595 failing setup endpoints 71 are register to register,
-  all in the table: 51 bits of `u_table.table_decide_word_s19`, 16 of the key-table write word
-  `u_table.write_word_q` and 4 of `u_table.newest_write`. At the previous placement, before the
-  in-flight word copies, the S18 path into `table_decide_word_s19` took 1.715 ns. The S18 path from
-  `u_front.front_item_s18` into `u_table.table_decide_context_s19` now meets the period with 17 ps
-  to spare. From the inputs 96 endpoints miss, 57 bits of `u_table.write_word_q`, 34 of
-  `u_sweep.request_invalidate` and 5 of the front's PHV registers. At the outputs 428 bits miss, 417
-  of `lookup_ctx_result_s19` and 11 of `lookup_ctx_ctrl_s19`. These outputs are still not
-  registered, so the engine and the image at S19 get less than a full cycle. Registering them moves
-  the first stage of both consumers and the stage budget, and has not been done. The sweep's record
-  of sent invalidates, the `lookup_timebase_invalidate` outputs and the S18 stash candidates, which
-  missed at the previous placement, now meet the period.
+  UNIT=pmap_lookup`, Layout above), placed on the RTL before it registered its decision at S20. Of
+  its 595 failing setup endpoints 71 are register to register, all in the table: 51 bits of
+  `u_table.table_decide_word_s19`, 16 of the key-table write word `u_table.write_word_q` and 4 of
+  `u_table.newest_write`. At the previous placement, before the in-flight word copies, the S18 path
+  into `table_decide_word_s19` took 1.715 ns. The S18 path from `u_front.front_item_s18` into
+  `u_table.table_decide_context_s19` meets the period with 17 ps to spare. From the inputs 96
+  endpoints miss, 57 bits of `u_table.write_word_q`, 34 of `u_sweep.request_invalidate` and 5 of
+  the front's PHV registers. At the outputs 428 bits missed, 417 of `lookup_ctx_result_s19` and 11
+  of `lookup_ctx_ctrl_s19`, which arrived at 1.500 ns against a budget of 1.217 ns. The sweep's
+  record of sent invalidates, the `lookup_timebase_invalidate` outputs and the S18 stash
+  candidates, which missed at the previous placement, meet the period.
+- The lookup now registers its decision at S20, in one copy for the engine (`lookup_ctx_ctrl_s20`,
+  `lookup_ctx_result_s20`) and one for the image (`lookup_decomp_bank_s20`,
+  `lookup_decomp_result_s20`). The engine decodes its S20 operation from those registers, and the
+  image requests the base term at S21 from a CRC lane that finishes its sums in two stages, so the
+  latency stays 48. With these registers, `make synth-unit UNIT=pmap_lookup` (full size, before
+  placement) gives 239,091 cells (33,784 sequential, 896 `fakeregfile_128x64` macros). Its worst
+  setup path, port paths included, is 1.946 ns (207 ps over the period) from the key-table read
+  address copy `u_table.read_bucket_q` through the unbuffered inverter of 56 loads described above,
+  and the S20 outputs leave from registers. The whole-design `make synth` figures above were made
+  before this change, and neither `make synth` nor the lookup's placement has been run since. The
+  two-stage base-term lane (`pmap_crc_base_lane`) has not been synthesized.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is picked by one-hot ends. Every
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
