@@ -10,7 +10,10 @@ bmc: depth 13
 cover: mode cover
 cover: depth 13
 vcd off
-timeout 300
+# the cover passes in about 150 s alone, and the model build alone took over 250 s on a loaded
+# machine; the bmc task does not finish at step 9 within 1,800 s, so a longer limit would only hold a job
+bmc: timeout 300
+cover: timeout 900
 
 [engines]
 bmc: smtbmc yices

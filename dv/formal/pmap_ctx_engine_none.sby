@@ -10,7 +10,8 @@ bmc: depth 13
 cover: mode cover
 cover: depth 13
 vcd off
-timeout 300
+# both tasks pass in about 200 s alone, and the model build alone took over 250 s on a loaded machine
+timeout 900
 
 [engines]
 bmc: smtbmc yices

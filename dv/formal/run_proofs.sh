@@ -30,7 +30,8 @@ done
 # files with the longest time limit start first, so that a long proof does not finish alone at
 # the end
 limit_of() {
-  awk '$1 == "timeout" { print $2; found = 1; exit } END { if (!found) print 0 }' "$1"
+  awk '{ for (i = 1; i < NF; i++) if ($i == "timeout" && $(i + 1) + 0 > limit) limit = $(i + 1) + 0 }
+    END { print limit + 0 }' "$1"
 }
 start_order=()
 while IFS= read -r entry; do
