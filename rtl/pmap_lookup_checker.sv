@@ -21,7 +21,7 @@ module pmap_lookup_checker
     input lookup_item_t                        front_item_s18,
     input lookup_item_t                        front_item_s19,
     input pkt_ctrl_t                           front_ctrl_s19,
-    input pkt_ctrl_t                           lookup_ctx_ctrl_s19,
+    input pkt_ctrl_t                           decide_ctrl_s19,
     input lookup_write_t  [INFLIGHT_DEPTH-1:0] inflight_write,
     input lookup_write_t                       decide_write_s19,
     input lookup_result_t                      decide_result_s19,
@@ -104,7 +104,7 @@ module pmap_lookup_checker
   else $error("pmap_lookup: a pass-through or dropped packet wrote the key table");
 
   decided_drop_never_writes :
-  assert property (packet_s19 && lookup_ctx_ctrl_s19.drop |-> !decide_write_s19.valid)
+  assert property (packet_s19 && decide_ctrl_s19.drop |-> !decide_write_s19.valid)
   else $error("pmap_lookup: a packet dropped at the decision wrote the key table");
 
   no_write_without_operation :
@@ -433,7 +433,7 @@ bind pmap_lookup pmap_lookup_checker u_pmap_lookup_checker (
     .front_item_s18                  (front_item_s18),
     .front_item_s19                  (front_item_s19),
     .front_ctrl_s19                  (front_ctrl_s19),
-    .lookup_ctx_ctrl_s19             (lookup_ctx_ctrl_s19),
+    .decide_ctrl_s19                 (decide_ctrl_s19),
     .inflight_write                  (inflight_write),
     .decide_write_s19                (decide_write_s19),
     .decide_result_s19               (decide_result_s19),
