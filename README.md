@@ -335,7 +335,15 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   passes as bound assertions in `test-formal-sva` (six runs of 1,049 to 1,137 readouts and 57 to
   80 repairs each). A forwarding compare planted on a copy so that the stash entry aliases table
   location 0 fails that simulation, and it also failed a depth-14 run of an earlier version of the
-  proof harness.
+  proof harness. A second form of the proof was tried and does not finish either. Two causes were
+  found: the CRC compares are XOR trees of up to 176 terms that the engine and the reference sum in
+  different orders, and the model is about 120,000 AND gates a step, 18,000 of them the S24 row
+  selection. With the 20 engine compares, the 4 reference compares, the decoded rows and the
+  preparations cut to free values tied together by equal inputs, and with bitwuzla, step 10 took
+  5 minutes and step 11 did not finish in 7, so depth 13 stays out of reach. The cut parts were
+  proved alone (the row selection and compares, and the decode at 8 and 16 bits), and faults
+  planted in the S25 speculation choice and the S26 to S28 forwarding priority were found at
+  depths 9 and 10. That form is not in the project, because its forwarding task still times out.
 
 - Timing is not closed at 575 MHz. `make synth` times the full design whole before placement at
   2.019 ns, with 15,266 failing endpoints in three units: the lookup (14,490), the image (562) and
@@ -452,7 +460,7 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
 - The compressor forwarding proof with UDP-RTP flows (`formal ctx_engine_comp_forward:bmc_rtp`)
   finds no failure through step 8 (3 minutes), and step 9 does not finish within 1,800 s run
-  alone. Its limit in CI is 600 s, three times its longest passing task. It stays listed. The same
+  alone with yices, nor within 900 s with bitwuzla or abc bmc3. Its limit in CI is 600 s, three times its longest passing task. It stays listed. The same
   properties pass as bound assertions in `test-formal-sva` and in `test-formal-sva-ts-jumps`.
 - The CI run misses its CPU aim. A clean-clone `.ci/run` with an empty HOME passed in 44 min 37 s
   of wall time and used 187 min 49 s of CPU time (user 10,509 s, system 760 s) on the 8-core
