@@ -265,6 +265,7 @@ on all paths, port paths included. A placed figure is timed with an ideal clock.
 | `pmap_decompress_image` | `route-unit UNIT=pmap_decompress_image DIE_SIDE=55` | placed (stopped in clock tree synthesis, known issues) | 11,020 | 1,529 | 59.2% | 0.384 | 0.038 | yes | not routed | not routed | 2.075 |
 | `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed | 79,130 | 11,563 | 37.4% | 0.063 | 0.036 | yes | not routed | not routed | 20.867 |
 | `pmap_lookup` | `place-unit UNIT=pmap_lookup` | placed | 123,411 (56 `fakeregfile_128x64`) | 15,869 | 41.7% | -0.282 | 0.004 | no | not routed | not routed | 217.823 |
+| `pmap_ctx_engine_store` | `place-unit UNIT=pmap_ctx_engine_store` | placed | 18,841 (40 `fakeregfile_128x64`) | 2,167 | 41.3% | 0.402 | 0.009 | yes | not routed | not routed | 133.420 |
 
 In the compressor (13,377 pins) the worst setup path runs from the `ctx_compress_result_s25` input
 to `u_pack.compress_crc_out_request_s26`. The worst register-to-register path, from
@@ -278,11 +279,17 @@ The compressor's global placement was made under the earlier constraints, which 
 from the ideal clock edge. Its run was resumed at `repair_design` under the present ones, so the
 placement itself was not made again. Before the clock tree both forms give the same timing.
 
-The lookup (10,249 pins) misses the period after placement. Its worst register-to-register path has
+The context engine's state store (1,190 pins, 320-bit words in 40 macros at the layout size) meets
+the period after placement, with 0.793 ns of register-to-register slack at the slow corner from
+`memory_select_n_s25` to a macro, and its worst setup path is a port path from `pipe_en`
+(0.402 ns).
+
+The lookup (10,249 pins) was placed on the RTL before it registered its decision at S20, and it
+misses the period after placement. Its worst register-to-register path has
 -0.047 ns of slack at the slow corner. It runs from the stash entry copy `u_stash.compare_write`
 through the S19 decision into the key-table write word `u_table.write_word_q` (1.769 ns, 33 cells).
 The S18 compare into `u_table.table_decide_word_s19` arrives at 1.768 ns (-0.038 ns). The worst port
-paths are the unregistered `lookup_ctx_result_s19` outputs, which leave 1.500 ns after the clock
+paths were the then unregistered `lookup_ctx_result_s19` outputs, which left 1.500 ns after the clock
 from the same stash copy against a budget of 1.217 ns (-0.282 ns), and the sweep visit input
 `timebase_lookup_visit_location`, which reaches `u_sweep.request_invalidate` 1.268 ns after its 30%
 input delay (-0.060 ns).
@@ -426,23 +433,22 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   ran out of buffers (`RSZ-0060`) on 1,223 input-to-register paths that missed hold by up to
   125 ps, because the port delays were timed from the ideal clock edge. The constraints now time
   them from the clock at one of the block's registers, and that unit has not been run again.
-- The context engine, the ingress and the CRC unit have not been placed since the RTL changes
-  above. The lookup (123,411 cells at the layout size) took 86 minutes on three threads from
+- The context engine's compressor and decompressor, the ingress and the CRC unit have not been
+  placed since the RTL changes above. The lookup (123,411 cells at the layout size) took 86 minutes on three threads from
   synthesis to `repair_design` with a peak of 2.1 GB, 45 minutes of it in global placement and
   16 in macro placement. The compressor (75,328 cells) took about 50 minutes on two threads,
   28 of them in global placement. The context engine (698,711 cells in `make synth`) is to be
   placed in its three parts. The state store has 1,188 pins, the compressor part 5,269 (a
   `DIE_SIDE` of at least 64 µm) and the decompressor part 12,186 (at least 147 µm). At 40%
   utilization the compressor part's 132,801 cells in `make synth-unit` need a far larger die than
-  its pins do. A run of the state store was stopped before its
-  synthesis began, because no layout slot of the machine came free in time, and the other two
-  parts have not been run. The CRC lane (`pmap_crc_lane`) has 58,979 pins, nearly all of them its
+  its pins do. The state store is placed (Layout above) with 0.793 ns of register-to-register
+  slack at the slow corner, and the compressor and decompressor parts have not been run. The CRC lane (`pmap_crc_lane`) has 58,979 pins, nearly all of them its
   58,356-bit constant input, so it needs a `DIE_SIDE` of at least 708 µm for its 70,854 cells and
   has not been run. The ingress has 22,835 pins, so it needs a `DIE_SIDE` of at least 274 µm,
   which leaves its cells about 15% of the core, and an earlier placement at 8% utilization did not
   leave global placement within 2.5 hours.
-- The lookup picks the format and length verdicts by the key word's checksum flag at S18, one more 2:1 select on
-  the context select of the table, the stash and the in-flight path. That select is in the placed
+- The lookup picks the format and length verdicts by the key word's checksum flag at S18, one more
+  2:1 select on the context select of the table, the stash and the in-flight path. That select is in the placed
   lookup above, whose S18 paths miss the period by up to 38 ps.
 - OpenSTA warns (`STA-1111`) that some arcs of the XOR, XNOR and half-adder cells in the
   fast-corner library have no match in the slow-corner library. Its effect on the fast-corner
