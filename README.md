@@ -193,7 +193,7 @@ the unit's own ports).
 | `u_decompress_unpack` | 15,276 | 1.190 | 1.190 | 0 | `u_parser` layer 5 PHV to `front_s13[47]` | |
 | `u_decompress_image` | 9,282 | 2.019 | 2.019 | 562 | `u_lookup/u_stash/stash_decide_index_s19[4]` to `decompress_crc_base_request_s20[328]`, 45 cells | |
 | `u_lookup` | 260,852 (896 macros) | 1.950 | 1.950 | 14,490 | `u_table/write_bucket_q[144]` to a key-table macro, one inverter of 57 loads | 1.769 register to register (S19 decision into `u_table.write_word_q`), S18 1.768; `lookup_ctx_result_s19` output 282 ps past its budget (known issue) |
-| `u_ctx_engine` | 698,711 (640 macros) | 1.794 | 1.794 | 214 | `u_lookup/inflight_data[407]` to `key_stage[438]`, 38 cells | not run |
+| `u_ctx_engine` | 698,711 (640 macros) | 1.794 | 1.794 | 214 | `u_lookup/inflight_data[407]` to `key_stage[438]`, 38 cells | state store 0.946 register to register (0.793 ns of slack); compressor and decompressor not run |
 | `u_compress` | 75,328 | 1.510 | 1.510 | 0 | `u_ctx_engine/u_comp/u_effective_pick.select_copy_n[3]` to `u_pack.compress_crc_out_request_s26[220]` | not run |
 | `u_decompress_rebuild` | 42,094 | 1.322 | 1.322 | 0 | `u_ctx_engine/u_decomp/decoded_s25[981]` to `u_result_register.out_data[1409]` | |
 | `u_crc` | 611,446 | 0.930 | 0.930 | 0 | `u_constgen.g_width[3].polynomial_q[31]` to `u_constgen.constgen_lane_constants` | |
