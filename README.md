@@ -367,7 +367,7 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   `forward_copy_s24` to `u_decomp/decoded_s25` (1.748 ns, 9 ps late). No failing path runs through
   the in-flight word nets of 139 to 146 loads that set the earlier figure (6.810 ns, 114,559
   failing endpoints, before the word copies), and no path into the time base's sweep-copy macros
-  fails. `make pnr` has not been run.
+  fails. `make pnr` has not reached placement (below).
   `make synth-unit UNIT=pmap_lookup` (full size, before placement) gives 228,223 cells (31,194
   sequential, 896 `fakeregfile_128x64` macros). Its worst register-to-register path is 2.457 ns,
   from a key-table read address copy (`u_table.read_bucket_q`) back to its own enable through the
@@ -415,19 +415,20 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   The compressor's path into the forwarded final state took 3.51 ns through a buffer of 137 loads
   and now takes 1.065 ns, and the macro write data arrive at 1.264 ns. Those two figures come from
   `make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report step
-  cannot read the black box, so its netlist was timed with OpenSTA outside the make targets. The
-  engine has not been placed.
+  cannot read the black box, so its netlist was timed with OpenSTA outside the make targets. Of
+  the engine only the state store has been placed (Layout above).
 - `pmap_ingress` (1.484 ns from a port, 1.343 ns register to register) is within 15% of the period
   before placement in `make synth` and has not been placed.
-- `make pnr` has not reached placement. The layout build is synthesized whole, and in the one run
-  made so far yosys was still in technology mapping (ABC) after four and a half hours, when the run
-  was stopped, with only its first step
-  (`1_1_yosys_canonicalize`) finished. The layout build is far above the 60,000 cells that 24 GB can
-  route, so the units are taken through the flow alone (Layout above).
-- The netlist reset check (`make netlist-reset`) has not been run on the top, because no netlist
-  of the layout build has been written yet (`make pnr` above). Icarus took 3.1 GB for the
-  control plane's 229,065 cells, about 13 kB per cell, and at that rate 8 GB holds about 600,000
-  cells.
+- `make pnr` has not reached placement. Its synthesis keeps the module hierarchy through technology
+  mapping (`SYNTH_HIERARCHICAL=1`), so ABC maps one module at a time. Mapped flat in a first run,
+  the layout build was still in ABC after four and a half hours. The second run finished synthesis
+  in 2 h 27 min with a peak of 5.5 GB, with 2,284,167 cells and 338,031 µm² of cell area. It
+  wrote `1_synth.odb` (3 min 26 s, 8.5 GB) and was still in `2_1_floorplan` after 25 minutes, at
+  4 GB, when it was stopped for time. The layout build is far above the
+  60,000 cells that 24 GB can route, so the units are taken through the flow alone (Layout above).
+- The netlist reset check (`make netlist-reset`) has not been run on the top. The layout build's
+  netlist (`make pnr` above) has 2.3 million cells, and Icarus took 3.1 GB for the control plane's
+  229,065 cells, about 13 kB per cell, so the top would need about 30 GB.
 - `make route-unit` has routed one unit, the time base. Its first run on the decompressor image
   (`UNIT=pmap_decompress_image DIE_SIDE=55`) stopped in clock tree synthesis, where hold repair
   ran out of buffers (`RSZ-0060`) on 1,223 input-to-register paths that missed hold by up to
