@@ -429,11 +429,16 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
 - The netlist reset check (`make netlist-reset`) has not been run on the top. The layout build's
   netlist (`make pnr` above) has 2.3 million cells, and Icarus took 3.1 GB for the control plane's
   229,065 cells, about 13 kB per cell, so the top would need about 30 GB.
-- `make route-unit` has routed one unit, the time base. Its first run on the decompressor image
+- `make route-unit` has routed one unit, the time base. The first run on the decompressor image
   (`UNIT=pmap_decompress_image DIE_SIDE=55`) stopped in clock tree synthesis, where hold repair
-  ran out of buffers (`RSZ-0060`) on 1,223 input-to-register paths that missed hold by up to
-  125 ps, because the port delays were timed from the ideal clock edge. The constraints now time
-  them from the clock at one of the block's registers, and that unit has not been run again.
+  ran out of buffers (`RSZ-0060`) on 1,223 input-to-register paths, because the port delays were
+  timed from the ideal clock edge. Under the present constraints its second run passed clock tree
+  synthesis and global routing and was in detailed routing, with 3,559 violations left in the
+  first optimization pass, when it was stopped for time. The egress was stopped in detailed
+  routing as well. The context engine's state store failed in
+  clock tree synthesis at 40% utilization, where detailed placement could not place one clock
+  buffer among its 40 macros (`DPL-0036`). At `CORE_UTILIZATION=30` it passed that step and was
+  stopped in global routing.
 - The context engine's compressor and decompressor, the ingress and the CRC unit have not been
   placed since the RTL changes above. The lookup (123,411 cells at the layout size) took 86 minutes on three threads from
   synthesis to `repair_design` with a peak of 2.1 GB, 45 minutes of it in global placement and
