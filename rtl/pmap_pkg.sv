@@ -350,7 +350,8 @@ package pmap_pkg;
     MAINT_INSERT     = 3'd1,
     MAINT_DELETE     = 3'd2,
     MAINT_READOUT    = 3'd3,
-    MAINT_INVALIDATE = 3'd4
+    MAINT_INVALIDATE = 3'd4,
+    MAINT_FEEDBACK   = 3'd5
   } maint_op_e;
 
   typedef struct packed {
@@ -358,6 +359,42 @@ package pmap_pkg;
     ctx_id_t                     ctx_id;
     logic [CTX_KEY_WORDS*32-1:0] key;
   } maint_t;
+
+  // feedback channel
+  localparam int unsigned FB_W = 64;
+  localparam int unsigned FB_SN_W = 16;
+  localparam int unsigned FB_INCARNATION_W = 4;
+  localparam int unsigned FB_IN_DEPTH = 16;
+  localparam int unsigned FB_OUT_DEPTH = 32;
+  localparam int unsigned FB_SLOT_EVEN = 62;
+  localparam int unsigned FB_SLOT_ODD = 31;
+
+  typedef enum logic [1:0] {
+    FB_ACK          = 2'd0,
+    FB_NACK         = 2'd1,
+    FB_STATIC_NACK  = 2'd2,
+    FB_KIND_RESERVED = 2'd3
+  } fb_kind_e;
+
+  typedef enum logic [1:0] {
+    FB_MODE_U        = 2'd0,
+    FB_MODE_O        = 2'd1,
+    FB_MODE_R        = 2'd2,
+    FB_MODE_RESERVED = 2'd3
+  } fb_mode_e;
+
+  // one element per transfer on s_fb_axis and m_fb_axis; it rides the pipeline in the key field
+  // of a MAINT_FEEDBACK operation, with the CID as its context ID
+  typedef struct packed {
+    logic [15:0]                 reserved;
+    logic [CARRIER_W-1:0]        carrier;
+    logic [FB_SN_W-1:0]          sn;
+    fb_mode_e                    mode;
+    fb_kind_e                    kind;
+    logic [FB_INCARNATION_W-1:0] incarnation;
+    logic                        cid_high;
+    ctx_id_t                     cid;
+  } fb_element_t;
 
   // outcome of a control insert or delete, one cycle after its lookup decision
   typedef struct packed {
@@ -484,7 +521,8 @@ package pmap_pkg;
   localparam int unsigned IRQ_NO_ROOM_BIT = 4;
   localparam int unsigned IRQ_LENGTH_MISMATCH_BIT = 5;
   localparam int unsigned IRQ_CTX_DONE_BIT = 6;
-  localparam int unsigned IRQ_BITS = 7;
+  localparam int unsigned IRQ_FB_DROP_BIT = 7;
+  localparam int unsigned IRQ_BITS = 8;
 
   // per-port counter index
   typedef enum logic [4:0] {
@@ -516,7 +554,22 @@ package pmap_pkg;
   typedef enum logic [3:0] {
     GCNT_TIMEOUTS      = 4'd0,
     GCNT_CTX_OPS       = 4'd1,
-    GCNT_COMMITS       = 4'd2
+    GCNT_COMMITS       = 4'd2,
+    GCNT_FB_RX_ACK     = 4'd3,
+    GCNT_FB_RX_NACK    = 4'd4,
+    GCNT_FB_RX_STATIC_NACK = 4'd5,
+    GCNT_FB_IGNORE_NO_CTX  = 4'd6,
+    GCNT_FB_IGNORE_NOT_COMP = 4'd7,
+    GCNT_FB_IGNORE_STALE   = 4'd8,
+    GCNT_FB_IGNORE_RESERVED = 4'd9,
+    GCNT_FB_TX_ACK     = 4'd10,
+    GCNT_FB_TX_NACK    = 4'd11,
+    GCNT_FB_TX_STATIC_NACK = 4'd12,
+    GCNT_FB_TX_DROP    = 4'd13,
+    GCNT_MODE_CHANGES  = 4'd14
   } global_counter_e;
+
+  // one increment per set bit, one source per counter
+  typedef logic [GLOBAL_COUNTERS-1:0] global_count_mask_t;
 
 endpackage

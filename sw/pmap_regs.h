@@ -37,7 +37,8 @@
 #define PMAP_IRQ_NO_ROOM (1u << 4)
 #define PMAP_IRQ_LENGTH_MISMATCH (1u << 5)
 #define PMAP_IRQ_CTX_DONE (1u << 6)
-#define PMAP_IRQ_ALL 0x0000007Fu
+#define PMAP_IRQ_FB_DROP (1u << 7)
+#define PMAP_IRQ_ALL 0x000000FFu
 
 /* bits 7:0 in the proof build */
 #define PMAP_EPOCH_MASK 0x00FFFFFFu
@@ -127,6 +128,39 @@
 #define PMAP_GCNT_TIMEOUTS 0u
 #define PMAP_GCNT_CTX_OPS 1u
 #define PMAP_GCNT_COMMITS 2u
+#define PMAP_GCNT_FB_RX_ACK 3u
+#define PMAP_GCNT_FB_RX_NACK 4u
+#define PMAP_GCNT_FB_RX_STATIC_NACK 5u
+#define PMAP_GCNT_FB_IGNORE_NO_CTX 6u
+#define PMAP_GCNT_FB_IGNORE_NOT_COMP 7u
+#define PMAP_GCNT_FB_IGNORE_STALE 8u
+#define PMAP_GCNT_FB_IGNORE_RESERVED 9u
+#define PMAP_GCNT_FB_TX_ACK 10u
+#define PMAP_GCNT_FB_TX_NACK 11u
+#define PMAP_GCNT_FB_TX_STATIC_NACK 12u
+#define PMAP_GCNT_FB_TX_DROP 13u
+#define PMAP_GCNT_MODE_CHANGES 14u
+
+/* feedback element, one 64-bit transfer on s_fb_axis and m_fb_axis */
+#define PMAP_FB_CID_SHIFT 0u
+#define PMAP_FB_CID_MASK 0x0000000000007FFFull
+#define PMAP_FB_INCARNATION_SHIFT 16u
+#define PMAP_FB_INCARNATION_MASK 0x00000000000F0000ull
+#define PMAP_FB_KIND_SHIFT 20u
+#define PMAP_FB_KIND_MASK 0x0000000000300000ull
+#define PMAP_FB_MODE_SHIFT 22u
+#define PMAP_FB_MODE_MASK 0x0000000000C00000ull
+#define PMAP_FB_SN_SHIFT 24u
+#define PMAP_FB_SN_MASK 0x000000FFFF000000ull
+#define PMAP_FB_CARRIER_SHIFT 40u
+#define PMAP_FB_CARRIER_MASK 0x0000FF0000000000ull
+
+#define PMAP_FB_ACK 0u
+#define PMAP_FB_NACK 1u
+#define PMAP_FB_STATIC_NACK 2u
+#define PMAP_FB_MODE_U 0u
+#define PMAP_FB_MODE_O 1u
+#define PMAP_FB_MODE_R 2u
 
 /* carrier table, one word per carrier id */
 #define PMAP_REG_CARRIER_BASE 0x1000u

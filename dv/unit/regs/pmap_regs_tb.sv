@@ -145,6 +145,7 @@ module pmap_regs_tb;
     expect_value("PMAP_IRQ_NO_ROOM", longint'(1) << IRQ_NO_ROOM_BIT);
     expect_value("PMAP_IRQ_LENGTH_MISMATCH", longint'(1) << IRQ_LENGTH_MISMATCH_BIT);
     expect_value("PMAP_IRQ_CTX_DONE", longint'(1) << IRQ_CTX_DONE_BIT);
+    expect_value("PMAP_IRQ_FB_DROP", longint'(1) << IRQ_FB_DROP_BIT);
     expect_value("PMAP_IRQ_ALL", (longint'(1) << IRQ_BITS) - 1);
     expect_value("PMAP_EPOCH_MASK", (longint'(1) << EPOCH_W) - 1);
 
