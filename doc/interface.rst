@@ -29,6 +29,12 @@ CRC of 3, 7, 8 or 32 bits whose polynomial and initial value are registers. The 
 up to three repair candidates when the CRC fails. The formats make no claim to interoperate with any
 RFC profile.
 
+Each flow runs in one of three modes. The unidirectional mode (U) is the default and needs nothing
+from the far end. In the optimistic (O) and reliable (R) modes the far end's decompressor reports
+what it holds, and the compressor acts on the report. The reports are feedback elements, carried on
+two 64-bit AXI4-Stream ports of their own and never inside the packet streams, so admission,
+reservations, latency and the egress schedule of packets are the same in every mode.
+
 Software writes a shadow bank of every table and commits it atomically. Context insert, delete and
 readout, counters and interrupts complete the control plane.
 
@@ -105,6 +111,30 @@ Ports
      - in
      - 64
      - Time of day from the modem's time unit, same clock domain, sampled at S0.
+   * - ``s_fb_axis_tvalid``
+     - in
+     - 1
+     - Feedback input valid.
+   * - ``s_fb_axis_tready``
+     - out
+     - 1
+     - Feedback input ready (`Input FIFO`_).
+   * - ``s_fb_axis_tdata``
+     - in
+     - 64
+     - One feedback element for this block's compressor contexts (`Feedback element`_).
+   * - ``m_fb_axis_tvalid``
+     - out
+     - 1
+     - Feedback output valid (`Output FIFO`_).
+   * - ``m_fb_axis_tready``
+     - in
+     - 1
+     - Feedback output ready.
+   * - ``m_fb_axis_tdata``
+     - out
+     - 64
+     - One feedback element from this block's decompressor contexts.
    * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
      - 
      - 
@@ -118,6 +148,8 @@ Ports
 Frames are IP packets, optionally behind a fixed encapsulation that the parser program skips. The
 block is specified for frames of 64 bytes and longer and accepts shorter ones. A frame may be up to
 16,383 bytes long.
+
+The feedback ports have no ``tkeep``, ``tlast`` or ``tuser``, and every transfer is one element.
 
 Ingress tuser
 ~~~~~~~~~~~~~
@@ -467,6 +499,125 @@ A testbench may read these signals inside ``pmap_top`` by hierarchical name, and
 
 The latency invariant is that the packet admitted with tag ``T`` is released with tag ``T`` in the
 48th enabled cycle after its S0 cycle.
+
+Feedback channel
+----------------
+
+A feedback element travels from a decompressor to the compressor at the other end of the link.
+Elements that arrive on ``s_fb_axis`` are addressed to this block's compressor contexts, and those
+that this block's decompressor sends leave on ``m_fb_axis``. The CID of an element is the
+compressor's own context ID, the one it sends on the wire. It is unique in the block, so the carrier
+is not needed to find the context, and a testbench can connect ``m_fb_axis`` to ``s_fb_axis`` to
+close the loop through one block. The link between the two ends is expected to protect elements,
+and an element carries no check word.
+
+Feedback element
+~~~~~~~~~~~~~~~~
+
+An element is one 64-bit word (``fb_element_t``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Bits
+     - Field
+     - Description
+   * - 14:0
+     - ``cid``
+     - Context ID of the compressor context, in the encoding of `Context ID`_.
+   * - 15
+     - ``cid_high``
+     - Zero on output. An input element with this bit set names no context.
+   * - 19:16
+     - ``incarnation``
+     - Incarnation tag of the context (`Incarnation tag`_).
+   * - 21:20
+     - ``kind``
+     - Element kind, below.
+   * - 23:22
+     - ``mode``
+     - Mode the decompressor asks for, below.
+   * - 39:24
+     - ``sn``
+     - Sequence number ``SN`` (`Decompressor feedback`_).
+   * - 47:40
+     - ``carrier``
+     - Carrier of the packet that drew the element. Ignored on input.
+   * - 63:48
+     - reserved
+     - Zero on output, ignored on input.
+
+.. list-table:: ``kind`` values
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``FB_ACK``
+     - The decompressor holds the context as of the packet with this ``SN``.
+   * - 1
+     - ``FB_NACK``
+     - It holds the static fields but has lost the dynamic part.
+   * - 2
+     - ``FB_STATIC_NACK``
+     - It holds no usable static fields.
+   * - 3
+     - ``FB_KIND_RESERVED``
+     - Never sent. Discarded on input.
+
+.. list-table:: ``mode`` values
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``FB_MODE_U``
+     - Unidirectional.
+   * - 1
+     - ``FB_MODE_O``
+     - Optimistic.
+   * - 2
+     - ``FB_MODE_R``
+     - Reliable.
+   * - 3
+     - ``FB_MODE_RESERVED``
+     - Never sent. Discarded on input.
+
+Input FIFO
+~~~~~~~~~~
+
+Elements from ``s_fb_axis`` enter an input FIFO of 16 elements. ``s_fb_axis_tready`` is low during
+reset and in every cycle that starts with 16 elements in the FIFO, and high otherwise. It does not
+depend on ``tvalid`` or on ``pipe_en``, and elements are accepted during the post-reset clear. The
+FIFO runs in every cycle, also while the pipeline is frozen.
+
+Every accepted transfer is counted once, in the cycle it is accepted. An element whose kind or mode
+is a reserved code is counted in ``GCNT_FB_IGNORE_RESERVED`` and discarded, so it never enters the
+FIFO. Every other element is counted by its kind in ``GCNT_FB_RX_ACK``, ``GCNT_FB_RX_NACK`` or
+``GCNT_FB_RX_STATIC_NACK`` and enters the FIFO. Elements leave the FIFO in the order they were
+accepted, one in each slot that an element may take (`Slot frame`_).
+
+Output FIFO
+~~~~~~~~~~~
+
+The decompressor decides at most one element for each packet (`Decompressor feedback`_). The element
+is offered to an output FIFO of 32 elements at one fixed stage of the packet's pipeline, in an
+enabled cycle. It enters the FIFO if the FIFO held fewer than 32 elements at the start of that cycle.
+Otherwise it is dropped, counted in ``GCNT_FB_TX_DROP`` and sets ``IRQ_FB_DROP``, even when an
+element leaves the FIFO in the same cycle. The pipeline never waits for the FIFO, so a full FIFO
+cannot stall packets.
+
+``m_fb_axis_tvalid`` is high exactly when the FIFO is not empty, and ``m_fb_axis_tdata`` holds the
+oldest element. An element is presented from the cycle after it entered the FIFO and leaves at its
+handshake, also while the pipeline is frozen. Every element sent is counted by its kind in
+``GCNT_FB_TX_ACK``, ``GCNT_FB_TX_NACK`` or ``GCNT_FB_TX_STATIC_NACK`` in the cycle of its
+handshake. A far end that holds ``m_fb_axis_tready`` low only loses elements, which the rules of the
+bidirectional modes repeat (`Bidirectional modes`_).
 
 Parser
 ------
