@@ -342,16 +342,47 @@ Slot frame
 ~~~~~~~~~~
 
 A 6-bit frame count starts at zero after reset and advances in every enabled cycle. Even counts
-belong to port 0 and odd counts to port 1. Counts 30 and 63 are maintenance slots, one in every 32
-cycles, taken alternately from the two ports' turns. Each port therefore owns 31 slots in every 64
-cycles.
+belong to port 0 and odd counts to port 1. Counts 30 and 63 are maintenance slots and counts 62 and
+31 are feedback slots. Each port gives up one of each in every 64 cycles, and a port's feedback slot
+lies half a frame from its maintenance slot.
 
 In a packet slot the owner is admitted if it offers a header. Otherwise the other port is admitted if
-it offers one (the slot is lent), and otherwise the slot is empty. The owner always wins its own
-slot, so each port keeps its share whatever the other port does. A maintenance slot carries a
-pending control-plane context operation or a sweep invalidate, alternating between the two when both
-wait, and is never lent. The header or operation chosen in a slot enters S0 in the next enabled
-cycle.
+it offers one (the slot is lent). Otherwise the element at the head of the feedback input FIFO takes
+the slot if one waits, and otherwise the slot is empty. A feedback slot goes to a waiting element
+first, and when no element waits it is an ordinary packet slot of its owner that can be lent. A
+maintenance slot carries a pending control-plane context operation or a sweep invalidate,
+alternating between the two when both wait, and is never lent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Count
+     - First choice
+     - Second
+     - Third
+   * - 30, 63 (maintenance)
+     - Context operation or sweep invalidate
+     - 
+     - 
+   * - 62, 31 (feedback)
+     - Element
+     - Owner's header
+     - Other port's header
+   * - Every other count
+     - Owner's header
+     - Other port's header
+     - Element
+
+The header, operation or element chosen in a slot enters S0 in the next enabled cycle. Elements,
+like headers and context operations, wait for the post-reset clear.
+
+Each port therefore owns 30 packet slots in every 64 cycles, and its feedback slot as well when no
+element waits. The owner always wins its own packet slots, so each port keeps that share whatever
+the other port does. A waiting element is sure of one slot in every 32 enabled cycles, about 18
+million elements per second at 575 MHz, and takes more where packets leave slots free. The
+maintenance slots, and with them the bound on the sweep invalidate (`Timeouts and the sweep`_), are
+the same as without the feedback slots.
 
 Header window
 ~~~~~~~~~~~~~
@@ -406,7 +437,9 @@ Throughput
 ~~~~~~~~~~
 
 When both ports are loaded each port is admitted in 31 of every 64 cycles, 278.5 M headers per
-second at 575 MHz, and a port whose partner is idle can take up to 62 of them. Its reservation
+second at 575 MHz, or in 30 of them (269.5 M headers per second) when an element waits at every
+feedback slot. A port whose partner is idle can take up to 62 of the 64 cycles, or 60 with elements
+waiting. Its reservation
 limits it further to 575 M egress beats per second. The packet rate of a 100 Gb/s Ethernet link is
 148.8 Mpps for 64-byte frames. Frames of 65 to 69 bytes that may grow by 64 bytes need three egress
 beats each. At the bare byte rate of 100 Gb/s they arrive at 181 to 192 Mpps, which at three beats
@@ -477,13 +510,14 @@ A testbench may read these signals inside ``pmap_top`` by hierarchical name, and
      - Global pipeline enable, high in every enabled cycle.
    * - ``admit_valid_s0``
      - 1
-     - A packet header is at S0 (maintenance operations excluded).
+     - A packet header is at S0 (maintenance operations and elements excluded).
    * - ``admit_port_s0``
      - 1
      - Its ingress port.
    * - ``admit_tag_s0``
      - 6
-     - Its tag. The tag counts every entry into S0, packets and maintenance operations, modulo 64.
+     - Its tag. The tag counts every entry into S0 (packets, maintenance operations and elements),
+       modulo 64.
    * - ``release_valid_s48``
      - 1
      - A packet's first beat, or its empty slot if it was dropped, is at S48.
@@ -618,6 +652,45 @@ handshake, also while the pipeline is frozen. Every element sent is counted by i
 ``GCNT_FB_TX_ACK``, ``GCNT_FB_TX_NACK`` or ``GCNT_FB_TX_STATIC_NACK`` in the cycle of its
 handshake. A far end that holds ``m_fb_axis_tready`` low only loses elements, which the rules of the
 bidirectional modes repeat (`Bidirectional modes`_).
+
+Elements in the pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An element enters S0 as a feedback operation and rides the same stages as packets and context
+operations. It reserves no egress beats, sends nothing on an egress port and counts in no per-port
+counter. Elements are ordered against packets and operations by their entry into S0. Where an
+element and a packet of the same context meet, on consecutive cycles from either port included, the
+outcome is that of sequential processing in S0 order (`Requests that meet`_).
+
+The lookup addresses an element by its CID, as it does a readout. The element is applied only if the
+newest key word at that location, writes still in flight included, is valid, has not timed out as
+the element's own lookup decision (S19) sees the sweep (`Timeouts and the sweep`_), and holds a
+compression key. Otherwise it is ignored and counted by its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 14 30
+
+   * - Location named by the CID
+     - Outcome
+     - Counter
+   * - None: ``cid_high`` is set, or the CID has a nonzero bit outside its fields (a stash index of
+       ``STASH_DEPTH`` or more included)
+     - Ignored
+     - ``GCNT_FB_IGNORE_NO_CTX``
+   * - An invalid or timed-out entry
+     - Ignored
+     - ``GCNT_FB_IGNORE_NO_CTX``
+   * - A valid, unexpired decompression entry
+     - Ignored
+     - ``GCNT_FB_IGNORE_NOT_COMP``
+   * - A valid, unexpired compression entry
+     - Applied
+     - 
+
+An element never touches the entry's expiry, never learns or inserts, writes nothing to the key table
+and does not count as a packet. An applied element is an operation of the compressor context's
+update, where its incarnation tag is checked first (`Compressor feedback`_).
 
 Parser
 ------
@@ -1184,10 +1257,11 @@ first. The CID on the wire is the compressor's own context ID.
      - Packet type.
    * - 2
      - 5
-     - RTP marker (IR-DYN, and compressed formats that carry the marker), else zero.
+     - RTP marker (IR-DYN, and compressed formats that carry the marker). In an IR, bit 1 of the
+       compressor's mode. Otherwise zero.
    * - 2
      - 4
-     - Zero.
+     - In an IR, bit 0 of the compressor's mode. Otherwise zero.
    * - 2
      - 3:0
      - Format table index.
@@ -1202,9 +1276,9 @@ An IR is a 16-byte prefix in front of the original headers, which follow unchang
    * - Bytes
      - Field
    * - 0 to 2
-     - Common bytes, type 2, marker bit zero.
+     - Common bytes, type 2, with the compressor's mode in byte 2 bits 5:4.
    * - 3
-     - Bits 7:6 kind, bit 5 IPv6, bits 4:0 zero.
+     - Bits 7:6 kind, bit 5 IPv6, bit 4 zero, bits 3:0 the compressor's incarnation tag.
    * - 4, 5
      - ``SN``. For UDP-RTP a copy of the RTP sequence number.
    * - 6, 7
@@ -1232,7 +1306,7 @@ An IR is a 16-byte prefix in front of the original headers, which follow unchang
    * - 6
      - Bit 7 zero, bits 6:0 RTP payload type.
    * - 7
-     - Zero.
+     - Bits 5:4 the compressor's mode, bits 3:0 its incarnation tag, bits 7:6 zero.
    * - 8, 9
      - ``SN``.
    * - 10, 11
@@ -1287,6 +1361,8 @@ own field values in this order. Multi-byte fields are most significant byte firs
 #. ``SN`` (2), ``DTS`` (2), ``DID`` (2).
 #. ``TS_scaled`` (4), when the packet carries it (IR, IR-DYN, a format with ``k_ts > 0``).
 #. IP length field (2), when the packet carries it (IR, IR-DYN, a format that carries the length).
+#. Mode and tag (1), for an IR or IR-DYN: bits 5:4 the compressor's mode, bits 3:0 its incarnation
+   tag, bits 7:6 zero.
 #. UDP checksum (2), in every image. It is the packet's UDP checksum when the UDP checksum present
    flag is set, and zero otherwise or for the IP-only kind.
 #. Dynamic tail (10 bytes, in every image): timestamp residue (4), timestamp stride (2), payload
@@ -1368,8 +1444,10 @@ A packet that learns its context starts from the start state, and so does a pack
 none state with an update repeat of zero, which is how a control insert leaves an entry. The start
 state is state none, update repeat ``L``, offset repeat 0, refresh count 0, last refresh
 time the packet's own, both windows of both fields set to the packet's own value with the block
-count at zero, and the packet's own dynamic fields and offsets. Neither the RAM word nor any older
-packet's update is used. It then goes through the steps below like any other packet.
+count at zero, and the packet's own dynamic fields and offsets. Its mode is U, its pending ``SN``
+the packet's own, its unacknowledged count zero, and its incarnation tag the next after the
+location's previous one (`Incarnation tag`_). No other part of the RAM word or of an older packet's
+update is used. It then goes through the steps below like any other packet.
 
 For each packet, in the order the packets were admitted and as if one at a time:
 
@@ -1511,7 +1589,8 @@ The references move only on a pass. On a pass ``SN_ref_prev`` and ``TS_ref_prev`
 references, ``SN_ref`` and ``TS_ref`` take the candidate's values, an offset that changed moves its
 old value into ``DTS_prev`` or ``DID_prev``, and the failure count returns to zero. On a failure of
 every candidate the packet is dropped with ``REASON_DROP_CRC``, the references stay, and the failure
-count rises by one (saturating at 15). When the profile's failure limit ``F`` is not zero and the
+count rises by one (`Decompressor feedback`_ gives its range). When the profile's failure limit
+``F`` is not zero and the
 count reaches ``F``, the context falls to static-only, and compressed packets are dropped with
 ``REASON_DROP_CTX_STATE`` until an IR-DYN or IR restores it. An IR or IR-DYN is checked only as
 sent, with no repair.
@@ -1523,6 +1602,232 @@ The rebuilt header takes the IP ID as ``(SN + DID) mod 2^16``, the timestamp as
 ``residue + stride' x TS_scaled (mod 2^32)``, the IPv4 header checksum freshly computed, the lengths
 from the carried field or `Inferred lengths`_, and everything else from the context. A decompressed
 header that passes its CRC equals the original whenever the context was intact.
+
+Bidirectional modes
+~~~~~~~~~~~~~~~~~~~
+
+Every compressor context runs in one of the modes U, O and R (the codes of the element's ``mode``)
+and starts in U. A decompressor context takes its mode from its profile (profile word 2) and asks
+for it in every element it sends. A compressor context switches to the mode the far end asks for,
+so the decompressor's profile decides the mode of a flow, and a profile commit at the decompressor
+moves a flow from one mode to another.
+
+In U the compressor works as described above and acts on feedback only to change its mode. In O it
+also uses ACK, NACK and STATIC-NACK to leave IR and IR-DYN sooner and to recover sooner after a
+loss. In R it sends compressed formats only against what the far end has acknowledged. Elements can
+be lost or dropped in every mode. Each rule below either repeats an element or falls back without
+it, so no single lost element leaves a flow failing.
+
+Incarnation tag
+~~~~~~~~~~~~~~~
+
+A CID is used again when its entry is deleted or times out, or after a reset of this block, and the
+far end can still send feedback about the old occupant for a round trip. Every compressor context
+therefore holds a 4-bit incarnation tag. A context that starts from the start state, and a context
+written by a control insert, takes the tag of its location's previous state plus one, with 15
+followed by 1, so the tag of a compressor context is never zero. The previous state is whatever the
+location last held, a write still in flight included, also when that was a decompression state
+(whose tag counts as zero) or a state left from before a reset. A context therefore never shares its
+tag with the compressor context it replaced.
+
+IR and IR-DYN carry the compressor's mode and tag inside their CRC image. A decompressor context
+stores both from every IR or IR-DYN that passes its CRC, and every element it sends echoes the
+stored tag. A compressor context ignores an element whose tag differs from its own, the mode
+included, and counts it in ``GCNT_FB_IGNORE_STALE``. The one exception is a STATIC-NACK with tag
+zero, which a decompressor sends for a packet that found no context. It is applied whatever the
+context's tag, but its mode is not acted on, because such an element can only move the context
+down. The master ``SN`` of IP-only and UDP flows starts at zero for every occupant, so the tag, not
+the ``SN``, tells two occupants apart.
+
+Compressor feedback
+~~~~~~~~~~~~~~~~~~~
+
+The compressor state adds its mode, its tag, a pending ``SN`` and an unacknowledged count to the
+fields of `Compressor`_ (`Context state word`_). An applied element is processed in S0 order
+between the packets of its context, and every comparison below is made against the state the
+packet ahead left.
+
+The pending ``SN`` marks the oldest packet whose ACK may confirm. A packet sets it to its own
+``SN`` when it starts from the start state or carries a dynamic change or an offset change. A NACK
+or STATIC-NACK that acts on the context (O and R) and a mode change set it to one more than the
+highest ``SN`` sent, which is
+the ``SN`` of the next packet in a sequence that moves by one, and R's unacknowledged limit does the
+same. A confirming ACK in O or R moves it to the ACK's ``SN``.
+
+The highest ``SN`` sent (``high``) is the highest ``SN`` of the conservative range, so a single
+backward RTP step cannot widen what an ACK may confirm. An ACK confirms when its tag matches and
+both ``(sn - pending) mod 2^16`` and ``(high - sn) mod 2^16`` are below ``2^15``. Right after the
+pending ``SN`` has moved past ``high`` no ACK confirms, until a packet has been sent. In O and R an
+ACK that does not confirm, and asks for no mode change, is ignored and counted in
+``GCNT_FB_IGNORE_STALE``.
+
+The unacknowledged count rises by one for every packet sent, up to 16,383. It returns to zero at the
+start state, at a confirming ACK in O or R, at every dynamic change, at every NACK and STATIC-NACK
+that acts on the context, at a mode change and at the unacknowledged limit. In a full R context it is therefore the
+number of packets sent since the newest confirming ACK, and in a static-only R context the number
+sent since the context moved down.
+
+.. list-table:: Effect of each event by mode
+   :header-rows: 1
+   :widths: 22 22 26 30
+
+   * - Event
+     - U
+     - O
+     - R
+   * - New context, dynamic change
+     - ``L`` IRs or IR-DYNs, then full
+     - As U
+     - IR or IR-DYN until a confirming ACK, then full
+   * - Offset change (``DTS``, ``DID``)
+     - Offsets carried in ``L`` packets
+     - As U
+     - Offsets carried until a confirming ACK
+   * - Confirming ACK
+     - No effect
+     - Full, update repeat zero
+     - Full, update and offset repeat zero, blocks rotate (below)
+   * - NACK
+     - No effect
+     - Static-only, update repeat ``L``, also while IR-DYNs are still being repeated
+     - Static-only until a confirming ACK
+   * - STATIC-NACK
+     - No effect
+     - None, update repeat ``L``
+     - None until a confirming ACK
+   * - ``2L`` packets sent in static-only without a confirming ACK
+     - 
+     - 
+     - None
+   * - Block rotation
+     - Every ``L`` packets
+     - Every ``L`` packets
+     - Only at a confirming ACK whose ``SN`` is at or after the current block's lowest ``SN``
+   * - 16,384 packets sent in full without a confirming ACK
+     - 
+     - 
+     - Static-only, both blocks dropped
+   * - Count and time refresh
+     - As configured
+     - As configured
+     - As configured
+
+A NACK never moves a none context up, and it leaves a static-only context static-only. In R the
+packets neither lower the update repeat nor the offset repeat, and neither moves the state. The
+state becomes full only at a confirming ACK, which also clears both repeats, so offsets are carried
+until a packet that carries them is acknowledged.
+
+In R a packet joins the current block and the block count rises to ``L`` at most, so the block is
+closed only by a confirming ACK. At a confirming ACK whose ``SN`` is at or after the lowest ``SN``
+of the current block (with a block count above zero), the current block of both ``SN`` and
+``TS_scaled`` becomes the previous block and the block count returns to zero. The conservative range
+then covers every packet from the newest one acknowledged. Without ACKs it widens until only whole
+widths fit and packets leave as IR-DYN. In every mode the compressor sends no field outside the
+interval that its own conservative range allows.
+
+The range of an R context must not span half the ``SN`` space. A full R context whose unacknowledged
+count is 16,383 when it sends a packet, which is then the 16,384th since the newest confirming ACK,
+moves to static-only after that packet. Both blocks of both fields are replaced by that packet's own
+values with the block count at zero, the pending ``SN`` becomes one more than its ``SN``, and the
+count returns to zero. The packets that follow are IR-DYNs, and only an ACK for one of them
+confirms. A static-only R context moves to none after the packet that brings its unacknowledged
+count to ``2L`` (IR refreshes among them), and sends IRs from then on until a confirming ACK.
+
+An applied element whose mode differs from the context's switches the context to that mode and
+counts in ``GCNT_MODE_CHANGES``. A full context moves to static-only, the update repeat becomes
+``L``, the pending ``SN`` one more than ``high`` and the unacknowledged count zero, so the change is
+announced in ``L`` IR-DYNs in U and O and until a confirming ACK in R. The element's kind then acts
+under the new mode, where an ACK cannot confirm. An element with the context's own mode changes
+nothing by its mode.
+
+R needs a round trip, from a packet leaving this block to its ACK being applied to the compressor
+context, of fewer than 16,384 packets of that flow. With a longer round trip an R flow falls back
+to IR-DYN and IR every 16,384 packets.
+
+Decompressor feedback
+~~~~~~~~~~~~~~~~~~~~~
+
+For every packet of a decompression flow the decompressor decides at most one element at S25 from
+the packet's outcome, and offers it to the output FIFO. The mode that applies is that of the
+context's profile, for an IR the profile it writes, and for a packet without a context the profile
+the classifier chose. A packet passed with ``REASON_PASS_GROWTH`` decides as if it had been
+decompressed. No other outcome than those in the table draws an element.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 26 22
+
+   * - Case
+     - U
+     - O
+     - R
+   * - A packet passes while the compressor's mode last seen differs from the profile's
+     - ACK for an IR or IR-DYN, otherwise when ``n`` is 16 or more
+     - Same
+     - Same
+   * - IR or IR-DYN passes
+     - None
+     - ACK
+     - ACK
+   * - Compressed packet passes
+     - None
+     - None
+     - ACK when ``n`` is ``I`` or more
+   * - Compressed packet fails on every candidate, or is dropped with ``REASON_DROP_CTX_STATE``
+     - None
+     - NACK when the failure count becomes 1, 2, 4, 8 or a multiple of 16
+     - Same as O
+   * - IR-DYN fails its CRC, or is dropped with ``REASON_DROP_CTX_STATE``
+     - None
+     - STATIC-NACK when the failure count becomes 1, 2, 4, 8 or a multiple of 16
+     - Same as O
+   * - IR-DYN or compressed packet dropped with ``REASON_DROP_NO_CTX``
+     - None
+     - STATIC-NACK with tag zero
+     - Same as O
+
+The mode last seen is taken after the packet's own update, so an IR or IR-DYN that carries the
+profile's mode draws no mismatch ACK. The ACK count counts passing packets since the context's last
+ACK. For a passing packet ``n`` is the ACK count plus one, at most 255. A passing packet that sends
+an ACK returns the ACK count to zero, and any other passing packet sets it to ``n``. An IR that
+creates or replaces a context starts from an ACK count of zero.
+
+The failure count rises by one at every failure and returns to zero at every pass. After 255 it
+goes to 240, so once it has reached 16 it never falls below 16 until a pass, and the element comes
+every 16 failures. In O and R a compressed packet or IR-DYN dropped with ``REASON_DROP_CTX_STATE``
+counts as a failure of its context. The profile's failure limit ``F`` applies to the same count.
+
+.. list-table:: Element fields
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Field
+     - ACK
+     - NACK
+     - STATIC-NACK
+   * - ``cid``
+     - CID of the packet
+     - CID of the packet
+     - CID of the packet
+   * - ``incarnation``
+     - Stored tag
+     - Stored tag
+     - Stored tag, zero without a context
+   * - ``mode``
+     - Profile's mode (U for code 3)
+     - Profile's mode
+     - Profile's mode
+   * - ``sn``
+     - The packet's decoded ``SN``
+     - ``SN_ref`` of the context
+     - ``SN_ref``, zero without a context
+   * - ``carrier``
+     - Carrier of the packet
+     - Carrier of the packet
+     - Carrier of the packet
+
+The stored tag is the one after the packet's own update, so an IR or IR-DYN that passes echoes the
+tag it carried. A compressor context does not use the ``SN`` of a NACK or STATIC-NACK.
 
 Build configurations
 --------------------
@@ -1722,7 +2027,7 @@ packets of a hit included. A touch writes the expiry epoch.
 Context state word
 ~~~~~~~~~~~~~~~~~~
 
-The state is 320 bits, returned by a readout in ten words. Its layout depends on the key's mode.
+The state is 352 bits, returned by a readout in eleven words. Its layout depends on the key's mode.
 
 .. list-table:: Compressor state
    :header-rows: 1
@@ -1735,6 +2040,9 @@ The state is 320 bits, returned by a readout in ten words. Its layout depends on
      - 1:0
      - State: 0 none, 1 static-only, 2 full.
    * - 0
+     - 3:2
+     - Mode: 0 U, 1 O, 2 R.
+   * - 0
      - 8:4
      - Update repeat (IR or IR-DYN still to send).
    * - 0
@@ -1743,6 +2051,9 @@ The state is 320 bits, returned by a readout in ten words. Its layout depends on
    * - 0
      - 18:14
      - Block count.
+   * - 0
+     - 21:20
+     - Unacknowledged count, bits 13:12.
    * - 0
      - 22
      - DF.
@@ -1788,6 +2099,15 @@ The state is 320 bits, returned by a readout in ten words. Its layout depends on
    * - 9
      - 23:16, 31:24
      - TOS or traffic class, TTL or hop limit.
+   * - 10
+     - 15:0
+     - Pending ``SN``.
+   * - 10
+     - 19:16
+     - Incarnation tag.
+   * - 10
+     - 31:20
+     - Unacknowledged count, bits 11:0.
 
 .. list-table:: Decompressor state
    :header-rows: 1
@@ -1800,7 +2120,7 @@ The state is 320 bits, returned by a readout in ten words. Its layout depends on
      - 1:0
      - State: 0 none, 1 static-only, 2 full.
    * - 0
-     - 7:4
+     - 11:4
      - Failure count.
    * - 0
      - 22, 23, 24, 31:25
@@ -1826,8 +2146,17 @@ The state is 320 bits, returned by a readout in ten words. Its layout depends on
    * - 7
      - 15:0, 23:16, 31:24
      - Timestamp stride, TOS or traffic class, TTL or hop limit.
+   * - 8
+     - 1:0
+     - Compressor's mode last seen in an IR or IR-DYN.
+   * - 8
+     - 7:4
+     - Compressor's incarnation tag last seen in an IR or IR-DYN.
+   * - 8
+     - 15:8
+     - ACK count.
 
-Bits not listed read as zero, so words 8 and 9 of a decompressor state are always zero. Neither reset nor a timeout clears the state table, so the state of an
+Bits not listed read as zero, so words 9 and 10 of a decompressor state are always zero. Neither reset nor a timeout clears the state table, so the state of an
 entry whose valid bit is clear has no meaning.
 
 Timeouts and the sweep
@@ -1885,8 +2214,8 @@ returns its old word if it is ordered before the invalidate and zero after it.
 Requests that meet
 ------------------
 
-Every packet and maintenance operation is ordered by its entry into S0, and its effects on context
-state and the key table are those of sequential processing in that order.
+Every packet, maintenance operation and element is ordered by its entry into S0, and its effects on
+context state and the key table are those of sequential processing in that order.
 
 .. list-table::
    :header-rows: 1
@@ -1936,6 +2265,21 @@ state and the key table are those of sequential processing in that order.
    * - A readout and packets of that context
      - The readout returns the key word and state as left by every packet admitted before it and by
        none admitted after.
+   * - An element and packets of its context on consecutive cycles, from either port
+     - Processed in S0 order. A packet behind the element takes the state the element left, and an
+       element behind a packet judges its ``SN`` against the state that packet left.
+   * - Two elements of one context
+     - Processed in the order they were accepted on ``s_fb_axis``.
+   * - An element and the timeout of its entry
+     - Decided by the sweep as the element's S19 cycle sees it. If the entry has timed out in that
+       view the element is ignored and counted in ``GCNT_FB_IGNORE_NO_CTX``, otherwise it is
+       applied. The element moves no expiry, so it never keeps an entry alive.
+   * - An element and a delete, invalidate, insert, learn or decompression IR at its location
+     - The newest key word at the element's decision decides. After a delete or invalidate the
+       element is ignored as no context, and after a decompression IR as not a compression entry.
+       After a learn or insert it is applied to the new context, whose incarnation tag differs from
+       the old occupant's, so an element about the old occupant is ignored as stale, except a
+       STATIC-NACK with tag zero, which moves the new context to none.
    * - Two control operations
      - One at a time. A second command while ``CTX_STATUS.busy`` is set gets SLVERR, and busy stays
        set until an insert or delete has been decided or a readout's data are back.
@@ -2055,7 +2399,7 @@ Register map
      - ``CTX_STATE``
      - RO
      - 0
-     - State word ``w`` (0 to 9) after a readout.
+     - State word ``w`` (0 to 10) after a readout.
    * - 0x0400 + 0x80 x p + 4 x i
      - ``PORT_COUNTER``
      - RC
@@ -2147,6 +2491,9 @@ writes while ``STATUS.shadow_locked`` is set.
    * - 6
      - ``ctx_done``
      - A context operation finishes.
+   * - 7
+     - ``fb_drop``
+     - An element is dropped at the full feedback output FIFO.
 
 Commit
 ~~~~~~
@@ -2211,8 +2558,9 @@ cleared when a command starts, so a readout leaves it zero.
    * - Insert (1)
      - Places the key from ``CTX_KEY`` as learning would. Where the key is present that entry is
        rewritten in place, otherwise the key goes to the first free location of its buckets, then
-       to the stash. The state word is written as all zeros (the none state) and the expiry as for a
-       touch. With no free location nothing is written, ``placed`` and ``present`` stay clear and
+       to the stash. The state word is written as all zeros (the none state), except that a
+       compression entry takes the next incarnation tag after the location's previous one
+       (`Incarnation tag`_). The expiry is written as for a touch. With no free location nothing is written, ``placed`` and ``present`` stay clear and
        ``IRQ_NO_ROOM`` is raised. Every packet admitted after the insert sees the entry.
    * - Delete (2)
      - Clears the live entry whose key matches ``CTX_KEY``, if any. An entry that has already timed
@@ -2360,8 +2708,14 @@ Profile and format words are held in full.
      - 31:16
      - Refresh interval in time ``T``, in units of 65,536 ``tod`` counts, 0 off.
    * - 2
-     - 15:0
+     - 1:0
+     - Mode of the decompressor: 0 U, 1 O, 2 R, 3 acts as U.
+   * - 2
+     - 7:2
      - Reserved.
+   * - 2
+     - 15:8
+     - ACK interval ``I`` of the decompressor in R, in passing packets, 0 acts as 1.
    * - 2
      - 31:16
      - Timestamp stride (compressor), 0 leaves the timestamp unscaled.
@@ -2551,9 +2905,45 @@ All counters are 32 bits and wrap.
    * - 2
      - ``GCNT_COMMITS``
      - Commits finished.
-   * - 3 to 15
+   * - 3
+     - ``GCNT_FB_RX_ACK``
+     - ACK elements accepted on ``s_fb_axis``.
+   * - 4
+     - ``GCNT_FB_RX_NACK``
+     - NACK elements accepted.
+   * - 5
+     - ``GCNT_FB_RX_STATIC_NACK``
+     - STATIC-NACK elements accepted.
+   * - 6
+     - ``GCNT_FB_IGNORE_NO_CTX``
+     - Elements ignored by the lookup because their CID names no valid, unexpired entry.
+   * - 7
+     - ``GCNT_FB_IGNORE_NOT_COMP``
+     - Elements ignored by the lookup because their CID names a decompression entry.
+   * - 8
+     - ``GCNT_FB_IGNORE_STALE``
+     - Elements ignored by the compressor context as stale (`Compressor feedback`_).
+   * - 9
+     - ``GCNT_FB_IGNORE_RESERVED``
+     - Elements discarded at acceptance for a reserved kind or mode.
+   * - 10
+     - ``GCNT_FB_TX_ACK``
+     - ACK elements sent on ``m_fb_axis``.
+   * - 11
+     - ``GCNT_FB_TX_NACK``
+     - NACK elements sent.
+   * - 12
+     - ``GCNT_FB_TX_STATIC_NACK``
+     - STATIC-NACK elements sent.
+   * - 13
+     - ``GCNT_FB_TX_DROP``
+     - Elements dropped at the full output FIFO.
+   * - 14
+     - ``GCNT_MODE_CHANGES``
+     - Compressor contexts switched to another mode by an element.
+   * - 15
      - 
-     - Reserved, read zero.
+     - Reserved, reads zero.
 
 ``CNT_RX_PACKETS`` counts a packet in its admission cycle at S0 and ``CNT_LEARN`` in the cycle after
 its lookup decision (S20). ``IRQ_NO_ROOM`` is likewise an event in the cycle after the decision of
@@ -2561,6 +2951,14 @@ the learn or insert that found no room. Every other per-port counter counts a pa
 Once the pipeline has drained, ``CNT_RX_PACKETS`` equals ``CNT_TX_PACKETS`` plus the seven drop
 counters, ``CNT_TX_PACKETS`` equals the sum of the three ``CNT_TX_*`` mode counters, and
 ``CNT_TX_PASS`` equals the sum of the five pass counters.
+
+The feedback counters 3 to 5, 9 and 10 to 12 count an element at the end of the cycle after its
+handshake on ``s_fb_axis`` or ``m_fb_axis``, whether or not either cycle is enabled.
+``GCNT_FB_IGNORE_NO_CTX`` and ``GCNT_FB_IGNORE_NOT_COMP`` count an element as an event of the cycle
+after its lookup decision (S20), like ``CNT_LEARN``. ``GCNT_FB_IGNORE_STALE`` and
+``GCNT_MODE_CHANGES`` count it as an event of the cycle after its update (S26).
+``GCNT_FB_TX_DROP`` counts an element as an event of the enabled cycle in which it was offered to
+the full FIFO, and sets ``IRQ_FB_DROP`` at the same time.
 
 Reset
 -----
@@ -2582,6 +2980,11 @@ reset ends on the second rising edge of ``clk`` after ``rst_n`` is deasserted.
      - ``tvalid`` falls with reset. A frame cut by reset ends without ``tlast`` and must be
        discarded
        downstream. Packets inside the block are lost and not counted.
+   * - Feedback ports
+     - Both FIFOs are emptied, and elements inside the pipeline are lost and not counted.
+       ``s_fb_axis_tready`` is low during reset and high from the first cycle after the internal
+       reset ends. ``m_fb_axis_tvalid`` falls with reset and stays low until the decompressor sends
+       an element.
    * - AXI4-Lite port
      - ``awready``, ``wready`` and ``arready`` are low during reset and high from the first cycle
        after the internal reset ends, so a request presented then is accepted at once. Reads return
