@@ -61,6 +61,10 @@ Units
    * - Control plane
      - ``pmap_ctrl``
      - AXI4-Lite slave, banked tables and commit, context operations, counters, interrupts.
+   * - Feedback channel
+     - ``pmap_feedback``
+     - Input FIFO of 16 elements from ``s_fb_axis`` toward the ingress, output FIFO of 32 elements
+       from the decompressor to ``m_fb_axis``, element counts at both handshakes.
 
 Shared code is ``pmap_pkg`` (widths, enums, packed structs, register map, build configurations),
 ``pmap_top``, the RAM wrapper ``pmap_ram_1r1w``, the reset synchronizer ``pmap_reset_sync`` and the
@@ -141,6 +145,26 @@ sees the flag change sends IRs.
 The parser holds the 128-byte header vector in flops through S12 only. After S12 only the packet
 header vector and the per-packet control travel in flops, and the deparser reads the parked header
 bytes back at S35.
+
+Feedback path
+-------------
+
+``pmap_feedback`` runs on every cycle, outside the pipeline enable. Its input FIFO counts and
+discards elements with a reserved kind or mode as they are accepted, and offers its head to the
+ingress (``feedback_ingress_valid``, popped by ``ingress_feedback_ready``). The ingress takes it in a
+feedback slot (counts 62 and 31) or in a packet slot that no port claims, and in the next enabled
+cycle the element enters S0 as a maintenance operation (``MAINT_FEEDBACK``), with the element in
+the low 64 bits of the maintenance key and its CID as the context ID. It reserves no egress beats.
+
+The lookup resolves the CID at S19 as it does for a readout, against the newest key word, and
+registers the decision at S20. The element reaches the context engine with ``ctx_valid`` set only
+when that word is a valid, unexpired compression entry, and the ignore counts leave on
+``lookup_ctrl_fb_count``. In the engine the element is an operation of the compressor loop, forwarded
+and forwarded to like a packet of the same context. Elements from the decompressor enter the output
+FIFO through ``ctx_feedback_valid`` at one fixed stage, qualified by ``pipe_en``, and the FIFO
+drains to ``m_fb_axis`` whether or not the pipeline is frozen. The top ORs ``feedback_ctrl_count``
+and ``lookup_ctrl_fb_count`` into the control plane's ``fb_ctrl_count``, since every global counter
+has exactly one source.
 
 Memories
 --------

@@ -3,8 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and worked concrete
 cases through it. Rows 1 to 10 are the faults of that review and rows 11 to 15 those of a second
-review of the fixed plan. Later rows come from later changes of the design. Each row gives the
-failing case, its severity, the fix now in the specification and the test or run that covers it.
+review of the fixed plan. Later rows come from later changes of the design. Rows 18 to 22 come from
+the review of the bidirectional modes and the feedback channel, made by a reviewer who had no part
+in that plan. Each row gives the failing case, its severity, the fix now in the specification and
+the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -192,3 +194,55 @@ failing case, its severity, the fix now in the specification and the test or run
        lengths), ``test-ctx_engine`` (IR-DYN flag mismatch, IRs after a flag change),
        ``test-top-decomp-length`` (packets one below, at and over the limit, with and without the
        checksum), ``test-top-decomp-order`` (packets also cut inside the checksum bytes)
+   * - 18
+     - R, ``L`` = 4. ``DTS`` changes at ``SN`` 500 and packets 500 to 510 are lost, but the change
+       was repeated only ``L`` times. Packet 511 leaves with an implied timestamp that the
+       decompressor, holding 499 and the old ``DTS``, decodes 19 strides off, and a CRC-3 passes one
+       such packet in eight.
+     - Data corruption
+     - In R an offset change is carried until a confirming ACK, like a dynamic change, and moves the
+       pending ``SN``.
+     - Top-level R test with an offset change and a dynamic change inside a loss burst longer than
+       ``L``, every rebuilt header equal to the original (not yet built)
+   * - 19
+     - O, ``L`` = 4, no refresh. The NACK after a burst is dropped at the full output FIFO, no other
+       NACK follows, and the compressor stays full. Or the NACK arrives and a second burst covers
+       all four repair IR-DYNs.
+     - Lost packets without limit
+     - NACKs repeat at the first failure and each time the failure count reaches a power of two,
+       then every 16 failures. In O a NACK always restarts static-only with a fresh update repeat of
+       ``L``.
+     - Top-level O tests that drop a NACK element and that lose the repair IR-DYNs, the flow
+       recovering and the 99% target holding (not yet built)
+   * - 20
+     - The far end still holds the static fields of the previous occupant of CID c. The new flow's
+       IRs are all lost, and in R its compressor, moved to static-only by a NACK, sends IR-DYNs that
+       all fail against the old static fields and draw no element.
+     - Livelock
+     - An IR-DYN that fails its CRC on a context draws a rate-limited STATIC-NACK, and an R context
+       falls from static-only to none after ``2L`` packets without a confirming ACK.
+     - Top-level R test on a reused CID whose IRs are all lost, the flow reaching full with correct
+       headers (not yet built)
+   * - 21
+     - A CID is deleted and learned again at once, or the block resets. A round trip of ACKs about
+       the old occupant, whose ``SN`` values are small like the new flow's master ``SN``, confirms
+       the new flow while its IRs were lost, and its headers are rebuilt with the old flow's
+       addresses.
+     - Data corruption
+     - A 4-bit incarnation tag, advanced from the location's previous one at every learn and insert
+       and kept in the state word, is carried in IR and IR-DYN inside the CRC image, stored by the
+       decompressor and echoed in every element. An element with another tag is ignored and counted
+       in ``GCNT_FB_IGNORE_STALE``.
+     - Top-level tests of stale feedback after a delete, a timeout and a reset of this block, with
+       ACK ``SN`` values that would confirm the new flow, no header rebuilt wrongly and the stale
+       elements counted (not yet built)
+   * - 22
+     - With the feedback path cut, the current R block passes ``2^15`` values, the serial compare
+       folds it to one value, narrow formats fit again, and after a burst the decompressor decodes
+       outside its interval. The same happens when a round trip holds ``2^15`` packets of one flow.
+     - Data corruption
+     - After 16,384 packets without a confirming ACK an R context sends only IR-DYN, restarts its
+       blocks and moves its pending ``SN`` forward. The specification states the round-trip limit
+       of fewer than 16,384 packets of one flow.
+     - Top-level R test with the feedback path cut for more than 16,384 packets of one flow, then a
+       burst, with no header rebuilt wrongly (not yet built)
