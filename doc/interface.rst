@@ -374,8 +374,10 @@ alternating between the two when both wait, and is never lent.
      - Other port's header
      - Element
 
-The header, operation or element chosen in a slot enters S0 in the next enabled cycle. Elements,
-like headers and context operations, wait for the post-reset clear.
+The header, operation or element chosen in a slot enters S0 in the next enabled cycle. An element
+waits for a slot from its second cycle at the head of the input FIFO, and it reaches the head no
+sooner than the cycle after its handshake on ``s_fb_axis``. Elements, like headers and
+context operations, wait for the post-reset clear.
 
 Each port therefore owns 30 packet slots in every 64 cycles, and its feedback slot as well when no
 element waits. The owner always wins its own packet slots, so each port keeps that share whatever
@@ -1070,7 +1072,8 @@ Removal of faulty packets
 A dropped packet is removed at its fixed time and its resources are freed at once, as the reference
 thesis does with faulty messages (section 4.4.4). Its egress slot at S48 stays empty, its payload
 beats are skipped, and it is counted once under its drop reason. Nothing is written for it except
-the touch of a context it hit and, for a CRC failure, that context's failure count. No drop delays
+the touch of a context it hit and, for a CRC failure or in O and R for a context-state drop, that
+context's failure count. No drop delays
 any other packet.
 
 Length mismatch
@@ -1649,10 +1652,9 @@ packet ahead left.
 
 The pending ``SN`` marks the oldest packet whose ACK may confirm. A packet sets it to its own
 ``SN`` when it starts from the start state or carries a dynamic change or an offset change. A NACK
-or STATIC-NACK that acts on the context (O and R) and a mode change set it to one more than the
-highest ``SN`` sent, which is
-the ``SN`` of the next packet in a sequence that moves by one, and R's unacknowledged limit does the
-same. A confirming ACK in O or R moves it to the ACK's ``SN``.
+or STATIC-NACK that acts on the context (O and R), a mode change and R's unacknowledged limit set it
+to one more than the highest ``SN`` sent, which is the ``SN`` of the next packet in a sequence that
+moves by one. A confirming ACK in O or R moves it to the ACK's ``SN``.
 
 The highest ``SN`` sent (``high``) is the highest ``SN`` of the conservative range, so a single
 backward RTP step cannot widen what an ACK may confirm. An ACK confirms when its tag matches and
@@ -1663,9 +1665,9 @@ ACK that does not confirm, and asks for no mode change, is ignored and counted i
 
 The unacknowledged count rises by one for every packet sent, up to 16,383. It returns to zero at the
 start state, at a confirming ACK in O or R, at every dynamic change, at every NACK and STATIC-NACK
-that acts on the context, at a mode change and at the unacknowledged limit. In a full R context it is therefore the
-number of packets sent since the newest confirming ACK, and in a static-only R context the number
-sent since the context moved down.
+that acts on the context, at a mode change and at the unacknowledged limit. In a full R context it
+is therefore the number of packets sent since the newest confirming ACK, and in a static-only R
+context the number sent since the context moved down.
 
 .. list-table:: Effect of each event by mode
    :header-rows: 1
@@ -1814,7 +1816,7 @@ counts as a failure of its context. The profile's failure limit ``F`` applies to
      - Stored tag
      - Stored tag, zero without a context
    * - ``mode``
-     - Profile's mode (U for code 3)
+     - Profile's mode
      - Profile's mode
      - Profile's mode
    * - ``sn``
@@ -1827,7 +1829,8 @@ counts as a failure of its context. The profile's failure limit ``F`` applies to
      - Carrier of the packet
 
 The stored tag is the one after the packet's own update, so an IR or IR-DYN that passes echoes the
-tag it carried. A compressor context does not use the ``SN`` of a NACK or STATIC-NACK.
+tag it carried. A profile mode of 3 is sent as U. A compressor context does not use the ``SN`` of a
+NACK or STATIC-NACK.
 
 Build configurations
 --------------------
@@ -2952,13 +2955,11 @@ Once the pipeline has drained, ``CNT_RX_PACKETS`` equals ``CNT_TX_PACKETS`` plus
 counters, ``CNT_TX_PACKETS`` equals the sum of the three ``CNT_TX_*`` mode counters, and
 ``CNT_TX_PASS`` equals the sum of the five pass counters.
 
-The feedback counters 3 to 5, 9 and 10 to 12 count an element at the end of the cycle after its
-handshake on ``s_fb_axis`` or ``m_fb_axis``, whether or not either cycle is enabled.
-``GCNT_FB_IGNORE_NO_CTX`` and ``GCNT_FB_IGNORE_NOT_COMP`` count an element as an event of the cycle
-after its lookup decision (S20), like ``CNT_LEARN``. ``GCNT_FB_IGNORE_STALE`` and
-``GCNT_MODE_CHANGES`` count it as an event of the cycle after its update (S26).
-``GCNT_FB_TX_DROP`` counts an element as an event of the enabled cycle in which it was offered to
-the full FIFO, and sets ``IRQ_FB_DROP`` at the same time.
+A feedback counter counts an element at the end of the second cycle after its event, whether or
+not the cycles in between are enabled. The event is the handshake on ``s_fb_axis`` or ``m_fb_axis``
+for counters 3 to 5, 9 and 10 to 12, the element's lookup decision (S19) for counters 6 and 7, its
+update (S25) for counters 8 and 14, and the enabled cycle in which it was offered to the full output
+FIFO for counter 13, which sets ``IRQ_FB_DROP`` at the same time.
 
 Reset
 -----
