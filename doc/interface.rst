@@ -632,7 +632,7 @@ reset and in every cycle that starts with 16 elements in the FIFO, and high othe
 depend on ``tvalid`` or on ``pipe_en``, and elements are accepted during the post-reset clear. The
 FIFO runs in every cycle, also while the pipeline is frozen.
 
-Every accepted transfer is counted once, in the cycle it is accepted. An element whose kind or mode
+Every accepted transfer is counted once (`Counters`_). An element whose kind or mode
 is a reserved code is counted in ``GCNT_FB_IGNORE_RESERVED`` and discarded, so it never enters the
 FIFO. Every other element is counted by its kind in ``GCNT_FB_RX_ACK``, ``GCNT_FB_RX_NACK`` or
 ``GCNT_FB_RX_STATIC_NACK`` and enters the FIFO. Elements leave the FIFO in the order they were
@@ -651,8 +651,7 @@ cannot stall packets.
 ``m_fb_axis_tvalid`` is high exactly when the FIFO is not empty, and ``m_fb_axis_tdata`` holds the
 oldest element. An element is presented from the cycle after it entered the FIFO and leaves at its
 handshake, also while the pipeline is frozen. Every element sent is counted by its kind in
-``GCNT_FB_TX_ACK``, ``GCNT_FB_TX_NACK`` or ``GCNT_FB_TX_STATIC_NACK`` in the cycle of its
-handshake. A far end that holds ``m_fb_axis_tready`` low only loses elements, which the rules of the
+``GCNT_FB_TX_ACK``, ``GCNT_FB_TX_NACK`` or ``GCNT_FB_TX_STATIC_NACK``. A far end that holds ``m_fb_axis_tready`` low only loses elements, which the rules of the
 bidirectional modes repeat (`Bidirectional modes`_).
 
 Elements in the pipeline
