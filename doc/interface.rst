@@ -29,11 +29,12 @@ CRC of 3, 7, 8 or 32 bits whose polynomial and initial value are registers. The 
 up to three repair candidates when the CRC fails. The formats make no claim to interoperate with any
 RFC profile.
 
-Each flow runs in one of three modes. The unidirectional mode (U) is the default and needs nothing
-from the far end. In the optimistic (O) and reliable (R) modes the far end's decompressor reports
-what it holds, and the compressor acts on the report. The reports are feedback elements, carried on
-two 64-bit AXI4-Stream ports of their own and never inside the packet streams, so admission,
-reservations, latency and the egress schedule of packets are the same in every mode.
+Two 64-bit AXI4-Stream feedback ports carry feedback elements, the reports of a decompressor on
+what it holds, between this block and the far end. They are kept apart from the packet streams, so
+admission, reservations, latency and the egress schedule of packets do not depend on feedback. The
+block accepts, counts and looks up elements. Its compressor and decompressor do not yet act on them
+or send them, so every flow runs in the unidirectional mode (U). The optimistic (O) and reliable
+(R) modes, in which the compressor acts on the elements, are given in `Bidirectional modes`_.
 
 Software writes a shadow bank of every table and commits it atomically. Context insert, delete and
 readout, counters and interrupts complete the control plane.
@@ -441,13 +442,12 @@ Throughput
 When both ports are loaded each port is admitted in 31 of every 64 cycles, 278.5 M headers per
 second at 575 MHz, or in 30 of them (269.5 M headers per second) when an element waits at every
 feedback slot. A port whose partner is idle can take up to 62 of the 64 cycles, or 60 with elements
-waiting. Its reservation
-limits it further to 575 M egress beats per second. The packet rate of a 100 Gb/s Ethernet link is
-148.8 Mpps for 64-byte frames. Frames of 65 to 69 bytes that may grow by 64 bytes need three egress
-beats each. At the bare byte rate of 100 Gb/s they arrive at 181 to 192 Mpps, which at three beats
-each comes close to or above the 575 M beats per second one port can send (577 M for 65-byte
-frames). That band is listed as a known limit of the specification. At every other frame size from
-64 bytes up the block is specified to carry 100 Gb/s per port with no drops.
+waiting. Its reservation limits it further to 575 M egress beats per second. The packet rate of a
+100 Gb/s Ethernet link is 148.8 Mpps for 64-byte frames. Frames of 65 to 69 bytes that may grow by
+64 bytes need three egress beats each. At the bare byte rate of 100 Gb/s they arrive at 181 to 192
+Mpps, which at three beats each comes close to or above the 575 M beats per second one port can send
+(577 M for 65-byte frames). That band is listed as a known limit of the specification. At every
+other frame size from 64 bytes up the block is specified to carry 100 Gb/s per port with no drops.
 
 Latency and egress
 ------------------
@@ -651,8 +651,9 @@ cannot stall packets.
 ``m_fb_axis_tvalid`` is high exactly when the FIFO is not empty, and ``m_fb_axis_tdata`` holds the
 oldest element. An element is presented from the cycle after it entered the FIFO and leaves at its
 handshake, also while the pipeline is frozen. Every element sent is counted by its kind in
-``GCNT_FB_TX_ACK``, ``GCNT_FB_TX_NACK`` or ``GCNT_FB_TX_STATIC_NACK``. A far end that holds ``m_fb_axis_tready`` low only loses elements, which the rules of the
-bidirectional modes repeat (`Bidirectional modes`_).
+``GCNT_FB_TX_ACK``, ``GCNT_FB_TX_NACK`` or ``GCNT_FB_TX_STATIC_NACK``. A far end that holds
+``m_fb_axis_tready`` low only loses elements, which the rules of the bidirectional modes repeat
+(`Bidirectional modes`_).
 
 Elements in the pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -690,8 +691,9 @@ compression key. Otherwise it is ignored and counted by its reason.
      - 
 
 An element never touches the entry's expiry, never learns or inserts, writes nothing to the key table
-and does not count as a packet. An applied element is an operation of the compressor context's
-update, where its incarnation tag is checked first (`Compressor feedback`_).
+and does not count as a packet. An applied element reaches the context engine at S20 with its
+context ID, and an ignored one without a context. What the engine does with an applied element is
+given in `Bidirectional modes`_.
 
 Parser
 ------
@@ -1071,8 +1073,7 @@ Removal of faulty packets
 A dropped packet is removed at its fixed time and its resources are freed at once, as the reference
 thesis does with faulty messages (section 4.4.4). Its egress slot at S48 stays empty, its payload
 beats are skipped, and it is counted once under its drop reason. Nothing is written for it except
-the touch of a context it hit and, for a CRC failure or in O and R for a context-state drop, that
-context's failure count. No drop delays
+the touch of a context it hit and, for a CRC failure, that context's failure count. No drop delays
 any other packet.
 
 Length mismatch
@@ -1259,11 +1260,10 @@ first. The CID on the wire is the compressor's own context ID.
      - Packet type.
    * - 2
      - 5
-     - RTP marker (IR-DYN, and compressed formats that carry the marker). In an IR, bit 1 of the
-       compressor's mode. Otherwise zero.
+     - RTP marker (IR-DYN, and compressed formats that carry the marker), else zero.
    * - 2
      - 4
-     - In an IR, bit 0 of the compressor's mode. Otherwise zero.
+     - Zero.
    * - 2
      - 3:0
      - Format table index.
@@ -1278,9 +1278,9 @@ An IR is a 16-byte prefix in front of the original headers, which follow unchang
    * - Bytes
      - Field
    * - 0 to 2
-     - Common bytes, type 2, with the compressor's mode in byte 2 bits 5:4.
+     - Common bytes, type 2, marker bit zero.
    * - 3
-     - Bits 7:6 kind, bit 5 IPv6, bit 4 zero, bits 3:0 the compressor's incarnation tag.
+     - Bits 7:6 kind, bit 5 IPv6, bits 4:0 zero.
    * - 4, 5
      - ``SN``. For UDP-RTP a copy of the RTP sequence number.
    * - 6, 7
@@ -1308,7 +1308,7 @@ An IR is a 16-byte prefix in front of the original headers, which follow unchang
    * - 6
      - Bit 7 zero, bits 6:0 RTP payload type.
    * - 7
-     - Bits 5:4 the compressor's mode, bits 3:0 its incarnation tag, bits 7:6 zero.
+     - Zero.
    * - 8, 9
      - ``SN``.
    * - 10, 11
@@ -1363,8 +1363,6 @@ own field values in this order. Multi-byte fields are most significant byte firs
 #. ``SN`` (2), ``DTS`` (2), ``DID`` (2).
 #. ``TS_scaled`` (4), when the packet carries it (IR, IR-DYN, a format with ``k_ts > 0``).
 #. IP length field (2), when the packet carries it (IR, IR-DYN, a format that carries the length).
-#. Mode and tag (1), for an IR or IR-DYN: bits 5:4 the compressor's mode, bits 3:0 its incarnation
-   tag, bits 7:6 zero.
 #. UDP checksum (2), in every image. It is the packet's UDP checksum when the UDP checksum present
    flag is set, and zero otherwise or for the IP-only kind.
 #. Dynamic tail (10 bytes, in every image): timestamp residue (4), timestamp stride (2), payload
@@ -1446,10 +1444,8 @@ A packet that learns its context starts from the start state, and so does a pack
 none state with an update repeat of zero, which is how a control insert leaves an entry. The start
 state is state none, update repeat ``L``, offset repeat 0, refresh count 0, last refresh
 time the packet's own, both windows of both fields set to the packet's own value with the block
-count at zero, and the packet's own dynamic fields and offsets. Its mode is U, its pending ``SN``
-the packet's own, its unacknowledged count zero, and its incarnation tag the next after the
-location's previous one (`Incarnation tag`_). No other part of the RAM word or of an older packet's
-update is used. It then goes through the steps below like any other packet.
+count at zero, and the packet's own dynamic fields and offsets. Neither the RAM word nor any older
+packet's update is used. It then goes through the steps below like any other packet.
 
 For each packet, in the order the packets were admitted and as if one at a time:
 
@@ -1591,8 +1587,7 @@ The references move only on a pass. On a pass ``SN_ref_prev`` and ``TS_ref_prev`
 references, ``SN_ref`` and ``TS_ref`` take the candidate's values, an offset that changed moves its
 old value into ``DTS_prev`` or ``DID_prev``, and the failure count returns to zero. On a failure of
 every candidate the packet is dropped with ``REASON_DROP_CRC``, the references stay, and the failure
-count rises by one (`Decompressor feedback`_ gives its range). When the profile's failure limit
-``F`` is not zero and the
+count rises by one (saturating at 15). When the profile's failure limit ``F`` is not zero and the
 count reaches ``F``, the context falls to static-only, and compressed packets are dropped with
 ``REASON_DROP_CTX_STATE`` until an IR-DYN or IR restores it. An IR or IR-DYN is checked only as
 sent, with no repair.
@@ -1608,11 +1603,14 @@ header that passes its CRC equals the original whenever the context was intact.
 Bidirectional modes
 ~~~~~~~~~~~~~~~~~~~
 
+The compressor and decompressor do not yet act on elements or send them, so until they do every
+context behaves as in U, an applied element changes no state, and the output FIFO receives nothing.
+
 Every compressor context runs in one of the modes U, O and R (the codes of the element's ``mode``)
-and starts in U. A decompressor context takes its mode from its profile (profile word 2) and asks
-for it in every element it sends. A compressor context switches to the mode the far end asks for,
-so the decompressor's profile decides the mode of a flow, and a profile commit at the decompressor
-moves a flow from one mode to another.
+and starts in U. A decompressor context takes its mode from its profile (`Layouts for the
+modes`_) and asks for it in every element it sends. A compressor context switches to the mode the
+far end asks for, so the decompressor's profile decides the mode of a flow, and a profile commit at
+the decompressor moves a flow from one mode to another.
 
 In U the compressor works as described above and acts on feedback only to change its mode. In O it
 also uses ACK, NACK and STATIC-NACK to leave IR and IR-DYN sooner and to recover sooner after a
@@ -1632,22 +1630,30 @@ location last held, a write still in flight included, also when that was a decom
 (whose tag counts as zero) or a state left from before a reset. A context therefore never shares its
 tag with the compressor context it replaced.
 
-IR and IR-DYN carry the compressor's mode and tag inside their CRC image. A decompressor context
-stores both from every IR or IR-DYN that passes its CRC, and every element it sends echoes the
-stored tag. A compressor context ignores an element whose tag differs from its own, the mode
-included, and counts it in ``GCNT_FB_IGNORE_STALE``. The one exception is a STATIC-NACK with tag
-zero, which a decompressor sends for a packet that found no context. It is applied whatever the
-context's tag, but its mode is not acted on, because such an element can only move the context
+IR and IR-DYN carry the compressor's mode and tag inside their CRC image (`Layouts for the modes`_).
+A decompressor context stores both from every IR or IR-DYN that passes its CRC, and every element it
+sends echoes the stored tag. A compressor context ignores an element whose tag differs from its own,
+the mode included, and counts it in ``GCNT_FB_IGNORE_STALE``. The one exception is a STATIC-NACK
+with tag zero, which a decompressor sends for a packet that found no context. It is applied whatever
+the context's tag, but its mode is not acted on, because such an element can only move the context
 down. The master ``SN`` of IP-only and UDP flows starts at zero for every occupant, so the tag, not
 the ``SN``, tells two occupants apart.
+
+An element about the old occupant can reach the new context when a learn or insert at its location
+is ordered before it. The tags differ, so the element is ignored as stale, except a STATIC-NACK with
+tag zero, which moves the new context to none.
 
 Compressor feedback
 ~~~~~~~~~~~~~~~~~~~
 
 The compressor state adds its mode, its tag, a pending ``SN`` and an unacknowledged count to the
-fields of `Compressor`_ (`Context state word`_). An applied element is processed in S0 order
-between the packets of its context, and every comparison below is made against the state the
-packet ahead left.
+fields of `Compressor`_ (`Layouts for the modes`_). The start state has mode U, the packet's own
+``SN`` as pending ``SN``, an unacknowledged count of zero and the next tag after the location's
+previous one (`Incarnation tag`_).
+
+An applied element is processed in S0 order between the packets of its context. Its tag is checked
+first, every comparison below is made against the state the packet ahead left, and a packet behind
+the element takes the state the element left.
 
 The pending ``SN`` marks the oldest packet whose ACK may confirm. A packet sets it to its own
 ``SN`` when it starts from the start state or carries a dynamic change or an offset change. A NACK
@@ -1830,6 +1836,116 @@ counts as a failure of its context. The profile's failure limit ``F`` applies to
 The stored tag is the one after the packet's own update, so an IR or IR-DYN that passes echoes the
 tag it carried. A profile mode of 3 is sent as U. A compressor context does not use the ``SN`` of a
 NACK or STATIC-NACK.
+
+Layouts for the modes
+~~~~~~~~~~~~~~~~~~~~~
+
+The modes add fields to IR and IR-DYN, to the CRC image, to the context state word and to profile
+word 2, and widen the failure count. These fields come into use with the rules above. Until then
+`Compressed header layouts`_, `CRC image`_, `Context state word`_ and `Table words`_ give the
+layouts in force.
+
+.. list-table:: Mode and tag in IR and IR-DYN
+   :header-rows: 1
+   :widths: 14 10 12 64
+
+   * - Packet
+     - Byte
+     - Bits
+     - Field
+   * - IR
+     - 2
+     - 5:4
+     - Compressor's mode.
+   * - IR
+     - 3
+     - 3:0
+     - Compressor's incarnation tag.
+   * - IR-DYN
+     - 7
+     - 5:4
+     - Compressor's mode.
+   * - IR-DYN
+     - 7
+     - 3:0
+     - Compressor's incarnation tag.
+
+Every other bit of these bytes keeps its meaning, so IR byte 3 bit 4 and IR-DYN byte 7 bits 7:6 stay
+zero. The CRC image of an IR or IR-DYN gains one byte between the IP length field and the UDP
+checksum, with the mode in bits 5:4, the tag in bits 3:0 and bits 7:6 zero. Compressed packets have
+no such byte, and the last twelve bytes of every image keep their positions.
+
+The context state grows to 352 bits, returned by a readout in eleven words, so ``CTX_STATE`` is read
+with ``w`` from 0 to 10. The fields below are added or widened, and every other field keeps its
+place.
+
+.. list-table:: State word fields of the modes
+   :header-rows: 1
+   :widths: 16 8 12 64
+
+   * - State
+     - Word
+     - Bits
+     - Field
+   * - Compressor
+     - 0
+     - 3:2
+     - Mode: 0 U, 1 O, 2 R.
+   * - Compressor
+     - 0
+     - 21:20
+     - Unacknowledged count, bits 13:12.
+   * - Compressor
+     - 10
+     - 15:0
+     - Pending ``SN``.
+   * - Compressor
+     - 10
+     - 19:16
+     - Incarnation tag.
+   * - Compressor
+     - 10
+     - 31:20
+     - Unacknowledged count, bits 11:0.
+   * - Decompressor
+     - 0
+     - 11:4
+     - Failure count, widened from bits 7:4.
+   * - Decompressor
+     - 8
+     - 1:0
+     - Compressor's mode last seen in an IR or IR-DYN.
+   * - Decompressor
+     - 8
+     - 7:4
+     - Compressor's incarnation tag last seen in an IR or IR-DYN.
+   * - Decompressor
+     - 8
+     - 15:8
+     - ACK count.
+
+Words 9 and 10 of a decompressor state are always zero. The 8-bit failure count follows the rule of
+`Decompressor feedback`_ in place of saturating at 15.
+
+.. list-table:: Profile word 2 in the modes
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 2
+     - 1:0
+     - Mode of the decompressor: 0 U, 1 O, 2 R, 3 acts as U.
+   * - 2
+     - 7:2
+     - Reserved.
+   * - 2
+     - 15:8
+     - ACK interval ``I`` of the decompressor in R, in passing packets, 0 acts as 1.
+   * - 2
+     - 31:16
+     - Timestamp stride (compressor), unchanged.
 
 Build configurations
 --------------------
@@ -2029,7 +2145,7 @@ packets of a hit included. A touch writes the expiry epoch.
 Context state word
 ~~~~~~~~~~~~~~~~~~
 
-The state is 352 bits, returned by a readout in eleven words. Its layout depends on the key's mode.
+The state is 320 bits, returned by a readout in ten words. Its layout depends on the key's mode.
 
 .. list-table:: Compressor state
    :header-rows: 1
@@ -2042,9 +2158,6 @@ The state is 352 bits, returned by a readout in eleven words. Its layout depends
      - 1:0
      - State: 0 none, 1 static-only, 2 full.
    * - 0
-     - 3:2
-     - Mode: 0 U, 1 O, 2 R.
-   * - 0
      - 8:4
      - Update repeat (IR or IR-DYN still to send).
    * - 0
@@ -2053,9 +2166,6 @@ The state is 352 bits, returned by a readout in eleven words. Its layout depends
    * - 0
      - 18:14
      - Block count.
-   * - 0
-     - 21:20
-     - Unacknowledged count, bits 13:12.
    * - 0
      - 22
      - DF.
@@ -2101,15 +2211,6 @@ The state is 352 bits, returned by a readout in eleven words. Its layout depends
    * - 9
      - 23:16, 31:24
      - TOS or traffic class, TTL or hop limit.
-   * - 10
-     - 15:0
-     - Pending ``SN``.
-   * - 10
-     - 19:16
-     - Incarnation tag.
-   * - 10
-     - 31:20
-     - Unacknowledged count, bits 11:0.
 
 .. list-table:: Decompressor state
    :header-rows: 1
@@ -2122,7 +2223,7 @@ The state is 352 bits, returned by a readout in eleven words. Its layout depends
      - 1:0
      - State: 0 none, 1 static-only, 2 full.
    * - 0
-     - 11:4
+     - 7:4
      - Failure count.
    * - 0
      - 22, 23, 24, 31:25
@@ -2148,17 +2249,8 @@ The state is 352 bits, returned by a readout in eleven words. Its layout depends
    * - 7
      - 15:0, 23:16, 31:24
      - Timestamp stride, TOS or traffic class, TTL or hop limit.
-   * - 8
-     - 1:0
-     - Compressor's mode last seen in an IR or IR-DYN.
-   * - 8
-     - 7:4
-     - Compressor's incarnation tag last seen in an IR or IR-DYN.
-   * - 8
-     - 15:8
-     - ACK count.
 
-Bits not listed read as zero, so words 9 and 10 of a decompressor state are always zero. Neither reset nor a timeout clears the state table, so the state of an
+Bits not listed read as zero, so words 8 and 9 of a decompressor state are always zero. Neither reset nor a timeout clears the state table, so the state of an
 entry whose valid bit is clear has no meaning.
 
 Timeouts and the sweep
@@ -2268,8 +2360,7 @@ context state and the key table are those of sequential processing in that order
      - The readout returns the key word and state as left by every packet admitted before it and by
        none admitted after.
    * - An element and packets of its context on consecutive cycles, from either port
-     - Processed in S0 order. A packet behind the element takes the state the element left, and an
-       element behind a packet judges its ``SN`` against the state that packet left.
+     - Processed in S0 order.
    * - Two elements of one context
      - Processed in the order they were accepted on ``s_fb_axis``.
    * - An element and the timeout of its entry
@@ -2279,9 +2370,7 @@ context state and the key table are those of sequential processing in that order
    * - An element and a delete, invalidate, insert, learn or decompression IR at its location
      - The newest key word at the element's decision decides. After a delete or invalidate the
        element is ignored as no context, and after a decompression IR as not a compression entry.
-       After a learn or insert it is applied to the new context, whose incarnation tag differs from
-       the old occupant's, so an element about the old occupant is ignored as stale, except a
-       STATIC-NACK with tag zero, which moves the new context to none.
+       After a learn or insert it is applied to the new context (`Incarnation tag`_).
    * - Two control operations
      - One at a time. A second command while ``CTX_STATUS.busy`` is set gets SLVERR, and busy stays
        set until an insert or delete has been decided or a readout's data are back.
@@ -2401,7 +2490,7 @@ Register map
      - ``CTX_STATE``
      - RO
      - 0
-     - State word ``w`` (0 to 10) after a readout.
+     - State word ``w`` (0 to 9) after a readout.
    * - 0x0400 + 0x80 x p + 4 x i
      - ``PORT_COUNTER``
      - RC
@@ -2560,9 +2649,8 @@ cleared when a command starts, so a readout leaves it zero.
    * - Insert (1)
      - Places the key from ``CTX_KEY`` as learning would. Where the key is present that entry is
        rewritten in place, otherwise the key goes to the first free location of its buckets, then
-       to the stash. The state word is written as all zeros (the none state), except that a
-       compression entry takes the next incarnation tag after the location's previous one
-       (`Incarnation tag`_). The expiry is written as for a touch. With no free location nothing is written, ``placed`` and ``present`` stay clear and
+       to the stash. The state word is written as all zeros (the none state) and the expiry as for a
+       touch. With no free location nothing is written, ``placed`` and ``present`` stay clear and
        ``IRQ_NO_ROOM`` is raised. Every packet admitted after the insert sees the entry.
    * - Delete (2)
      - Clears the live entry whose key matches ``CTX_KEY``, if any. An entry that has already timed
@@ -2710,14 +2798,8 @@ Profile and format words are held in full.
      - 31:16
      - Refresh interval in time ``T``, in units of 65,536 ``tod`` counts, 0 off.
    * - 2
-     - 1:0
-     - Mode of the decompressor: 0 U, 1 O, 2 R, 3 acts as U.
-   * - 2
-     - 7:2
+     - 15:0
      - Reserved.
-   * - 2
-     - 15:8
-     - ACK interval ``I`` of the decompressor in R, in passing packets, 0 acts as 1.
    * - 2
      - 31:16
      - Timestamp stride (compressor), 0 leaves the timestamp unscaled.
@@ -2924,25 +3006,29 @@ All counters are 32 bits and wrap.
      - Elements ignored by the lookup because their CID names a decompression entry.
    * - 8
      - ``GCNT_FB_IGNORE_STALE``
-     - Elements ignored by the compressor context as stale (`Compressor feedback`_).
+     - Elements ignored by the compressor context as stale, under the rules of `Bidirectional
+       modes`_ (zero until they take effect).
    * - 9
      - ``GCNT_FB_IGNORE_RESERVED``
      - Elements discarded at acceptance for a reserved kind or mode.
    * - 10
      - ``GCNT_FB_TX_ACK``
-     - ACK elements sent on ``m_fb_axis``.
+     - ACK elements sent on ``m_fb_axis``, under the rules of `Bidirectional modes`_ (zero until
+       they take effect).
    * - 11
      - ``GCNT_FB_TX_NACK``
-     - NACK elements sent.
+     - NACK elements sent, under the rules of `Bidirectional modes`_ (zero until they take effect).
    * - 12
      - ``GCNT_FB_TX_STATIC_NACK``
-     - STATIC-NACK elements sent.
+     - STATIC-NACK elements sent, under the rules of `Bidirectional modes`_ (zero until they take
+       effect).
    * - 13
      - ``GCNT_FB_TX_DROP``
      - Elements dropped at the full output FIFO.
    * - 14
      - ``GCNT_MODE_CHANGES``
-     - Compressor contexts switched to another mode by an element.
+     - Compressor contexts switched to another mode by an element, under the rules of
+       `Bidirectional modes`_ (zero until they take effect).
    * - 15
      - 
      - Reserved, reads zero.
