@@ -21,6 +21,7 @@ rtl/pmap_deparser_checker.sv
 rtl/pmap_realigner_checker.sv
 rtl/pmap_realigner_port_checker.sv
 rtl/pmap_egress_checker.sv
+rtl/pmap_feedback_checker.sv
 rtl/pmap_top_checker.sv
 rtl/pmap_pipe_delay_formal_checker.sv
 rtl/pmap_ingress_formal_checker.sv

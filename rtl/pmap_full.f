@@ -60,4 +60,5 @@ rtl/pmap_realigner_shift.sv
 rtl/pmap_realigner_port.sv
 rtl/pmap_realigner.sv
 rtl/pmap_egress.sv
+rtl/pmap_feedback.sv
 rtl/pmap_top.sv

@@ -7,7 +7,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # The runs use the test binaries, which carry coverage, and a run already made by make test is not
 # made again.
 COVERAGE_UNIT_BUILDS := classifier compress crc ctrl ctx_engine decompress decompress_image deparser \
-  egress ingress lookup-proof lookup-layout lookup-full parser ram_1r1w-flop ram_1r1w-macro realigner \
+  egress feedback ingress lookup-proof lookup-layout lookup-full parser ram_1r1w-flop ram_1r1w-macro realigner \
   reset_sync timebase-full timebase-layout timebase-proof formal_sva-proof formal_sva-layout \
   formal_sva_ts_jumps-proof formal_sva_ts_jumps-layout
 
@@ -20,6 +20,7 @@ COVERAGE_BINARY_decompress := $(DECOMPRESS_BUILD)/Vpmap_decompress_tb
 COVERAGE_BINARY_decompress_image := $(DECOMPRESS_IMAGE_BUILD)/Vpmap_decompress_image_tb
 COVERAGE_BINARY_deparser := $(DEPARSER_BUILD)/Vpmap_deparser_tb
 COVERAGE_BINARY_egress := $(EGRESS_BUILD)/Vpmap_egress_tb
+COVERAGE_BINARY_feedback := $(FEEDBACK_BUILD)/Vpmap_feedback_tb
 COVERAGE_BINARY_ingress := $(INGRESS_BUILD)/Vpmap_ingress_tb
 COVERAGE_BINARY_parser := $(PARSER_BUILD)/Vpmap_parser_tb
 COVERAGE_BINARY_realigner := $(REALIGNER_BUILD)/Vpmap_realigner_tb
@@ -50,6 +51,7 @@ COVERAGE_UNIT_RUNS := \
   $(foreach seed,$(DECOMPRESS_IMAGE_SEEDS),decompress_image.$(seed)) \
   $(foreach seed,$(DEPARSER_SEEDS),deparser.$(seed)) \
   $(foreach seed,$(EGRESS_SEEDS),egress.$(seed)) \
+  $(foreach seed,$(FEEDBACK_SEEDS),feedback.$(seed)) \
   $(foreach seed,$(INGRESS_SEEDS),ingress.$(seed)) \
   $(foreach run,$(LOOKUP_RUNS),lookup-$(subst -,.,$(run))) \
   $(foreach seed,$(PARSER_SEEDS),parser.$(seed)) \

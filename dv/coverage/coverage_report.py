@@ -21,6 +21,7 @@ UNITS = {
     "deparser": "deparser",
     "realigner": "realigner",
     "egress": "egress",
+    "feedback": "feedback",
     "timebase": "timebase",
     "ctrl": "ctrl",
     "ram_1r1w": "ram_1r1w",
