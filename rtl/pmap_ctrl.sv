@@ -55,7 +55,8 @@ module pmap_ctrl
     input logic lookup_ctrl_no_room_valid,
     input maint_result_t lookup_ctrl_maint_result,
     input epoch_t timebase_epoch,
-    input logic [LOCATION_W-1:0] timebase_sweep_ptr
+    input logic [LOCATION_W-1:0] timebase_sweep_ptr,
+    input global_count_mask_t fb_ctrl_count
 );
 
   localparam int unsigned DRAIN_COUNT_W = $clog2(PIPE_DEPTH + 1);
@@ -470,6 +471,7 @@ module pmap_ctrl
       .lookup_ctrl_learn_valid        (lookup_ctrl_learn_valid),
       .lookup_ctrl_learn_port         (lookup_ctrl_learn_port),
       .lookup_ctrl_no_room_valid      (lookup_ctrl_no_room_valid),
+      .fb_ctrl_count                  (fb_ctrl_count),
       .core_counters_ctx_done         (ctx_done),
       .core_counters_commit_done      (commit_done),
       .core_counters_clear_en         (counter_clear),

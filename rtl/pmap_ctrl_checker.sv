@@ -2,48 +2,49 @@ module pmap_ctrl_checker
   import pmap_pkg::*;
   import pmap_ctrl_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           s_axil_awvalid,
-    input logic                           s_axil_awready,
-    input logic         [AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input logic         [            2:0] s_axil_awprot,
-    input logic                           s_axil_wvalid,
-    input logic                           s_axil_wready,
-    input logic         [AXIL_DATA_W-1:0] s_axil_wdata,
-    input logic         [ WORD_BYTES-1:0] s_axil_wstrb,
-    input logic                           s_axil_bvalid,
-    input logic                           s_axil_bready,
-    input logic         [            1:0] s_axil_bresp,
-    input logic                           s_axil_arvalid,
-    input logic                           s_axil_arready,
-    input logic         [AXIL_ADDR_W-1:0] s_axil_araddr,
-    input logic         [            2:0] s_axil_arprot,
-    input logic                           s_axil_rvalid,
-    input logic                           s_axil_rready,
-    input logic         [AXIL_DATA_W-1:0] s_axil_rdata,
-    input logic         [            1:0] s_axil_rresp,
-    input logic                           irq,
-    input logic                           pipe_en,
-    input logic                           ctrl_bank_active,
-    input logic                           ctrl_crc_generate_start,
-    input logic                           crc_ctrl_generate_done,
-    input logic                           ctrl_ingress_maint_valid,
-    input maint_t                         ctrl_ingress_maint,
-    input logic                           ingress_ctrl_maint_ready,
-    input logic                           maint_result_valid,
-    input logic                           ctx_decide_wait,
-    input logic                           event_valid,
-    input logic                           event_drop,
-    input mode_e                          event_mode,
-    input reason_e                        event_reason,
-    input crc_outcome_e                   event_crc_outcome,
-    input logic                           shadow_locked,
-    input logic                           wr_accept,
-    input logic                           wr_table,
-    input logic                           bank_copy,
-    input logic         [   IRQ_BITS-1:0] irq_status_q,
-    input logic         [   IRQ_BITS-1:0] irq_enable_q
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 s_axil_awvalid,
+    input logic                                 s_axil_awready,
+    input logic               [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input logic               [            2:0] s_axil_awprot,
+    input logic                                 s_axil_wvalid,
+    input logic                                 s_axil_wready,
+    input logic               [AXIL_DATA_W-1:0] s_axil_wdata,
+    input logic               [ WORD_BYTES-1:0] s_axil_wstrb,
+    input logic                                 s_axil_bvalid,
+    input logic                                 s_axil_bready,
+    input logic               [            1:0] s_axil_bresp,
+    input logic                                 s_axil_arvalid,
+    input logic                                 s_axil_arready,
+    input logic               [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input logic               [            2:0] s_axil_arprot,
+    input logic                                 s_axil_rvalid,
+    input logic                                 s_axil_rready,
+    input logic               [AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic               [            1:0] s_axil_rresp,
+    input logic                                 irq,
+    input logic                                 pipe_en,
+    input logic                                 ctrl_bank_active,
+    input logic                                 ctrl_crc_generate_start,
+    input logic                                 crc_ctrl_generate_done,
+    input logic                                 ctrl_ingress_maint_valid,
+    input maint_t                               ctrl_ingress_maint,
+    input logic                                 ingress_ctrl_maint_ready,
+    input logic                                 maint_result_valid,
+    input logic                                 ctx_decide_wait,
+    input logic                                 event_valid,
+    input logic                                 event_drop,
+    input mode_e                                event_mode,
+    input reason_e                              event_reason,
+    input crc_outcome_e                         event_crc_outcome,
+    input logic                                 shadow_locked,
+    input logic                                 wr_accept,
+    input logic                                 wr_table,
+    input logic                                 bank_copy,
+    input logic               [   IRQ_BITS-1:0] irq_status_q,
+    input logic               [   IRQ_BITS-1:0] irq_enable_q,
+    input global_count_mask_t                   fb_ctrl_count
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -227,6 +228,14 @@ module pmap_ctrl_checker
   a_irq :
   assert property (##1 irq == $past(|(irq_status_q & irq_enable_q)));
 
+  // feedback counter events name only the feedback counters, and a drop raises its interrupt
+  // two edges later, after the event register
+  a_fb_count_range :
+  assert property (fb_ctrl_count[int'(GCNT_FB_RX_ACK)-1:0] == '0 &&
+      fb_ctrl_count[GLOBAL_COUNTERS-1:int'(GCNT_MODE_CHANGES)+1] == '0);
+  a_fb_drop_irq :
+  assert property (fb_ctrl_count[GCNT_FB_TX_DROP] |=> ##1 irq_status_q[IRQ_FB_DROP_BIT]);
+
   // every counted packet lands in exactly one drop or mode counter
   a_drop_reason :
   assert property (pipe_en && event_valid && event_drop |->
@@ -284,5 +293,6 @@ bind pmap_ctrl pmap_ctrl_checker u_pmap_ctrl_checker (
     .wr_table                (wr_table),
     .bank_copy               (bank_copy),
     .irq_status_q            (irq_status_q),
-    .irq_enable_q            (irq_enable_q)
+    .irq_enable_q            (irq_enable_q),
+    .fb_ctrl_count           (fb_ctrl_count)
 );

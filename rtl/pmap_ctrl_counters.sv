@@ -2,27 +2,28 @@ module pmap_ctrl_counters
   import pmap_pkg::*;
   import pmap_ctrl_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               pipe_en,
-    input  logic                               ingress_ctrl_admit_valid,
-    input  logic                               ingress_ctrl_admit_port,
-    input  count_event_t                       realigner_ctrl_event_s48,
-    input  logic                               lookup_ctrl_table_timeout_valid,
-    input  logic                               lookup_ctrl_stash_timeout_valid,
-    input  logic                               lookup_ctrl_learn_valid,
-    input  logic                               lookup_ctrl_learn_port,
-    input  logic                               lookup_ctrl_no_room_valid,
-    input  logic                               core_counters_ctx_done,
-    input  logic                               core_counters_commit_done,
-    input  logic                               core_counters_clear_en,
-    input  logic                               core_counters_clear_global,
-    input  logic         [COUNTER_INDEX_W-1:0] core_counters_clear_index,
-    input  logic                               core_counters_rd_en,
-    input  logic                               core_counters_rd_global,
-    input  logic         [COUNTER_INDEX_W-1:0] core_counters_rd_index,
-    output logic         [    AXIL_DATA_W-1:0] counters_core_rd_data,
-    output logic         [       IRQ_BITS-1:0] counters_core_irq_set
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     pipe_en,
+    input  logic                                     ingress_ctrl_admit_valid,
+    input  logic                                     ingress_ctrl_admit_port,
+    input  count_event_t                             realigner_ctrl_event_s48,
+    input  logic                                     lookup_ctrl_table_timeout_valid,
+    input  logic                                     lookup_ctrl_stash_timeout_valid,
+    input  logic                                     lookup_ctrl_learn_valid,
+    input  logic                                     lookup_ctrl_learn_port,
+    input  logic                                     lookup_ctrl_no_room_valid,
+    input  global_count_mask_t                       fb_ctrl_count,
+    input  logic                                     core_counters_ctx_done,
+    input  logic                                     core_counters_commit_done,
+    input  logic                                     core_counters_clear_en,
+    input  logic                                     core_counters_clear_global,
+    input  logic               [COUNTER_INDEX_W-1:0] core_counters_clear_index,
+    input  logic                                     core_counters_rd_en,
+    input  logic                                     core_counters_rd_global,
+    input  logic               [COUNTER_INDEX_W-1:0] core_counters_rd_index,
+    output logic               [    AXIL_DATA_W-1:0] counters_core_rd_data,
+    output logic               [       IRQ_BITS-1:0] counters_core_irq_set
 );
 
   logic [PORTS-1:0][PORT_COUNTERS-1:0] port_event;
@@ -115,12 +116,19 @@ module pmap_ctrl_counters
     port_event[lookup_ctrl_learn_port][CNT_LEARN] = pipe_en && lookup_ctrl_learn_valid;
     global_event[GCNT_TIMEOUTS] = timeout_events != '0;
 
+    // feedback events come from units that run while the pipeline is frozen, so they are not
+    // qualified by the enable
+    for (int index = int'(GCNT_FB_RX_ACK); index <= int'(GCNT_MODE_CHANGES); index++) begin
+      global_event[index] = fb_ctrl_count[index];
+    end
+
     // sticky interrupt sources
     irq_event[IRQ_TIMEOUT_BIT] = timeout_events != '0;
     irq_event[IRQ_CRC_FAIL_BIT] = packet_dropped && (packet_event.reason == REASON_DROP_CRC);
     irq_event[IRQ_DROP_BIT] = packet_dropped;
     irq_event[IRQ_NO_ROOM_BIT] = pipe_en && lookup_ctrl_no_room_valid;
     irq_event[IRQ_LENGTH_MISMATCH_BIT] = pipe_en && packet_event.length_mismatch;
+    irq_event[IRQ_FB_DROP_BIT] = fb_ctrl_count[GCNT_FB_TX_DROP];
   end
 
   // event register, one cycle ahead of the adders

@@ -87,7 +87,7 @@ package pmap_ctrl_pkg;
 
   // enumerated counters actually held
   localparam int unsigned PORT_COUNTERS_USED = int'(CNT_PASS_EXTENSION) + 1;
-  localparam int unsigned GLOBAL_COUNTERS_USED = int'(GCNT_COMMITS) + 1;
+  localparam int unsigned GLOBAL_COUNTERS_USED = int'(GCNT_MODE_CHANGES) + 1;
   localparam int unsigned PORT_COUNTER_INDEX_W = $clog2(PORT_COUNTERS);
   localparam int unsigned GLOBAL_COUNTER_INDEX_W = $clog2(GLOBAL_COUNTERS);
   localparam int unsigned COUNTER_INDEX_W = PORT_COUNTER_INDEX_W + PORT_W;

@@ -124,6 +124,7 @@ module pmap_ctrl_tb;
   maint_result_t lookup_ctrl_maint_result;
   epoch_t timebase_epoch;
   logic [LOCATION_W-1:0] timebase_sweep_ptr;
+  global_count_mask_t fb_ctrl_count;
 
   pmap_ctrl dut (
       .clk                            (clk),
@@ -176,7 +177,8 @@ module pmap_ctrl_tb;
       .lookup_ctrl_no_room_valid      (lookup_ctrl_no_room_valid),
       .lookup_ctrl_maint_result       (lookup_ctrl_maint_result),
       .timebase_epoch                 (timebase_epoch),
-      .timebase_sweep_ptr             (timebase_sweep_ptr)
+      .timebase_sweep_ptr             (timebase_sweep_ptr),
+      .fb_ctrl_count                  (fb_ctrl_count)
   );
 
   initial clk = 1'b0;
@@ -204,6 +206,7 @@ module pmap_ctrl_tb;
     input lookup_ctrl_table_timeout_valid, lookup_ctrl_stash_timeout_valid;
     input lookup_ctrl_learn_valid, lookup_ctrl_learn_port;
     input lookup_ctrl_no_room_valid, lookup_ctrl_maint_result, timebase_epoch, timebase_sweep_ptr;
+    input fb_ctrl_count;
   endclocking
   /* verilator lint_on UNDRIVEN */
 
@@ -248,6 +251,8 @@ module pmap_ctrl_tb;
   int unsigned cover_two_timeouts;
   int unsigned cover_decide_stall;
   int unsigned cover_reset_deciding;
+  int unsigned cover_fb_frozen;
+  int unsigned cover_fb_drop;
 
   function automatic void fail(input string message);
     errors++;
@@ -801,6 +806,17 @@ module pmap_ctrl_tb;
     foreach (pending_port_inc[port, index]) pending_port_inc[port][index] = 1'b0;
     foreach (pending_global_inc[index]) pending_global_inc[index] = 0;
     pending_irq_set = '0;
+
+    // feedback events count in every cycle, frozen or not
+    for (int index = int'(GCNT_FB_RX_ACK); index <= int'(GCNT_MODE_CHANGES); index++) begin
+      if (mon.fb_ctrl_count[index]) pending_global_inc[index]++;
+    end
+    if (mon.fb_ctrl_count[GCNT_FB_TX_DROP]) begin
+      pending_irq_set[IRQ_FB_DROP_BIT] = 1'b1;
+      cover_fb_drop++;
+    end
+    if (mon.fb_ctrl_count != '0 && !mon.pipe_en) cover_fb_frozen++;
+
     if (mon.pipe_en) begin
       packet = mon.realigner_ctrl_event_s48;
       valid  = packet.valid;
@@ -1095,6 +1111,14 @@ module pmap_ctrl_tb;
       end
 
       // pipeline events, held or scrambled while the pipeline stands
+      // feedback count masks, only ever the feedback counters
+      fb_ctrl_count = '0;
+      if (events_on) begin
+        for (int index = int'(GCNT_FB_RX_ACK); index <= int'(GCNT_MODE_CHANGES); index++) begin
+          fb_ctrl_count[index] = admit_every_cycle || ($urandom_range(0, 99) < event_percent / 4);
+        end
+      end
+
       if (!events_on) begin
         ingress_ctrl_admit_valid = 1'b0;
         realigner_ctrl_event_s48 = '0;
@@ -1600,8 +1624,9 @@ module pmap_ctrl_tb;
     repeat (12) begin
       write_word(REG_PORT_COUNTER_BASE + 16'(4 * CNT_RX_PACKETS), $urandom);
       write_word(REG_GLOBAL_COUNTER_BASE + 16'(4 * GCNT_TIMEOUTS), $urandom);
+      write_word(REG_GLOBAL_COUNTER_BASE + 16'(4 * GCNT_FB_TX_DROP), $urandom);
     end
-    write_word(REG_IRQ_ENABLE, 32'h7F);
+    write_word(REG_IRQ_ENABLE, (32'd1 << IRQ_BITS) - 1);
     repeat (12) begin
       write_word(REG_IRQ_STATUS, $urandom);
       read_word(REG_IRQ_STATUS, unused_data);
@@ -1611,6 +1636,7 @@ module pmap_ctrl_tb;
     repeat (4) @(negedge clk);
     read_word(REG_PORT_COUNTER_BASE + 16'(4 * CNT_RX_PACKETS), unused_data);
     read_word(REG_GLOBAL_COUNTER_BASE + 16'(4 * GCNT_TIMEOUTS), unused_data);
+    read_word(REG_GLOBAL_COUNTER_BASE + 16'(4 * GCNT_FB_TX_DROP), unused_data);
   endtask
 
   initial begin
@@ -1643,6 +1669,7 @@ module pmap_ctrl_tb;
     lookup_ctrl_learn_port = 1'b0;
     lookup_ctrl_no_room_valid = 1'b0;
     lookup_ctrl_maint_result = '0;
+    fb_ctrl_count = '0;
     idle_master();
 
     reset_and_first_access(4);
@@ -1710,7 +1737,8 @@ module pmap_ctrl_tb;
         cover_first_cycle < 2 || cover_reset_in_traffic == 0 || cover_irq_high == 0 ||
         cover_write_after_unlock == 0 || cover_result_placed == 0 || cover_result_empty == 0 ||
         cover_result_read == 0 || cover_refused_deciding == 0 || cover_two_timeouts == 0 ||
-        cover_decide_stall == 0 || cover_reset_deciding == 0) begin
+        cover_decide_stall == 0 || cover_reset_deciding == 0 || cover_fb_frozen == 0 ||
+        cover_fb_drop == 0) begin
       fail("a required case was not reached");
     end
     $display("coverage: reads %0d writes %0d unmapped %0d misaligned %0d locked %0d", cover_reads,
@@ -1729,6 +1757,8 @@ module pmap_ctrl_tb;
              cover_result_placed, cover_result_empty, cover_result_read, cover_refused_deciding);
     $display("coverage: two timeouts %0d decision in a stall %0d reset deciding %0d",
              cover_two_timeouts, cover_decide_stall, cover_reset_deciding);
+    $display("coverage: feedback events while frozen %0d feedback drops %0d", cover_fb_frozen,
+             cover_fb_drop);
     if (errors == 0) begin
       $display("PASS pmap_ctrl seed %0d cycles %0d checks %0d", seed, cycle, checks);
     end else begin
