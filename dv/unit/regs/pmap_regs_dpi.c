@@ -88,6 +88,16 @@ unsigned pmap_hdr_meta_field(int field, unsigned word) {
   }
 }
 
+/* the element is 64 bits wide, so its fields are placed without the 32-bit PMAP_SET */
+#define PMAP_FB_PUT(field, value) (((uint64_t)(value) << field##_SHIFT) & field##_MASK)
+
+unsigned long long pmap_hdr_fb_element(unsigned cid, unsigned incarnation, unsigned kind,
+                                       unsigned mode, unsigned sn, unsigned carrier) {
+  return PMAP_FB_PUT(PMAP_FB_CID, cid) | PMAP_FB_PUT(PMAP_FB_INCARNATION, incarnation) |
+         PMAP_FB_PUT(PMAP_FB_KIND, kind) | PMAP_FB_PUT(PMAP_FB_MODE, mode) |
+         PMAP_FB_PUT(PMAP_FB_SN, sn) | PMAP_FB_PUT(PMAP_FB_CARRIER, carrier);
+}
+
 static void pmap_key_put(uint32_t key[PMAP_CLASS_KEY_WORDS], unsigned lsb, unsigned width,
                          uint32_t value) {
   for (unsigned bit = 0; bit < width; bit++) {

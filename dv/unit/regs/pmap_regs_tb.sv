@@ -56,6 +56,14 @@ module pmap_regs_tb;
     input int unsigned src_addr_low,
     input int unsigned dst_addr_low
   );
+  import "DPI-C" function longint unsigned pmap_hdr_fb_element(
+    input int unsigned cid,
+    input int unsigned incarnation,
+    input int unsigned kind,
+    input int unsigned mode,
+    input int unsigned sn,
+    input int unsigned carrier
+  );
 
   localparam int unsigned PACK_ROUNDS = 2000;
 
@@ -83,6 +91,11 @@ module pmap_regs_tb;
 
   // a word field given by its bits set to one in a zero word
   function automatic void expect_field(input string name, input logic [31:0] ones);
+    expect_value({name, "_SHIFT"}, longint'(lowest_bit(128'(ones))));
+    expect_value({name, "_MASK"}, longint'(ones));
+  endfunction
+
+  function automatic void expect_element_field(input string name, input fb_element_t ones);
     expect_value({name, "_SHIFT"}, longint'(lowest_bit(128'(ones))));
     expect_value({name, "_MASK"}, longint'(ones));
   endfunction
@@ -119,6 +132,7 @@ module pmap_regs_tb;
     class_result_t result;
     meta_t meta;
     axis_user_out_t user;
+    fb_element_t element;
 
     expect_value("PMAP_REG_ID", longint'(REG_ID));
     expect_value("PMAP_REG_VERSION", longint'(REG_VERSION));
@@ -199,6 +213,8 @@ module pmap_regs_tb;
     expect_value("PMAP_GLOBAL_COUNTERS", longint'(GLOBAL_COUNTERS));
     expect_value("PMAP_REG_GLOBAL_COUNTER(2)", longint'(REG_GLOBAL_COUNTER_BASE) + 2 * 4);
     `PMAP_EXPECT_ENUM(global_counter_e)
+    // the enum macro skips names with RESERVED in them, and this counter is a real one
+    expect_value("PMAP_GCNT_FB_IGNORE_RESERVED", longint'(GCNT_FB_IGNORE_RESERVED));
 
     // carrier table
     expect_value("PMAP_REG_CARRIER_BASE", longint'(REG_CARRIER_BASE));
@@ -348,6 +364,28 @@ module pmap_regs_tb;
     `PMAP_EXPECT_ENUM(reason_e)
     `PMAP_EXPECT_ENUM(crc_outcome_e)
 
+    // feedback element
+    `PMAP_EXPECT_ENUM(fb_kind_e)
+    `PMAP_EXPECT_ENUM(fb_mode_e)
+    element = '0;
+    element.cid = '1;
+    expect_element_field("PMAP_FB_CID", element);
+    element = '0;
+    element.incarnation = '1;
+    expect_element_field("PMAP_FB_INCARNATION", element);
+    element = '0;
+    element.kind = fb_kind_e'('1);
+    expect_element_field("PMAP_FB_KIND", element);
+    element = '0;
+    element.mode = fb_mode_e'('1);
+    expect_element_field("PMAP_FB_MODE", element);
+    element = '0;
+    element.sn = '1;
+    expect_element_field("PMAP_FB_SN", element);
+    element = '0;
+    element.carrier = '1;
+    expect_element_field("PMAP_FB_CARRIER", element);
+
     // egress metadata
     user = '0;
     user.meta = '1;
@@ -402,6 +440,7 @@ module pmap_regs_tb;
     parser_entry_t parser;
     class_entry_t class_entry;
     meta_t meta;
+    fb_element_t element;
     int unsigned word;
     for (int round = 0; round < int'(PACK_ROUNDS); round++) begin
       carrier = carrier_entry_t'($urandom);
@@ -496,6 +535,20 @@ module pmap_regs_tb;
               6, 32'(meta)
           ) != 32'(meta.length_mismatch)) begin
         fail($sformatf("metadata fields of %h read back wrong", meta));
+      end
+
+      element = fb_element_t'({$urandom, $urandom});
+      element.reserved = '0;
+      element.cid_high = 1'b0;
+      if (pmap_hdr_fb_element(
+              32'(element.cid),
+              32'(element.incarnation),
+              32'(element.kind),
+              32'(element.mode),
+              32'(element.sn),
+              32'(element.carrier)
+          ) != 64'(element)) begin
+        fail($sformatf("feedback element %h packed wrong by the header", element));
       end
     end
   endtask
