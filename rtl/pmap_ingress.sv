@@ -20,6 +20,9 @@ module pmap_ingress
     input  logic                                     timebase_ingress_maint_valid,
     output logic                                     ingress_timebase_maint_ready,
     input  maint_t                                   timebase_ingress_maint,
+    input  logic                                     feedback_ingress_valid,
+    input  fb_element_t                              feedback_ingress_element,
+    output logic                                     ingress_feedback_ready,
     output pkt_ctrl_t                                ingress_parser_ctrl_s0,
     output logic           [HDR_W-1:0]               ingress_parser_header_s0,
     output maint_t                                   ingress_parser_maint_s0,
@@ -42,6 +45,8 @@ module pmap_ingress
   localparam int unsigned GROWTH_W = 7;
   localparam logic [SLOT_FRAME_W-1:0] SLOT_MAINT_FIRST = SLOT_FRAME_W'(MAINT_SLOT_EVEN);
   localparam logic [SLOT_FRAME_W-1:0] SLOT_MAINT_SECOND = SLOT_FRAME_W'(MAINT_SLOT_ODD);
+  localparam logic [SLOT_FRAME_W-1:0] SLOT_FEEDBACK_FIRST = SLOT_FRAME_W'(FB_SLOT_ODD);
+  localparam logic [SLOT_FRAME_W-1:0] SLOT_FEEDBACK_SECOND = SLOT_FRAME_W'(FB_SLOT_EVEN);
   localparam logic [GROWTH_W-1:0] GROWTH_LIMIT = GROWTH_W'(MAX_GROWTH_BYTES);
 
   typedef logic [WINDOW_COUNT_W-1:0] window_count_t;
@@ -100,19 +105,48 @@ module pmap_ingress
 
   // slot frame
   logic [SLOT_FRAME_W-1:0] slot_q;
+  logic [SLOT_FRAME_W-1:0] slot_next;
   logic                    slot_maint;
   logic                    slot_owner;
+  logic                    slot_next_maint;
+  logic                    slot_next_feedback;
+  logic                    slot_packet_q;
+  logic                    element_wait_q;
+  logic                    element_wait_next;
+  logic                    take_element;
+
+  assign slot_next = pipe_en ? slot_q + 1'b1 : slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_q <= '0;
     end else if (pipe_en) begin
-      slot_q <= slot_q + 1'b1;
+      slot_q <= slot_next;
     end
   end
 
   assign slot_maint = (slot_q == SLOT_MAINT_FIRST) || (slot_q == SLOT_MAINT_SECOND);
   assign slot_owner = slot_q[0];
+
+  // element waiting and packet slot, registered
+  // Both flops follow every cycle because the feedback fifo runs while the
+  // pipeline is frozen. The waiting flag is set only for an element that stayed
+  // at the head, so it lags a new element by one cycle and the port input stays
+  // off the admission path.
+  assign element_wait_next = feedback_ingress_valid && !take_element;
+  assign slot_next_maint = (slot_next == SLOT_MAINT_FIRST) || (slot_next == SLOT_MAINT_SECOND);
+  assign slot_next_feedback = (slot_next == SLOT_FEEDBACK_FIRST) ||
+      (slot_next == SLOT_FEEDBACK_SECOND);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      element_wait_q <= 1'b0;
+      slot_packet_q  <= 1'b1;
+    end else begin
+      element_wait_q <= element_wait_next;
+      slot_packet_q  <= !slot_next_maint && !(slot_next_feedback && element_wait_next);
+    end
+  end
 
   // per-port splitter
   logic           [PORTS-1:0]               offer;
@@ -254,7 +288,7 @@ module pmap_ingress
   // slot arbitration, the owner first
   always_comb begin
     admit = '0;
-    if (!slot_maint) begin
+    if (slot_packet_q) begin
       if (offer[slot_owner]) begin
         admit[slot_owner] = 1'b1;
       end else if (offer[!slot_owner]) begin
@@ -290,12 +324,20 @@ module pmap_ingress
     end
   end
 
+  // feedback element, in any slot no port or maintenance source takes
+  assign ingress_feedback_ready = accept_en && element_wait_q && !slot_maint && !(|admit);
+  assign take_element = feedback_ingress_valid && ingress_feedback_ready;
+
   always_comb begin
     maint_next = '0;
     if (take_ctrl) begin
       maint_next = ctrl_ingress_maint;
     end else if (take_timebase) begin
       maint_next = timebase_ingress_maint;
+    end else if (take_element) begin
+      maint_next.op = MAINT_FEEDBACK;
+      maint_next.ctx_id = feedback_ingress_element.cid;
+      maint_next.key[FB_W-1:0] = feedback_ingress_element;
     end
   end
 
@@ -328,7 +370,7 @@ module pmap_ingress
       ctrl_next.growth_bytes   = window_growth[admit_port];
       ctrl_next.carrier_cfg    = window_carrier[admit_port];
       ctrl_next.maint_op       = MAINT_NONE;
-    end else if (take_ctrl || take_timebase) begin
+    end else if (take_ctrl || take_timebase || take_element) begin
       ctrl_next.valid    = 1'b1;
       ctrl_next.port     = slot_owner;
       ctrl_next.maint_op = maint_next.op;
