@@ -41,7 +41,8 @@ module pmap_lookup
     output logic                                                 lookup_ctrl_no_room_valid,
     output logic                                                 lookup_ctrl_table_timeout_valid,
     output logic                                                 lookup_ctrl_stash_timeout_valid,
-    output maint_result_t                                        lookup_ctrl_maint_result
+    output maint_result_t                                        lookup_ctrl_maint_result,
+    output global_count_mask_t                                   lookup_ctrl_fb_count
 );
 
   localparam int unsigned NEWEST = 0;
@@ -478,6 +479,9 @@ module pmap_lookup
   end
 
   assign lookup_ctrl_maint_result = maint_result_s20;
+
+  // feedback ignore counts
+  assign lookup_ctrl_fb_count = '0;
 
   // sweep visits and invalidates
   pmap_lookup_sweep u_sweep (

@@ -59,6 +59,7 @@ module pmap_lookup_tb;
   logic                                                 lookup_ctrl_table_timeout_valid;
   logic                                                 lookup_ctrl_stash_timeout_valid;
   maint_result_t                                        lookup_ctrl_maint_result;
+  global_count_mask_t                                   lookup_ctrl_fb_count;
 
   pmap_lookup u_dut (
       .clk                             (clk),
@@ -100,7 +101,8 @@ module pmap_lookup_tb;
       .lookup_ctrl_no_room_valid       (lookup_ctrl_no_room_valid),
       .lookup_ctrl_table_timeout_valid (lookup_ctrl_table_timeout_valid),
       .lookup_ctrl_stash_timeout_valid (lookup_ctrl_stash_timeout_valid),
-      .lookup_ctrl_maint_result        (lookup_ctrl_maint_result)
+      .lookup_ctrl_maint_result        (lookup_ctrl_maint_result),
+      .lookup_ctrl_fb_count            (lookup_ctrl_fb_count)
   );
 
   pmap_timebase u_timebase (
