@@ -363,14 +363,15 @@ module pmap_lookup
   end
 
   // S19 decision
-  logic           [       WAYS-1:0] decide_live_way_s19;
-  logic           [STASH_DEPTH-1:0] decide_live_stash_s19;
-  logic                             decide_first_agrees_s19;
-  logic                             decide_ahead_timed_out_s19;
-  lookup_event_t                    decide_event_s19;
-  maint_result_t                    decide_maint_result_s19;
-  lookup_result_t                   decide_result_s19;
-  pkt_ctrl_t                        decide_ctrl_s19;
+  logic               [       WAYS-1:0] decide_live_way_s19;
+  logic               [STASH_DEPTH-1:0] decide_live_stash_s19;
+  logic                                 decide_first_agrees_s19;
+  logic                                 decide_ahead_timed_out_s19;
+  lookup_event_t                        decide_event_s19;
+  maint_result_t                        decide_maint_result_s19;
+  lookup_result_t                       decide_result_s19;
+  pkt_ctrl_t                            decide_ctrl_s19;
+  global_count_mask_t                   decide_fb_count_s19;
 
   pmap_lookup_decide u_decide (
       .time_decide_epoch_s19       (time_epoch_s19),
@@ -403,7 +404,8 @@ module pmap_lookup
       .decide_ctrl_s19             (decide_ctrl_s19),
       .decide_write_s19            (decide_write_s19),
       .decide_event_s19            (decide_event_s19),
-      .decide_maint_result_s19     (decide_maint_result_s19)
+      .decide_maint_result_s19     (decide_maint_result_s19),
+      .decide_fb_count_s19         (decide_fb_count_s19)
   );
 
   // S20 outputs to the engine and the image
@@ -481,7 +483,15 @@ module pmap_lookup
   assign lookup_ctrl_maint_result = maint_result_s20;
 
   // feedback ignore counts
-  assign lookup_ctrl_fb_count = '0;
+  // Like the result valid, the mask is a one-cycle pulse after an enabled
+  // decision, because the control plane adds it in frozen cycles too.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_ctrl_fb_count <= '0;
+    end else begin
+      lookup_ctrl_fb_count <= pipe_en ? decide_fb_count_s19 : '0;
+    end
+  end
 
   // sweep visits and invalidates
   pmap_lookup_sweep u_sweep (

@@ -4,41 +4,47 @@ module pmap_lookup_checker
   import pmap_pkg::*;
   import pmap_lookup_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                pipe_en,
-    input epoch_t                              timebase_epoch,
-    input logic           [    LOCATION_W-1:0] timebase_sweep_ptr,
-    input logic                                timebase_lookup_clear_valid,
-    input bucket_t                             timebase_lookup_clear_bucket,
-    input epoch_t                              time_table_epoch_s18,
-    input epoch_t                              time_stash_epoch_s18,
-    input epoch_t                              time_epoch_s19,
-    input logic                                time_stepped_s19,
-    input logic           [          WAYS-1:0] time_way_passed_s19,
-    input logic           [   STASH_DEPTH-1:0] time_stash_passed_s19,
-    input lookup_item_t                        front_item_s16,
-    input lookup_item_t                        front_item_s18,
-    input lookup_item_t                        front_item_s19,
-    input pkt_ctrl_t                           front_ctrl_s19,
-    input pkt_ctrl_t                           decide_ctrl_s19,
-    input lookup_write_t  [INFLIGHT_DEPTH-1:0] inflight_write,
-    input lookup_write_t                       decide_write_s19,
-    input lookup_result_t                      decide_result_s19,
-    input logic           [          WAYS-1:0] decide_live_way_s19,
-    input logic           [   STASH_DEPTH-1:0] decide_live_stash_s19,
-    input logic                                decide_first_agrees_s19,
-    input logic                                decide_ahead_timed_out_s19,
-    input logic           [          WAYS-1:0] table_ram_wr_en,
-    input bucket_t                             table_ram_wr_addr,
-    input lookup_word_t                        table_ram_wr_data,
-    input lookup_word_t   [          WAYS-1:0] table_overlay_word_s18,
-    input logic                                lookup_timebase_invalidate_valid,
-    input maint_t                              lookup_timebase_invalidate,
-    input logic                                timebase_lookup_invalidate_ready,
-    input maint_t                              front_maint_s19,
-    input logic                                table_read_any,
-    input logic                                table_read_all
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    pipe_en,
+    input epoch_t                                  timebase_epoch,
+    input logic               [    LOCATION_W-1:0] timebase_sweep_ptr,
+    input logic                                    timebase_lookup_clear_valid,
+    input bucket_t                                 timebase_lookup_clear_bucket,
+    input epoch_t                                  time_table_epoch_s18,
+    input epoch_t                                  time_stash_epoch_s18,
+    input epoch_t                                  time_epoch_s19,
+    input logic                                    time_stepped_s19,
+    input logic               [          WAYS-1:0] time_way_passed_s19,
+    input logic               [   STASH_DEPTH-1:0] time_stash_passed_s19,
+    input lookup_item_t                            front_item_s16,
+    input lookup_item_t                            front_item_s18,
+    input lookup_item_t                            front_item_s19,
+    input pkt_ctrl_t                               front_ctrl_s19,
+    input pkt_ctrl_t                               decide_ctrl_s19,
+    input lookup_write_t      [INFLIGHT_DEPTH-1:0] inflight_write,
+    input lookup_write_t                           decide_write_s19,
+    input lookup_result_t                          decide_result_s19,
+    input logic               [          WAYS-1:0] decide_live_way_s19,
+    input logic               [   STASH_DEPTH-1:0] decide_live_stash_s19,
+    input logic                                    decide_first_agrees_s19,
+    input logic                                    decide_ahead_timed_out_s19,
+    input logic               [          WAYS-1:0] table_ram_wr_en,
+    input bucket_t                                 table_ram_wr_addr,
+    input lookup_word_t                            table_ram_wr_data,
+    input lookup_word_t       [          WAYS-1:0] table_overlay_word_s18,
+    input logic                                    lookup_timebase_invalidate_valid,
+    input maint_t                                  lookup_timebase_invalidate,
+    input logic                                    timebase_lookup_invalidate_ready,
+    input maint_t                                  front_maint_s19,
+    input logic                                    table_read_any,
+    input logic                                    table_read_all,
+    input lookup_event_t                           decide_event_s19,
+    input maint_result_t                           decide_maint_result_s19,
+    input global_count_mask_t                      decide_fb_count_s19,
+    input global_count_mask_t                      lookup_ctrl_fb_count,
+    input logic               [   STASH_DEPTH-1:0] stash_entry_valid,
+    input lookup_word_t       [   STASH_DEPTH-1:0] stash_entry_word
 );
 
   localparam int unsigned NEWEST = 0;
@@ -407,6 +413,147 @@ module pmap_lookup_checker
 
   cover property (invalidate_queued && (|wait_valid_q));
 
+  // feedback elements
+  // The checker finds the element's location from its context ID and takes the
+  // newest word there from the table view of S18, the stash entries and the
+  // write ahead, then applies the sweep rule to it.
+  localparam int unsigned ELEMENT_ENTRY_W = CTX_ID_W - 1;
+
+  fb_element_t                              element_s19;
+  logic                                     feedback_s19;
+  logic                                     element_stash;
+  logic               [ELEMENT_ENTRY_W-1:0] element_entry;
+  logic                                     element_no_location;
+  lookup_word_t       [           WAYS-1:0] view_word_s19;
+  lookup_word_t                             element_word;
+  logic               [     LOCATION_W-1:0] element_position;
+  logic                                     element_ahead;
+  epoch_t                                   element_last_visit;
+  epoch_t                                   element_distance;
+  logic                                     element_live;
+  logic                                     element_applies;
+  global_count_mask_t                       element_count;
+  global_count_mask_t                       fb_count_due_q;
+
+  assign element_s19 = front_maint_s19.key[FB_W-1:0];
+  assign feedback_s19 = (front_item_s19.op == OP_READOUT) && front_item_s19.feedback;
+  assign element_stash = front_maint_s19.ctx_id[CTX_ID_W-1];
+  assign element_entry = front_maint_s19.ctx_id[ELEMENT_ENTRY_W-1:0];
+  assign element_no_location = element_s19.cid_high ||
+      (element_stash ? (32'(element_entry) >= STASH_DEPTH) :
+                       (32'(element_entry) >= TABLE_LOCATIONS));
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      view_word_s19 <= table_overlay_word_s18;
+    end
+  end
+
+  always_comb begin
+    element_word  = '0;
+    element_ahead = 1'b0;
+    if (element_stash) begin
+      for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
+        if (32'(element_entry) == index) begin
+          element_word       = stash_entry_word[index];
+          element_word.valid = stash_entry_valid[index];
+        end
+      end
+      element_position = LOCATION_W'(32'(element_entry) << STASH_SHIFT);
+      element_ahead = inflight_write[NEWEST].valid && inflight_write[NEWEST].location.stash &&
+          (32'(inflight_write[NEWEST].location.index) == 32'(element_entry));
+    end else begin
+      element_position = element_entry[LOCATION_W-1:0];
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (32'(element_position[LOCATION_W-1-:WAY_W]) == way) begin
+          element_word = view_word_s19[way];
+        end
+      end
+      element_ahead = inflight_write[NEWEST].valid && !inflight_write[NEWEST].location.stash &&
+          ({inflight_write[NEWEST].location.way, inflight_write[NEWEST].location.bucket} ==
+           element_position);
+    end
+    if (element_ahead) begin
+      element_word = inflight_write[NEWEST].word;
+    end
+    element_last_visit = timebase_epoch - epoch_t'(!(element_position < timebase_sweep_ptr));
+    element_distance = element_last_visit - element_word.expiry;
+    element_live = !element_no_location && element_word.valid && element_distance[EPOCH_W-1];
+    element_applies = element_live && (element_word.mode == MODE_COMPRESS);
+    element_count = '0;
+    element_count[GCNT_FB_IGNORE_NO_CTX] = !element_live;
+    element_count[GCNT_FB_IGNORE_NOT_COMP] = element_live && !element_applies;
+  end
+
+  feedback_location :
+  assert property (feedback_s19 && !element_no_location && !element_stash |->
+                   front_item_s19.bucket[0] == element_position[BUCKET_W-1:0])
+  else $error("pmap_lookup: element of context %h read another bucket", front_maint_s19.ctx_id);
+
+  feedback_never_writes :
+  assert property (feedback_s19 |-> !decide_write_s19.valid)
+  else $error("pmap_lookup: element of context %h wrote the key table", front_maint_s19.ctx_id);
+
+  feedback_never_learns :
+  assert property (feedback_s19 |->
+                   !decide_result_s19.hit && !decide_result_s19.learned &&
+                   !decide_result_s19.no_room && !decide_result_s19.timed_out &&
+                   !decide_event_s19.learn && !decide_event_s19.no_room &&
+                   !decide_maint_result_s19.valid)
+  else
+    $error("pmap_lookup: element of context %h learned or raised an event", front_maint_s19.ctx_id);
+
+  feedback_applies :
+  assert property (feedback_s19 |-> decide_result_s19.ctx_valid == element_applies)
+  else
+    $error(
+        "pmap_lookup: element of context %h ctx_valid %0d, newest word valid %0d mode %0d",
+        front_maint_s19.ctx_id,
+        decide_result_s19.ctx_valid,
+        element_word.valid,
+        element_word.mode
+    );
+
+  feedback_context :
+  assert property (feedback_s19 && decide_result_s19.ctx_valid |->
+                   decide_result_s19.ctx_id == front_maint_s19.ctx_id)
+  else $error("pmap_lookup: element handed on with context %h", decide_result_s19.ctx_id);
+
+  readout_never_applies :
+  assert property ((front_item_s19.op == OP_READOUT) && !front_item_s19.feedback |->
+                   !decide_result_s19.ctx_valid)
+  else $error("pmap_lookup: a readout handed a context to the engine");
+
+  feedback_count_reason :
+  assert property (decide_fb_count_s19 == (feedback_s19 ? element_count : '0))
+  else
+    $error(
+        "pmap_lookup: element count %b, expected %b",
+        decide_fb_count_s19,
+        feedback_s19 ? element_count : '0
+    );
+
+  // counted once, in the cycle after an enabled decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_count_due_q <= '0;
+    end else begin
+      fb_count_due_q <= (pipe_en && feedback_s19) ? element_count : '0;
+    end
+  end
+
+  feedback_counted_once :
+  assert property (lookup_ctrl_fb_count == fb_count_due_q)
+  else
+    $error(
+        "pmap_lookup: element count output %b, expected %b", lookup_ctrl_fb_count, fb_count_due_q
+    );
+
+  cover property (pipe_en && feedback_s19 && decide_result_s19.ctx_valid && element_ahead);
+  cover property (pipe_en && feedback_s19 && element_word.valid && !element_live &&
+                  !element_no_location);
+  cover property (pipe_en && feedback_s19 && (element_count[GCNT_FB_IGNORE_NOT_COMP]));
+
   // coverage of the forwarding paths
   cover property (inflight_write[NEWEST].valid && key_op(front_item_s19.op) && hit_s19);
   cover property (decide_result_s19.learned && inflight_write[NEWEST].valid);
@@ -450,5 +597,11 @@ bind pmap_lookup pmap_lookup_checker u_pmap_lookup_checker (
     .timebase_lookup_invalidate_ready(timebase_lookup_invalidate_ready),
     .front_maint_s19                 (front_maint_s19),
     .table_read_any                  (|u_table.read_enable_q),
-    .table_read_all                  (&u_table.read_enable_q)
+    .table_read_all                  (&u_table.read_enable_q),
+    .decide_event_s19                (decide_event_s19),
+    .decide_maint_result_s19         (decide_maint_result_s19),
+    .decide_fb_count_s19             (decide_fb_count_s19),
+    .lookup_ctrl_fb_count            (lookup_ctrl_fb_count),
+    .stash_entry_valid               (u_stash.entry_valid),
+    .stash_entry_word                (u_stash.entry_word)
 );

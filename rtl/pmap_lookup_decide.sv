@@ -2,37 +2,38 @@ module pmap_lookup_decide
   import pmap_pkg::*;
   import pmap_lookup_pkg::*;
 (
-    input  epoch_t                              time_decide_epoch_s19,
-    input  logic                                time_decide_stepped_s19,
-    input  logic              [       WAYS-1:0] time_decide_way_passed_s19,
-    input  logic              [STASH_DEPTH-1:0] time_decide_stash_passed_s19,
-    input  logic              [       WAYS-1:0] time_decide_ahead_passed_s19,
-    input  lookup_item_t                        front_item_s19,
-    input  pkt_ctrl_t                           front_ctrl_s19,
-    input  logic                                crc_lookup_ir_fail_s19,
-    input  logic              [       WAYS-1:0] ahead_decide_same_bucket_s19,
-    input  logic                                ahead_decide_key_equal_s19,
-    input  lookup_context_t                     ahead_decide_context_s19,
-    input  lookup_candidate_t [       WAYS-1:0] table_decide_candidate_s19,
-    input  logic                                table_decide_found_s19,
-    input  logic              [      WAY_W-1:0] table_decide_way_s19,
-    input  lookup_word_t                        table_decide_word_s19,
-    input  lookup_context_t                     table_decide_context_s19,
-    input  lookup_candidate_t [STASH_DEPTH-1:0] stash_decide_candidate_s19,
-    input  logic                                stash_decide_found_s19,
-    input  logic              [    STASH_W-1:0] stash_decide_index_s19,
-    input  lookup_word_t                        stash_decide_word_s19,
-    input  lookup_context_t                     stash_decide_context_s19,
-    input  lookup_write_t                       inflight_decide_write_s19,
-    output logic              [       WAYS-1:0] decide_live_way_s19,
-    output logic              [STASH_DEPTH-1:0] decide_live_stash_s19,
-    output logic                                decide_first_agrees_s19,
-    output logic                                decide_ahead_timed_out_s19,
-    output lookup_result_t                      decide_result_s19,
-    output pkt_ctrl_t                           decide_ctrl_s19,
-    output lookup_write_t                       decide_write_s19,
-    output lookup_event_t                       decide_event_s19,
-    output maint_result_t                       decide_maint_result_s19
+    input  epoch_t                               time_decide_epoch_s19,
+    input  logic                                 time_decide_stepped_s19,
+    input  logic               [       WAYS-1:0] time_decide_way_passed_s19,
+    input  logic               [STASH_DEPTH-1:0] time_decide_stash_passed_s19,
+    input  logic               [       WAYS-1:0] time_decide_ahead_passed_s19,
+    input  lookup_item_t                         front_item_s19,
+    input  pkt_ctrl_t                            front_ctrl_s19,
+    input  logic                                 crc_lookup_ir_fail_s19,
+    input  logic               [       WAYS-1:0] ahead_decide_same_bucket_s19,
+    input  logic                                 ahead_decide_key_equal_s19,
+    input  lookup_context_t                      ahead_decide_context_s19,
+    input  lookup_candidate_t  [       WAYS-1:0] table_decide_candidate_s19,
+    input  logic                                 table_decide_found_s19,
+    input  logic               [      WAY_W-1:0] table_decide_way_s19,
+    input  lookup_word_t                         table_decide_word_s19,
+    input  lookup_context_t                      table_decide_context_s19,
+    input  lookup_candidate_t  [STASH_DEPTH-1:0] stash_decide_candidate_s19,
+    input  logic                                 stash_decide_found_s19,
+    input  logic               [    STASH_W-1:0] stash_decide_index_s19,
+    input  lookup_word_t                         stash_decide_word_s19,
+    input  lookup_context_t                      stash_decide_context_s19,
+    input  lookup_write_t                        inflight_decide_write_s19,
+    output logic               [       WAYS-1:0] decide_live_way_s19,
+    output logic               [STASH_DEPTH-1:0] decide_live_stash_s19,
+    output logic                                 decide_first_agrees_s19,
+    output logic                                 decide_ahead_timed_out_s19,
+    output lookup_result_t                       decide_result_s19,
+    output pkt_ctrl_t                            decide_ctrl_s19,
+    output lookup_write_t                        decide_write_s19,
+    output lookup_event_t                        decide_event_s19,
+    output maint_result_t                        decide_maint_result_s19,
+    output global_count_mask_t                   decide_fb_count_s19
 );
 
   localparam int unsigned STASH_FLAG_BIT = CTX_ID_W - 1;
@@ -260,6 +261,45 @@ module pmap_lookup_decide
     end
   end
 
+  // feedback element against the newest word of its location
+  logic target_valid;
+  logic target_timed_out;
+  logic feedback;
+  logic feedback_no_context;
+  logic feedback_not_compression;
+  logic feedback_applied;
+
+  always_comb begin
+    target_valid     = 1'b0;
+    target_timed_out = 1'b0;
+    if (item.target.stash) begin
+      for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
+        if (32'(item.target.index) == index) begin
+          target_valid     = stash_valid[index];
+          target_timed_out = stash_timed_out[index];
+        end
+      end
+    end else begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (32'(item.target.way) == way) begin
+          target_valid     = way_valid[way];
+          target_timed_out = way_timed_out[way];
+        end
+      end
+    end
+  end
+
+  assign feedback = (item.op == OP_READOUT) && item.feedback;
+  assign feedback_no_context = item.target_error || !target_valid || target_timed_out;
+  assign feedback_not_compression = !feedback_no_context && (target_word.mode != MODE_COMPRESS);
+  assign feedback_applied = feedback && !feedback_no_context && !feedback_not_compression;
+
+  always_comb begin
+    decide_fb_count_s19 = '0;
+    decide_fb_count_s19[GCNT_FB_IGNORE_NO_CTX] = feedback && feedback_no_context;
+    decide_fb_count_s19[GCNT_FB_IGNORE_NOT_COMP] = feedback && feedback_not_compression;
+  end
+
   // outcome
   typedef enum logic [1:0] {
     ACTION_NONE  = 2'd0,
@@ -422,6 +462,7 @@ module pmap_lookup_decide
   // result for the context engine
   ctx_id_t action_ctx_id;
   logic    key_operation;
+  logic    action_ctx_valid;
 
   always_comb begin
     action_ctx_id = '0;
@@ -436,6 +477,10 @@ module pmap_lookup_decide
   assign key_operation = (item.op == OP_COMPRESS) || (item.op == OP_DECOMP_IR) ||
       (item.op == OP_DECOMP_OTHER) || (item.op == OP_INSERT) || (item.op == OP_DELETE);
 
+  // The key and context selects follow the action alone, so the element's
+  // term reaches only the valid bit and adds no depth to them.
+  assign action_ctx_valid = (action == ACTION_TOUCH) || (action == ACTION_OWN);
+
   always_comb begin
     decide_result_s19           = '0;
     decide_result_s19.valid     = (item.op != OP_NONE);
@@ -443,8 +488,8 @@ module pmap_lookup_decide
     decide_result_s19.learned   = learned;
     decide_result_s19.no_room   = no_room;
     decide_result_s19.timed_out = key_operation && !hit && stale;
-    decide_result_s19.ctx_valid = (action == ACTION_TOUCH) || (action == ACTION_OWN);
-    if (decide_result_s19.ctx_valid) begin
+    decide_result_s19.ctx_valid = action_ctx_valid || feedback_applied;
+    if (action_ctx_valid) begin
       decide_result_s19.ctx_id = action_ctx_id;
       decide_result_s19.key    = word_to_sw(decide_write_s19.word);
     end

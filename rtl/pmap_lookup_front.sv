@@ -110,6 +110,7 @@ module pmap_lookup_front
         MAINT_INSERT:     op_s15 = OP_INSERT;
         MAINT_DELETE:     op_s15 = OP_DELETE;
         MAINT_READOUT:    op_s15 = OP_READOUT;
+        MAINT_FEEDBACK:   op_s15 = OP_READOUT;
         MAINT_INVALIDATE: op_s15 = OP_INVALIDATE;
         MAINT_NONE:       op_s15 = OP_NONE;
         default:          op_s15 = OP_NONE;
@@ -154,6 +155,10 @@ module pmap_lookup_front
 
   // S15 probe word, target and limits
   int unsigned ctx_entry_s15;
+  /* verilator lint_off UNUSEDSIGNAL */
+  fb_element_t element_s15;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic feedback_s15;
   lookup_item_t item_s15;
   lookup_word_t ir_word_s15;
   logic [7:0] packet_header_length_s15;
@@ -180,6 +185,8 @@ module pmap_lookup_front
   end
 
   assign ctx_entry_s15 = 32'(class_lookup_maint_s15.ctx_id[STASH_FLAG_BIT-1:0]);
+  assign element_s15 = class_lookup_maint_s15.key[FB_W-1:0];
+  assign feedback_s15 = (class_lookup_ctrl_s15.maint_op == MAINT_FEEDBACK);
   assign packet_header_length_s15 = 8'(class_lookup_phv_s15.header_length) -
       8'(class_lookup_phv_s15.ip_offset);
   assign ir_header_length_s15 = rebuilt_header_length(ir_word_s15.kind, ir_word_s15.ipv6);
@@ -244,6 +251,11 @@ module pmap_lookup_front
           item_s15.target_error = (ctx_entry_s15 >= STASH_DEPTH);
         end else begin
           item_s15.target_error = (ctx_entry_s15 >= TABLE_LOCATIONS);
+        end
+        // a feedback element is a readout that may hand its context to the engine
+        if (feedback_s15) begin
+          item_s15.feedback     = 1'b1;
+          item_s15.target_error = item_s15.target_error || element_s15.cid_high;
         end
         for (int unsigned way = 0; way < WAYS; way++) begin
           item_s15.bucket[way] = item_s15.target.bucket;

@@ -128,6 +128,7 @@ package pmap_lookup_pkg;
     way_buckets_t          bucket;
     lookup_location_t      target;
     logic                  target_error;
+    logic                  feedback;
     timeout_t              timeout;
     logic                  length_pass;
     lookup_decomp_length_t decomp_length;
