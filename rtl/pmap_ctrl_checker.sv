@@ -44,7 +44,10 @@ module pmap_ctrl_checker
     input logic                                 bank_copy,
     input logic               [   IRQ_BITS-1:0] irq_status_q,
     input logic               [   IRQ_BITS-1:0] irq_enable_q,
+    // only the bits outside the feedback counters and the drop bit are checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input global_count_mask_t                   fb_ctrl_count
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;

@@ -45,6 +45,16 @@ module pmap_top
     output logic                  m1_axis_tlast,
     output logic [USER_OUT_W-1:0] m1_axis_tuser,
 
+    // feedback elements from the far end
+    input  logic            s_fb_axis_tvalid,
+    output logic            s_fb_axis_tready,
+    input  logic [FB_W-1:0] s_fb_axis_tdata,
+
+    // feedback elements to the far end
+    output logic            m_fb_axis_tvalid,
+    input  logic            m_fb_axis_tready,
+    output logic [FB_W-1:0] m_fb_axis_tdata,
+
     // modem time of day
     input logic [TOD_W-1:0] tod,
 
@@ -240,6 +250,16 @@ module pmap_top
   logic lookup_ctrl_learn_port;
   logic lookup_ctrl_no_room_valid;
 
+  // feedback channel
+  logic feedback_ingress_valid;
+  fb_element_t feedback_ingress_element;
+  logic ingress_feedback_ready;
+  logic ctx_feedback_valid;
+  fb_element_t ctx_feedback_element;
+  global_count_mask_t feedback_ctrl_count;
+  global_count_mask_t lookup_ctrl_fb_count;
+  global_count_mask_t fb_ctrl_count;
+
   // observation points, read by the testbench only
   /* verilator lint_off UNUSEDSIGNAL */
   logic pipe_en;
@@ -335,7 +355,8 @@ module pmap_top
       .lookup_ctrl_no_room_valid      (lookup_ctrl_no_room_valid),
       .lookup_ctrl_maint_result       (lookup_ctrl_maint_result),
       .timebase_epoch                 (timebase_epoch),
-      .timebase_sweep_ptr             (timebase_sweep_ptr)
+      .timebase_sweep_ptr             (timebase_sweep_ptr),
+      .fb_ctrl_count                  (fb_ctrl_count)
   );
 
   // time base and sweep
@@ -396,7 +417,10 @@ module pmap_top
       .ingress_pbuf_wr_data         (ingress_pbuf_wr_data),
       .realigner_ingress_pbuf_rd_ptr(realigner_ingress_pbuf_rd_ptr),
       .ingress_ctrl_admit_valid     (ingress_ctrl_admit_valid),
-      .ingress_ctrl_admit_port      (ingress_ctrl_admit_port)
+      .ingress_ctrl_admit_port      (ingress_ctrl_admit_port),
+      .feedback_ingress_valid       (feedback_ingress_valid),
+      .feedback_ingress_element     (feedback_ingress_element),
+      .ingress_feedback_ready       (ingress_feedback_ready)
   );
 
   // programmable parser
@@ -515,7 +539,8 @@ module pmap_top
       .lookup_ctrl_no_room_valid       (lookup_ctrl_no_room_valid),
       .lookup_ctrl_table_timeout_valid (lookup_ctrl_table_timeout_valid),
       .lookup_ctrl_stash_timeout_valid (lookup_ctrl_stash_timeout_valid),
-      .lookup_ctrl_maint_result        (lookup_ctrl_maint_result)
+      .lookup_ctrl_maint_result        (lookup_ctrl_maint_result),
+      .lookup_ctrl_fb_count            (lookup_ctrl_fb_count)
   );
 
   // stateful context engine, S20 to S28
@@ -683,6 +708,32 @@ module pmap_top
       .m_axis_tuser          (m_axis_tuser),
       .egress_pipe_en        (egress_pipe_en)
   );
+
+  // feedback FIFOs
+  pmap_feedback u_feedback (
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .pipe_en                 (egress_pipe_en[EN_CONTROL]),
+      .s_fb_axis_tvalid        (s_fb_axis_tvalid),
+      .s_fb_axis_tready        (s_fb_axis_tready),
+      .s_fb_axis_tdata         (s_fb_axis_tdata),
+      .m_fb_axis_tvalid        (m_fb_axis_tvalid),
+      .m_fb_axis_tready        (m_fb_axis_tready),
+      .m_fb_axis_tdata         (m_fb_axis_tdata),
+      .feedback_ingress_valid  (feedback_ingress_valid),
+      .feedback_ingress_element(feedback_ingress_element),
+      .ingress_feedback_ready  (ingress_feedback_ready),
+      .ctx_feedback_valid      (ctx_feedback_valid),
+      .ctx_feedback_element    (ctx_feedback_element),
+      .feedback_ctrl_count     (feedback_ctrl_count)
+  );
+
+  // The decompressor does not decide feedback yet, so nothing enters the output FIFO.
+  assign ctx_feedback_valid = 1'b0;
+  assign ctx_feedback_element = '0;
+
+  // each global counter has one source unit
+  assign fb_ctrl_count = feedback_ctrl_count | lookup_ctrl_fb_count;
 
   // observation points
   assign admit_valid_s0 = ingress_parser_ctrl_s0.valid && (ingress_parser_ctrl_s0.maint_op == MAINT_NONE);

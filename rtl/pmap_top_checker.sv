@@ -9,7 +9,9 @@ module pmap_top_checker
     input tag_t admit_tag_s0,
     input logic release_valid_s48,
     input logic release_port_s48,
-    input tag_t release_tag_s48
+    input tag_t release_tag_s48,
+    input global_count_mask_t feedback_ctrl_count,
+    input global_count_mask_t lookup_ctrl_fb_count
 );
 
   typedef struct packed {
@@ -65,19 +67,31 @@ module pmap_top_checker
         expected.port
     );
 
+  // the two feedback count sources never name the same counter
+  a_fb_count_sources :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (feedback_ctrl_count & lookup_ctrl_fb_count) == '0)
+  else
+    $error(
+        "pmap_top_checker: feedback and lookup both count %h",
+        feedback_ctrl_count & lookup_ctrl_fb_count
+    );
+
   c_release :
   cover property (@(posedge clk) disable iff (!rst_n) pipe_en && release_valid_s48);
 
 endmodule
 
 bind pmap_top pmap_top_checker u_pmap_top_checker (
-    .clk              (clk),
-    .rst_n            (rst_n_sync),
-    .pipe_en          (pipe_en),
-    .admit_valid_s0   (admit_valid_s0),
-    .admit_port_s0    (admit_port_s0),
-    .admit_tag_s0     (admit_tag_s0),
-    .release_valid_s48(release_valid_s48),
-    .release_port_s48 (release_port_s48),
-    .release_tag_s48  (release_tag_s48)
+    .clk                 (clk),
+    .rst_n               (rst_n_sync),
+    .pipe_en             (pipe_en),
+    .admit_valid_s0      (admit_valid_s0),
+    .admit_port_s0       (admit_port_s0),
+    .admit_tag_s0        (admit_tag_s0),
+    .release_valid_s48   (release_valid_s48),
+    .release_port_s48    (release_port_s48),
+    .release_tag_s48     (release_tag_s48),
+    .feedback_ctrl_count (feedback_ctrl_count),
+    .lookup_ctrl_fb_count(lookup_ctrl_fb_count)
 );

@@ -83,7 +83,7 @@ SYNTH_TOP_UNITS := u_ctrl:pmap_ctrl u_timebase:pmap_timebase u_ingress:pmap_ingr
   u_decompress_unpack:pmap_decompress_unpack u_decompress_image:pmap_decompress_image \
   u_lookup:pmap_lookup u_ctx_engine:pmap_ctx_engine u_compress:pmap_compress \
   u_decompress_rebuild:pmap_decompress_rebuild u_crc:pmap_crc u_deparser:pmap_deparser \
-  u_realigner:pmap_realigner u_egress:pmap_egress
+  u_realigner:pmap_realigner u_egress:pmap_egress u_feedback:pmap_feedback
 SYNTH_TOP_INSTANCES := $(foreach unit,$(SYNTH_TOP_UNITS),$(firstword $(subst :, ,$(unit)))) u_action_select
 
 SYNTH_CHILDREN_pmap_top := $(foreach unit,$(SYNTH_TOP_UNITS),$(lastword $(subst :, ,$(unit))))

@@ -61,6 +61,20 @@ module tb_top;
   logic           [      TOD_W-1:0] tod;
   logic                             irq;
 
+  // feedback channel, idle by default: nothing offered and every element taken
+  logic                             feedback_in_tvalid;
+  logic                             feedback_in_tready;
+  logic           [       FB_W-1:0] feedback_in_tdata;
+  logic                             feedback_out_tvalid;
+  logic                             feedback_out_tready;
+  logic           [       FB_W-1:0] feedback_out_tdata;
+
+  initial begin
+    feedback_in_tvalid = 1'b0;
+    feedback_in_tdata = '0;
+    feedback_out_tready = 1'b1;
+  end
+
   pmap_top dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -88,6 +102,12 @@ module tb_top;
       .m1_axis_tkeep(egress_tkeep[1]),
       .m1_axis_tlast(egress_tlast[1]),
       .m1_axis_tuser(egress_tuser[1]),
+      .s_fb_axis_tvalid(feedback_in_tvalid),
+      .s_fb_axis_tready(feedback_in_tready),
+      .s_fb_axis_tdata(feedback_in_tdata),
+      .m_fb_axis_tvalid(feedback_out_tvalid),
+      .m_fb_axis_tready(feedback_out_tready),
+      .m_fb_axis_tdata(feedback_out_tdata),
       .tod(tod),
       .s_axil_awvalid(axil_awvalid),
       .s_axil_awready(axil_awready),
