@@ -20,6 +20,9 @@ package pmap_lookup_bench_pkg;
   localparam bit RACE_BOTH_SIDES = 1'b1;
   localparam int unsigned RACE_TIMEOUT = 5;
   localparam bit NEEDS_TWO_PROFILES = 1'b1;
+  localparam bit NEEDS_STASH_DECOMPRESSION = 1'b1;
+  // a pass is eight cycles here, so most visits find an entry expiring
+  localparam int unsigned AIM_PERCENT = 4;
 `elsif PMAP_LAYOUT
   localparam string BUILD = "layout";
   localparam int unsigned CYCLES = 60_000;
@@ -34,6 +37,9 @@ package pmap_lookup_bench_pkg;
   localparam bit RACE_BOTH_SIDES = 1'b1;
   localparam int unsigned RACE_TIMEOUT = 0;
   localparam bit NEEDS_TWO_PROFILES = 1'b1;
+  // decompression contexts fill every way of a bucket only in the proof build's small table
+  localparam bit NEEDS_STASH_DECOMPRESSION = 1'b0;
+  localparam int unsigned AIM_PERCENT = 50;
 `else
   localparam string BUILD = "full";
   localparam int unsigned CYCLES = 70_000;
@@ -49,6 +55,8 @@ package pmap_lookup_bench_pkg;
   localparam int unsigned RACE_TIMEOUT = 0;
   // a full-size epoch is too long for the two-profile case, the small builds carry it
   localparam bit NEEDS_TWO_PROFILES = 1'b0;
+  localparam bit NEEDS_STASH_DECOMPRESSION = 1'b0;
+  localparam int unsigned AIM_PERCENT = 100;
 `endif
 
   localparam int unsigned S12 = 12;
@@ -60,6 +68,9 @@ package pmap_lookup_bench_pkg;
   localparam int unsigned TIMEOUT_EVENT_DELAY = 3;
   localparam int unsigned MAX_ERRORS = 20;
   localparam int unsigned RACE_FLOW = 0;
+  localparam int unsigned FEEDBACK_PERCENT = 8;
+  localparam int unsigned AIM_OFFSETS = 3;
+  localparam int unsigned WRITE_HISTORY = 3;
 
   // crc check values: zlib.crc32 of "123456789" and CRC-32/ISCSI of the same
   // (Catalogue of parametrised CRC algorithms), the polynomial of way 1
@@ -95,6 +106,7 @@ package pmap_lookup_bench_pkg;
     int unsigned flow;
     int unsigned           serial;
     bit                    race_first;
+    bit                    aimed_element;
     bit                    aimed_at_limit;
     bit                    aimed_over_limit;
   } slot_t;
@@ -130,6 +142,7 @@ package pmap_lookup_bench_pkg;
     logic                  table_timeout_valid;
     logic                  stash_timeout_valid;
     maint_result_t         maint_result;
+    global_count_mask_t    fb_count;
     logic                  invalidate_valid;
     maint_t                invalidate;
     logic                  invalidate_ready;
@@ -450,6 +463,7 @@ package pmap_lookup_bench_pkg;
       slot.flow = 32'hFFFF_FFFF;
       slot.serial = 0;
       slot.race_first = 1'b0;
+      slot.aimed_element = 1'b0;
       slot.aimed_at_limit = 1'b0;
       slot.aimed_over_limit = 1'b0;
       return slot;
@@ -657,6 +671,7 @@ package pmap_lookup_bench_pkg;
         MAINT_DELETE:     slot.request.op = REF_DELETE;
         MAINT_READOUT:    slot.request.op = REF_READOUT;
         MAINT_INVALIDATE: slot.request.op = REF_INVALIDATE;
+        MAINT_FEEDBACK:   slot.request.op = REF_FEEDBACK;
         default:          slot.request.op = REF_NONE;
       endcase
       slot.request.expiry = key_expiry(key);
@@ -698,6 +713,99 @@ package pmap_lookup_bench_pkg;
       return chance(95) ? below(TABLE_LOCATIONS) : below(1 << 14);
     endfunction
 
+    // A feedback element addressed to a context ID. Kind, mode and the reserved bits are
+    // random, reserved codes included, because the lookup reads only the CID and cid_high.
+    function slot_t element_slot(input int unsigned ctx_id, input bit cid_high);
+      fb_element_t element;
+      key_t        key;
+      element          = fb_element_t'({random32(), random32()});
+      element.cid_high = cid_high;
+      element.cid      = ctx_id_t'(ctx_id);
+      key              = '0;
+      key[FB_W-1:0]    = element;
+      return maint_slot(MAINT_FEEDBACK, key, ctx_id);
+    endfunction
+
+    // a location the model holds a valid entry in, stash only if asked, or none
+    function int unsigned held_location(input bit stash_only);
+      int unsigned held[$];
+      foreach (model.entries[location]) begin
+        if (key_valid(model.entries[location]) && (!stash_only || (location >= STASH_BASE))) begin
+          held.push_back(location);
+        end
+      end
+      if (held.size() == 0) begin
+        return NO_LOCATION;
+      end
+      return held[below(held.size())];
+    endfunction
+
+    // the location a key holds now, or the free location it would take
+    function int unsigned key_location(input key_t key);
+      int unsigned locations[$];
+      int unsigned free_location;
+      key_t        word;
+      free_location = NO_LOCATION;
+      model.candidates(key, locations);
+      foreach (locations[index]) begin
+        word = model.entry(locations[index]);
+        if (key_valid(word) && same_key(word, key)) begin
+          return locations[index];
+        end
+        if ((free_location == NO_LOCATION) && !key_valid(word)) begin
+          free_location = locations[index];
+        end
+      end
+      return free_location;
+    endfunction
+
+    function void plan_gap(input int unsigned slots);
+      for (int unsigned gap = 0; gap < slots; gap++) begin
+        planned.push_back(empty_slot());
+      end
+    endfunction
+
+    // elements alone, and one to three slots behind a write of their location
+    function void plan_feedback(input int unsigned index);
+      int unsigned location;
+      key_t        key;
+      case (below(
+          6
+      ))
+        0: begin
+          planned.push_back(element_slot(random_ctx_id(), chance(10)));
+        end
+        1, 2: begin
+          location = held_location(chance(40));
+          if (location == NO_LOCATION) begin
+            planned.push_back(element_slot(random_ctx_id(), 1'b0));
+          end else begin
+            planned.push_back(element_slot(ctx_id_of(location), chance(10)));
+          end
+        end
+        3: begin
+          // packets and an element of one context on adjacent slots
+          key = flow_key(flows[index], 1'b0);
+          location = key_location(key);
+          planned.push_back(packet_slot(index));
+          if (location != NO_LOCATION) begin
+            planned.push_back(element_slot(ctx_id_of(location), 1'b0));
+          end
+          planned.push_back(packet_slot(index));
+        end
+        default: begin
+          key = control_key(index);
+          location = key_location(flow_key(flows[index], 1'b0));
+          planned.push_back(maint_slot(chance(50) ? MAINT_DELETE : MAINT_INSERT, key, 0));
+          planned[$].flow = index;
+          plan_gap(below(3));
+          if (location != NO_LOCATION) begin
+            planned.push_back(element_slot(ctx_id_of(location), 1'b0));
+          end
+        end
+      endcase
+    endfunction
+
     // stimulus
     slot_t       planned            [$];
     int unsigned enabled_after_init;
@@ -736,6 +844,10 @@ package pmap_lookup_bench_pkg;
       key_t        key;
       choice = below(100);
       index  = random_flow_index();
+      if (chance(FEEDBACK_PERCENT)) begin
+        plan_feedback(index);
+        return;
+      end
       if (choice < 62) begin
         planned.push_back(packet_slot(index));
       end else if (choice < 70) begin
@@ -777,6 +889,42 @@ package pmap_lookup_bench_pkg;
     int unsigned race_trials[4][4];
     int unsigned race_timed_out;
     int unsigned race_hit;
+    // An element is aimed at an entry whose timing-out visit falls in its decision cycle or
+    // one or two cycles before it, while the sweep's invalidate is still on its way.
+    int unsigned aim_trials[AIM_OFFSETS];
+    int unsigned aim_timed_out;
+    int unsigned aim_applied;
+
+    function bit aimed_element(output slot_t slot);
+      int unsigned s19_cycle;
+      int unsigned pointer;
+      int unsigned epoch;
+      int unsigned offset;
+      int unsigned position;
+      int unsigned location;
+      key_t        word;
+      s19_cycle = enabled_after_init + 1 + LOOKUP_STAGES;
+      pointer = s19_cycle % TABLE_LOCATIONS;
+      epoch = (epoch_offset + s19_cycle / TABLE_LOCATIONS) % EPOCH_MOD;
+      offset = below(AIM_OFFSETS);
+      if (!chance(AIM_PERCENT) || (pointer < offset)) begin
+        return 1'b0;
+      end
+      position = pointer - offset;
+      location = position;
+      if (((position % STASH_STRIDE) == 0) && (position / STASH_STRIDE < STASH_DEPTH) &&
+          chance(50)) begin
+        location = STASH_BASE + position / STASH_STRIDE;
+      end
+      word = model.entry(location);
+      if (!key_valid(word) || (key_expiry(word) != epoch)) begin
+        return 1'b0;
+      end
+      slot = element_slot(ctx_id_of(location), 1'b0);
+      slot.aimed_element = 1'b1;
+      aim_trials[offset]++;
+      return 1'b1;
+    endfunction
 
     // pass since the clear in which the epoch reaches an expiry, the nearest
     // one, or zero when that pass is behind
@@ -911,6 +1059,17 @@ package pmap_lookup_bench_pkg;
     int unsigned count_resets;
     int unsigned count_bucket_checks;
     int unsigned count_wrapped_expiry;
+    int unsigned count_fb_applied;
+    int unsigned count_fb_stash_applied;
+    int unsigned count_fb_empty;
+    int unsigned count_fb_stale;
+    int unsigned count_fb_decomp;
+    int unsigned count_fb_stash_decomp;
+    int unsigned count_fb_cid_high;
+    int unsigned count_fb_past_stash;
+    int unsigned count_fb_after_packet;
+    int unsigned count_fb_after_insert[WRITE_HISTORY];
+    int unsigned count_fb_after_delete[WRITE_HISTORY];
     bit          spread_learned[int unsigned];
     int unsigned timeouts_by_bucket[int unsigned][int unsigned];
 
@@ -945,6 +1104,71 @@ package pmap_lookup_bench_pkg;
       end
       set_field(key, 12, 0, 20, 128'(word.flow_label));
       return key;
+    endfunction
+
+    // writes of the last decisions, newest first, for elements behind them
+    typedef struct {
+      bit          valid;
+      int unsigned location;
+      ref_op_e     op;
+      bit          clear;
+    } written_t;
+
+    written_t write_history[WRITE_HISTORY];
+
+    function void note_write(input ref_op_e op, input ref_outcome_t outcome);
+      for (int index = WRITE_HISTORY - 1; index > 0; index--) begin
+        write_history[index] = write_history[index-1];
+      end
+      write_history[0].valid    = outcome.write;
+      write_history[0].location = outcome.write_location;
+      write_history[0].op       = op;
+      write_history[0].clear    = outcome.write && !key_valid(outcome.write_word);
+    endfunction
+
+    // coverage of an element's decision
+    function void note_element(input slot_t slot, input ref_outcome_t outcome);
+      bit held;
+      held = !outcome.readout_error && key_valid(outcome.key);
+      count_fb_applied += outcome.ctx_valid;
+      count_fb_stash_applied += outcome.ctx_valid && (outcome.target_location >= STASH_BASE);
+      count_fb_empty += outcome.feedback_no_ctx && !outcome.readout_error && !held;
+      count_fb_stale += outcome.feedback_no_ctx && held;
+      count_fb_decomp += outcome.feedback_not_comp;
+      count_fb_stash_decomp += outcome.feedback_not_comp && (outcome.target_location >= STASH_BASE);
+      count_fb_cid_high += slot.request.key[ELEMENT_CID_HIGH_BIT];
+      count_fb_past_stash += ((slot.request.ctx_id & 32'h4000) != 0) &&
+          ((slot.request.ctx_id & 32'h3FFF) >= STASH_DEPTH);
+      if (outcome.target_location != NO_LOCATION) begin
+        for (int unsigned distance = 0; distance < WRITE_HISTORY; distance++) begin
+          if (write_history[distance].valid &&
+              (write_history[distance].location == outcome.target_location)) begin
+            case (write_history[distance].op)
+              REF_INSERT: count_fb_after_insert[distance]++;
+              REF_DELETE: count_fb_after_delete[distance]++;
+              REF_COMPRESS, REF_DECOMP_IR, REF_DECOMP_OTHER: count_fb_after_packet++;
+              default: begin
+              end
+            endcase
+            break;
+          end
+        end
+      end
+      if (slot.aimed_element) begin
+        aim_timed_out += outcome.feedback_no_ctx && held;
+        aim_applied += outcome.ctx_valid;
+      end
+    endfunction
+
+    // ignore count of an element, in the cycle after its decision whatever the enable
+    global_count_mask_t fb_count_expected;
+
+    function void check_fb_count();
+      if (sample.fb_count != fb_count_expected) begin
+        report_error($sformatf(
+                     "feedback count %b, expected %b", sample.fb_count, fb_count_expected));
+      end
+      fb_count_expected = '0;
     endfunction
 
     // expected results of the decision one enabled cycle back
@@ -985,6 +1209,12 @@ package pmap_lookup_bench_pkg;
         expected_ctrl = '0;
       end
       outcome = model.decide(slot.request, pointer, epoch);
+      if (slot.request.op == REF_FEEDBACK) begin
+        fb_count_expected[GCNT_FB_IGNORE_NO_CTX]   = outcome.feedback_no_ctx;
+        fb_count_expected[GCNT_FB_IGNORE_NOT_COMP] = outcome.feedback_not_comp;
+        note_element(slot, outcome);
+      end
+      note_write(slot.request.op, outcome);
       previous_outcome = outcome;
       previous_valid = (slot.request.op != REF_NONE);
       previous_port = slot.ctrl_s15.port;
@@ -1052,15 +1282,16 @@ package pmap_lookup_bench_pkg;
       end
       if ((outcome.ctx_valid || (slot.request.op == REF_DELETE && outcome.hit) ||
            (slot.request.op == REF_INVALIDATE) ||
-           ((slot.request.op == REF_READOUT) && !outcome.readout_error)) &&
+           (((slot.request.op == REF_READOUT) || (slot.request.op == REF_FEEDBACK)) &&
+            !outcome.readout_error)) &&
           (32'(result.ctx_id) != outcome.ctx_id)) begin
         report_error($sformatf("%s: ctx_id %h, expected %h", where, result.ctx_id, outcome.ctx_id));
       end
       if (result.readout_error != outcome.readout_error) begin
         report_error($sformatf("%s: readout error %0d", where, result.readout_error));
       end
-      if ((outcome.ctx_valid || (slot.request.op == REF_READOUT)) &&
-          (key_t'(result.key) != outcome.key)) begin
+      if ((outcome.ctx_valid || (slot.request.op == REF_READOUT) ||
+           (slot.request.op == REF_FEEDBACK)) && (key_t'(result.key) != outcome.key)) begin
         report_error($sformatf("%s: key word %h, expected %h", where, result.key, outcome.key));
       end
 
@@ -1379,6 +1610,9 @@ package pmap_lookup_bench_pkg;
       if (race_slot(slot)) begin
         return slot;
       end
+      if (aimed_element(slot)) begin
+        return slot;
+      end
       if (planned.size() == 0) begin
         plan_traffic();
       end
@@ -1509,6 +1743,10 @@ package pmap_lookup_bench_pkg;
         planned.delete();
         previous_valid = 1'b0;
         result_due = 1'b0;
+        fb_count_expected = '0;
+        foreach (write_history[index]) begin
+          write_history[index].valid = 1'b0;
+        end
         pending = '{default: 0};
         table_request = '{default: 0};
         sent_invalidates.delete();
@@ -1525,6 +1763,7 @@ package pmap_lookup_bench_pkg;
       end else begin
         was_in_reset = 1'b0;
         check_maint_result();
+        check_fb_count();
         if (sample.pipe_en) begin
           enabled_count++;
           if ((frame_count == MAINT_SLOT_EVEN) || (frame_count == MAINT_SLOT_ODD)) begin
@@ -1655,6 +1894,33 @@ package pmap_lookup_bench_pkg;
         missing = {missing, " epoch_wrap"};
       end
       if (count_counted == 0) missing = {missing, " counted_timeout"};
+      if (count_fb_applied == 0) missing = {missing, " element_applied"};
+      if (count_fb_stash_applied == 0) missing = {missing, " element_stash_applied"};
+      if (count_fb_empty == 0) missing = {missing, " element_empty"};
+      if (count_fb_stale == 0) missing = {missing, " element_timed_out"};
+      if (count_fb_decomp == 0) missing = {missing, " element_decompression"};
+      if (NEEDS_STASH_DECOMPRESSION && (count_fb_stash_decomp == 0)) begin
+        missing = {missing, " element_stash_decompression"};
+      end
+      if (count_fb_cid_high == 0) missing = {missing, " element_cid_high"};
+      if (count_fb_past_stash == 0) missing = {missing, " element_past_stash"};
+      if (count_fb_after_packet == 0) missing = {missing, " element_after_packet"};
+      for (int unsigned distance = 0; distance < WRITE_HISTORY; distance++) begin
+        if (count_fb_after_insert[distance] == 0) begin
+          missing = {missing, $sformatf(" element_%0d_after_insert", distance + 1)};
+        end
+        if (count_fb_after_delete[distance] == 0) begin
+          missing = {missing, $sformatf(" element_%0d_after_delete", distance + 1)};
+        end
+      end
+      for (int unsigned offset = 0; offset < AIM_OFFSETS; offset++) begin
+        if (aim_trials[offset] == 0) begin
+          missing = {missing, $sformatf(" element_%0d_after_visit", offset)};
+        end
+      end
+      if ((aim_timed_out == 0) || (aim_applied == 0)) begin
+        missing = {missing, " element_at_visit"};
+      end
       if (maint_frame && (count_queue_refused == 0)) missing = {missing, " full_queue"};
       if (maint_frame && (count_counted_queue_full == 0)) begin
         missing = {missing, " counted_with_full_queue"};
@@ -1663,37 +1929,48 @@ package pmap_lookup_bench_pkg;
         report_error($sformatf("cases never reached:%s", missing));
       end
 
+      // the figures are printed after a failure too, to show which cases ran
       if (error_count == 0) begin
         $write("PASS lookup build=%s seed=%0d cycles=%0d enabled=%0d decisions=%0d", BUILD,
                seed_value, cycle_count, enabled_count, decisions);
-        $write(" hits=%0d learns=%0d no_room=%0d insert_no_room=%0d timed_out=%0d", count_hit,
-               count_learn, count_no_room, count_insert_no_room, count_stale);
-        $write(" reused=%0d stash_learns=%0d stash_relearns=%0d forwarded=%0d", count_reused,
-               count_stash_learn, count_stash_reused, count_ahead);
-        $write(" deletes=%0d inserts=%0d readouts=%0d timeouts=%0d cleared=%0d stash_cleared=%0d",
-               count_delete, count_insert, count_readout, count_counted, count_timeout,
-               count_stash_invalidate);
-        $write(" refused_invalidates=%0d timeouts_at_full_queue=%0d frame=%0d", count_queue_refused,
-               count_counted_queue_full, maint_frame);
-        $write(" stale_invalidates=%0d drop_length=%0d drop_no_ctx=%0d drop_crc=%0d",
-               count_invalidate_missed, count_drop_length, count_drop_no_ctx, count_drop_crc);
-        $write(" drop_format=%0d format_over_length=%0d past_end_flag_clear=%0d",
-               count_drop_format, count_format_over_length, count_past_end_flag_clear);
-        $write(" length_at_limit=%0d length_over_limit=%0d", count_at_limit, count_over_limit);
-        $write(" ir_rewrites=%0d bypass=%0d adjacent_control=%0d", count_ir_rewrite, count_bypass,
-               count_adjacent_control);
-        $write(" takeovers=%0d insert_takeovers=%0d learn_after_invalidate=%0d", count_takeover,
-               count_insert_takeover, count_learn_after_invalidate);
-        $write(" insert_present=%0d result_empty=%0d result_in_stall=%0d", count_insert_present,
-               count_result_empty, count_result_in_stall);
-        $write(" race=%0d race_timed_out=%0d race_hit=%0d resets=%0d epoch_wraps=%0d", race_total,
-               race_timed_out, race_hit, count_resets, epoch_wraps);
-        $display(" bucket_checks=%0d spread_learns=%0d epoch_offset=%0d wrapped_expiries=%0d",
-                 count_bucket_checks, spread_learned.num(), epoch_offset, count_wrapped_expiry);
       end else begin
-        $display("FAIL lookup build=%s seed=%0d errors=%0d cycles=%0d decisions=%0d", BUILD,
-                 seed_value, error_count, cycle_count, decisions);
+        $write("FAIL lookup build=%s seed=%0d errors=%0d cycles=%0d decisions=%0d", BUILD,
+               seed_value, error_count, cycle_count, decisions);
       end
+      $write(" hits=%0d learns=%0d no_room=%0d insert_no_room=%0d timed_out=%0d", count_hit,
+             count_learn, count_no_room, count_insert_no_room, count_stale);
+      $write(" reused=%0d stash_learns=%0d stash_relearns=%0d forwarded=%0d", count_reused,
+             count_stash_learn, count_stash_reused, count_ahead);
+      $write(" deletes=%0d inserts=%0d readouts=%0d timeouts=%0d cleared=%0d stash_cleared=%0d",
+             count_delete, count_insert, count_readout, count_counted, count_timeout,
+             count_stash_invalidate);
+      $write(" refused_invalidates=%0d timeouts_at_full_queue=%0d frame=%0d", count_queue_refused,
+             count_counted_queue_full, maint_frame);
+      $write(" stale_invalidates=%0d drop_length=%0d drop_no_ctx=%0d drop_crc=%0d",
+             count_invalidate_missed, count_drop_length, count_drop_no_ctx, count_drop_crc);
+      $write(" drop_format=%0d format_over_length=%0d past_end_flag_clear=%0d",
+             count_drop_format, count_format_over_length, count_past_end_flag_clear);
+      $write(" length_at_limit=%0d length_over_limit=%0d", count_at_limit, count_over_limit);
+      $write(" ir_rewrites=%0d bypass=%0d adjacent_control=%0d", count_ir_rewrite, count_bypass,
+             count_adjacent_control);
+      $write(" takeovers=%0d insert_takeovers=%0d learn_after_invalidate=%0d", count_takeover,
+             count_insert_takeover, count_learn_after_invalidate);
+      $write(" insert_present=%0d result_empty=%0d result_in_stall=%0d", count_insert_present,
+             count_result_empty, count_result_in_stall);
+      $write(" race=%0d race_timed_out=%0d race_hit=%0d resets=%0d epoch_wraps=%0d", race_total,
+             race_timed_out, race_hit, count_resets, epoch_wraps);
+      $write(" bucket_checks=%0d spread_learns=%0d epoch_offset=%0d wrapped_expiries=%0d",
+             count_bucket_checks, spread_learned.num(), epoch_offset, count_wrapped_expiry);
+      $write(" elements_applied=%0d stash_applied=%0d empty=%0d timed_out=%0d", count_fb_applied,
+             count_fb_stash_applied, count_fb_empty, count_fb_stale);
+      $write(" decompression=%0d stash_decompression=%0d cid_high=%0d past_stash=%0d",
+             count_fb_decomp, count_fb_stash_decomp, count_fb_cid_high, count_fb_past_stash);
+      $write(" after_packet=%0d after_insert=%0d/%0d/%0d after_delete=%0d/%0d/%0d",
+             count_fb_after_packet, count_fb_after_insert[0], count_fb_after_insert[1],
+             count_fb_after_insert[2], count_fb_after_delete[0], count_fb_after_delete[1],
+             count_fb_after_delete[2]);
+      $display(" element_at_visit=%0d/%0d/%0d element_timed_out_at_visit=%0d",
+               aim_trials[0], aim_trials[1], aim_trials[2], aim_timed_out);
       return error_count;
     endfunction
 

@@ -21,6 +21,8 @@ package pmap_lookup_ref_pkg;
   };
   localparam int unsigned STASH_BASE = TABLE_LOCATIONS;
   localparam int unsigned NO_LOCATION = 32'hFFFF_FFFF;
+  // a feedback element rides in the low key word pair, its cid_high flag at bit 15
+  localparam int unsigned ELEMENT_CID_HIGH_BIT = 15;
 
   typedef bit [KEY_BITS-1:0] key_t;
 
@@ -245,7 +247,8 @@ package pmap_lookup_ref_pkg;
     REF_INSERT,
     REF_DELETE,
     REF_READOUT,
-    REF_INVALIDATE
+    REF_INVALIDATE,
+    REF_FEEDBACK
   } ref_op_e;
 
   typedef struct {
@@ -292,6 +295,9 @@ package pmap_lookup_ref_pkg;
     int unsigned result_ctx_id;
     bit          key_checksum;
     bit          length_fail;
+    bit          feedback_no_ctx;
+    bit          feedback_not_comp;
+    int unsigned target_location;
   } ref_outcome_t;
 
   function automatic ref_request_t empty_request();
@@ -343,6 +349,9 @@ package pmap_lookup_ref_pkg;
     outcome.result_ctx_id   = 0;
     outcome.key_checksum    = 1'b0;
     outcome.length_fail     = 1'b0;
+    outcome.feedback_no_ctx    = 1'b0;
+    outcome.feedback_not_comp  = 1'b0;
+    outcome.target_location    = NO_LOCATION;
     return outcome;
   endfunction
 
@@ -520,6 +529,26 @@ package pmap_lookup_ref_pkg;
           outcome.ctx_id = request.ctx_id;
           if (!outcome.readout_error) begin
             outcome.key = entry(target);
+          end
+        end
+        // an element applies to a valid, unexpired compression entry and is otherwise
+        // ignored, and it never writes
+        REF_FEEDBACK: begin
+          target = location_of(request.ctx_id, outcome.readout_error);
+          outcome.readout_error |= request.key[ELEMENT_CID_HIGH_BIT];
+          outcome.ctx_id = request.ctx_id;
+          word = '0;
+          if (!outcome.readout_error) begin
+            word = entry(target);
+            outcome.key = word;
+            outcome.target_location = target;
+          end
+          if (!key_valid(word) || timed_out(word, target, pointer, epoch)) begin
+            outcome.feedback_no_ctx = 1'b1;
+          end else if (key_mode(word) != MODE_COMPRESS) begin
+            outcome.feedback_not_comp = 1'b1;
+          end else begin
+            outcome.ctx_valid = 1'b1;
           end
         end
         REF_INVALIDATE: begin

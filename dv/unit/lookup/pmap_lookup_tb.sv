@@ -205,6 +205,7 @@ module pmap_lookup_tb;
     observed.table_timeout_valid = lookup_ctrl_table_timeout_valid;
     observed.stash_timeout_valid = lookup_ctrl_stash_timeout_valid;
     observed.maint_result        = lookup_ctrl_maint_result;
+    observed.fb_count            = lookup_ctrl_fb_count;
     observed.invalidate_valid    = lookup_timebase_invalidate_valid;
     observed.invalidate          = lookup_timebase_invalidate;
     observed.invalidate_ready    = timebase_lookup_invalidate_ready;
