@@ -18,11 +18,17 @@ module pmap_ingress_formal_checker
     input logic                                     timebase_ingress_maint_valid,
     input logic                                     ingress_timebase_maint_ready,
     input maint_op_e                                timebase_ingress_maint_op,
+    input logic                                     feedback_ingress_valid,
+    input ctx_id_t                                  feedback_ingress_cid,
+    input logic                                     ingress_feedback_ready,
     // only the admission fields of the s0 record are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input pkt_ctrl_t                                ingress_parser_ctrl_s0,
     /* verilator lint_on UNUSEDSIGNAL */
     input maint_op_e                                ingress_parser_maint_op_s0,
+    input ctx_id_t                                  ingress_parser_maint_ctx_id_s0,
+    input logic                                     ingress_hdrbuf_wr_en,
+    input logic                                     ingress_ctrl_admit_valid,
     input logic           [PORTS-1:0]               ingress_pbuf_wr_en,
     input pbuf_addr_t     [PORTS-1:0]               ingress_pbuf_wr_addr,
     input pbuf_addr_t     [PORTS-1:0]               realigner_ingress_pbuf_rd_ptr
@@ -75,6 +81,10 @@ module pmap_ingress_formal_checker
 
   logic                                             open;
   logic                                             maint_slot;
+  logic                                             feedback_slot;
+  logic                                             packet_slot;
+  logic                                             element_waiting_q;
+  logic                                             take_element;
   logic                                             owner;
   window_length_t [       PORTS-1:0]                beat_length;
   growth_t        [       PORTS-1:0]                table_growth;
@@ -96,6 +106,9 @@ module pmap_ingress_formal_checker
   assign open = pipe_en && init_done;
   assign maint_slot = (frame_q == SLOT_FRAME_W'(MAINT_SLOT_EVEN)) ||
       (frame_q == SLOT_FRAME_W'(MAINT_SLOT_ODD));
+  assign feedback_slot = (frame_q == SLOT_FRAME_W'(FB_SLOT_EVEN)) ||
+      (frame_q == SLOT_FRAME_W'(FB_SLOT_ODD));
+  assign packet_slot = !maint_slot && !(feedback_slot && element_waiting_q);
   assign owner = frame_q[0];
 
   always_comb begin
@@ -115,15 +128,16 @@ module pmap_ingress_formal_checker
     end
 
     admit = '0;
-    if (!maint_slot) begin
+    if (packet_slot) begin
       if (offer[owner]) begin
         admit[owner] = 1'b1;
       end else if (offer[!owner]) begin
         admit[!owner] = 1'b1;
       end
     end
-    admit_any  = admit != '0;
+    admit_any = admit != '0;
     admit_port = admit[1];
+    take_element = open && running_q && element_waiting_q && !maint_slot && !admit_any;
 
     for (int unsigned port = 0; port < PORTS; port++) begin
       ready[port] = open &&
@@ -156,6 +170,8 @@ module pmap_ingress_formal_checker
   growth_t                expect_growth_q;
   logic                   expect_maint_q;
   maint_op_e              expect_op_q;
+  logic                   expect_element_q;
+  ctx_id_t                expect_cid_q;
   tag_t                   expect_tag_q;
   logic                   owner_offered_q;
   logic                   slot_owner_q;
@@ -167,6 +183,15 @@ module pmap_ingress_formal_checker
       running_q <= 1'b0;
     end else begin
       running_q <= 1'b1;
+    end
+  end
+
+  // an element offered since the last cycle and not taken is waiting
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      element_waiting_q <= 1'b0;
+    end else begin
+      element_waiting_q <= feedback_ingress_valid && !take_element;
     end
   end
 
@@ -191,6 +216,8 @@ module pmap_ingress_formal_checker
       expect_growth_q       <= '0;
       expect_maint_q        <= 1'b0;
       expect_op_q           <= MAINT_NONE;
+      expect_element_q      <= 1'b0;
+      expect_cid_q          <= '0;
       expect_tag_q          <= '0;
       owner_offered_q       <= 1'b0;
       slot_owner_q          <= 1'b0;
@@ -206,16 +233,18 @@ module pmap_ingress_formal_checker
       expect_length_q <= window_last_q[admit_port] ? frame_len_t'(window_length_q[admit_port]) : '0;
       expect_reserved_q <= window_last_q[admit_port] ? 3'(reserve[admit_port]) : '0;
       expect_growth_q <= growth[admit_port];
-      expect_maint_q <= take_ctrl || take_timebase;
+      expect_maint_q <= take_ctrl || take_timebase || take_element;
       expect_op_q <= take_ctrl ? ctrl_ingress_maint_op :
-          take_timebase ? timebase_ingress_maint_op : MAINT_NONE;
+          take_timebase ? timebase_ingress_maint_op : take_element ? MAINT_FEEDBACK : MAINT_NONE;
+      expect_element_q <= take_element;
+      expect_cid_q <= feedback_ingress_cid;
       expect_tag_q <= tag_q;
-      owner_offered_q <= offer[owner] && !maint_slot;
+      owner_offered_q <= offer[owner] && packet_slot;
       slot_owner_q <= owner;
       slot_maint_q <= maint_slot;
       admitted_credit_q <= credit_q;
 
-      if (admit_any || take_ctrl || take_timebase) begin
+      if (admit_any || take_ctrl || take_timebase || take_element) begin
         tag_q <= tag_q + 1'b1;
       end
       if (take_ctrl || take_timebase) begin
@@ -318,6 +347,22 @@ module pmap_ingress_formal_checker
                    (ingress_parser_maint_op_s0 == expect_op_q))
   else $error("pmap_ingress: s0 maintenance operation differs from the one taken");
 
+  // elements in feedback slots and in slots no port claims
+  element_ready_rule :
+  assert property (ingress_feedback_ready == take_element)
+  else
+    $error("pmap_ingress: feedback ready %0d, expected %0d", ingress_feedback_ready, take_element);
+
+  element_not_in_maint_slot :
+  assert property (ingress_feedback_ready |-> !maint_slot && (feedback_slot || (offer == '0)))
+  else $error("pmap_ingress: element taken at frame count %0d", frame_q);
+
+  s0_element_fields :
+  assert property (expect_element_q |->
+                   (ingress_parser_maint_ctx_id_s0 == expect_cid_q) &&
+                   !ingress_hdrbuf_wr_en && !ingress_ctrl_admit_valid)
+  else $error("pmap_ingress: s0 feedback operation differs from the element taken");
+
   maint_slot_not_lent :
   assert property (slot_maint_q |-> !s0_packet)
   else $error("pmap_ingress: packet admitted in a maintenance slot");
@@ -355,29 +400,38 @@ module pmap_ingress_formal_checker
   maint_cover :
   cover property (s0_maint);
 
+  element_cover :
+  cover property (ingress_feedback_ready && feedback_slot && offer[owner]);
+
 endmodule
 
 bind pmap_ingress pmap_ingress_formal_checker u_pmap_ingress_formal_checker (
-    .clk                          (clk),
-    .rst_n                        (rst_n),
-    .pipe_en                      (pipe_en),
-    .init_done                    (init_done),
-    .s_axis_tvalid                (s_axis_tvalid),
-    .s_axis_tready                (s_axis_tready),
-    .s_axis_tkeep                 (s_axis_tkeep),
-    .s_axis_tlast                 (s_axis_tlast),
-    .s_axis_tuser                 (s_axis_tuser),
-    .ctrl_ingress_bank            (ctrl_ingress_bank),
-    .ctrl_ingress_carrier_table   (ctrl_ingress_carrier_table),
-    .ctrl_ingress_maint_valid     (ctrl_ingress_maint_valid),
-    .ingress_ctrl_maint_ready     (ingress_ctrl_maint_ready),
-    .ctrl_ingress_maint_op        (ctrl_ingress_maint.op),
-    .timebase_ingress_maint_valid (timebase_ingress_maint_valid),
-    .ingress_timebase_maint_ready (ingress_timebase_maint_ready),
-    .timebase_ingress_maint_op    (timebase_ingress_maint.op),
-    .ingress_parser_ctrl_s0       (ingress_parser_ctrl_s0),
-    .ingress_parser_maint_op_s0   (ingress_parser_maint_s0.op),
-    .ingress_pbuf_wr_en           (ingress_pbuf_wr_en),
-    .ingress_pbuf_wr_addr         (ingress_pbuf_wr_addr),
-    .realigner_ingress_pbuf_rd_ptr(realigner_ingress_pbuf_rd_ptr)
+    .clk                           (clk),
+    .rst_n                         (rst_n),
+    .pipe_en                       (pipe_en),
+    .init_done                     (init_done),
+    .s_axis_tvalid                 (s_axis_tvalid),
+    .s_axis_tready                 (s_axis_tready),
+    .s_axis_tkeep                  (s_axis_tkeep),
+    .s_axis_tlast                  (s_axis_tlast),
+    .s_axis_tuser                  (s_axis_tuser),
+    .ctrl_ingress_bank             (ctrl_ingress_bank),
+    .ctrl_ingress_carrier_table    (ctrl_ingress_carrier_table),
+    .ctrl_ingress_maint_valid      (ctrl_ingress_maint_valid),
+    .ingress_ctrl_maint_ready      (ingress_ctrl_maint_ready),
+    .ctrl_ingress_maint_op         (ctrl_ingress_maint.op),
+    .timebase_ingress_maint_valid  (timebase_ingress_maint_valid),
+    .ingress_timebase_maint_ready  (ingress_timebase_maint_ready),
+    .timebase_ingress_maint_op     (timebase_ingress_maint.op),
+    .feedback_ingress_valid        (feedback_ingress_valid),
+    .feedback_ingress_cid          (feedback_ingress_element.cid),
+    .ingress_feedback_ready        (ingress_feedback_ready),
+    .ingress_parser_ctrl_s0        (ingress_parser_ctrl_s0),
+    .ingress_parser_maint_op_s0    (ingress_parser_maint_s0.op),
+    .ingress_parser_maint_ctx_id_s0(ingress_parser_maint_s0.ctx_id),
+    .ingress_hdrbuf_wr_en          (ingress_hdrbuf_wr_en),
+    .ingress_ctrl_admit_valid      (ingress_ctrl_admit_valid),
+    .ingress_pbuf_wr_en            (ingress_pbuf_wr_en),
+    .ingress_pbuf_wr_addr          (ingress_pbuf_wr_addr),
+    .realigner_ingress_pbuf_rd_ptr (realigner_ingress_pbuf_rd_ptr)
 );

@@ -116,6 +116,9 @@ module pmap_formal_sva_tb;
   logic                                     timebase_maint_valid;
   logic                                     timebase_maint_ready;
   maint_t                                   timebase_maint;
+  logic                                     feedback_valid;
+  logic                                     feedback_ready;
+  fb_element_t                              feedback_element;
   pkt_ctrl_t                                ingress_ctrl_s0;
   logic           [HDR_W-1:0]               ingress_header_s0;
   maint_t                                   ingress_maint_s0;
@@ -130,6 +133,7 @@ module pmap_formal_sva_tb;
   logic                                     admit_port;
   int unsigned                              ingress_admissions;
   int unsigned                              ingress_maint_entries;
+  int unsigned                              ingress_feedback_entries;
 
   pmap_ingress u_ingress (
       .clk                          (clk),
@@ -151,9 +155,9 @@ module pmap_formal_sva_tb;
       .timebase_ingress_maint_valid (timebase_maint_valid),
       .ingress_timebase_maint_ready (timebase_maint_ready),
       .timebase_ingress_maint       (timebase_maint),
-      .feedback_ingress_valid       (1'b0),
-      .feedback_ingress_element     ('0),
-      .ingress_feedback_ready       (),
+      .feedback_ingress_valid       (feedback_valid),
+      .feedback_ingress_element     (feedback_element),
+      .ingress_feedback_ready       (feedback_ready),
       .ingress_parser_ctrl_s0       (ingress_ctrl_s0),
       .ingress_parser_header_s0     (ingress_header_s0),
       .ingress_parser_maint_s0      (ingress_maint_s0),
@@ -523,9 +527,10 @@ module pmap_formal_sva_tb;
   endtask
 
   // ingress sources: frames of 1 to MAX_FRAME_BEATS beats, held until taken
-  int unsigned             frame_beats_left[PORTS];
+  int unsigned             frame_beats_left [PORTS];
   logic        [PORTS-1:0] ingress_taken_q;
   logic                    ctrl_taken_q;
+  logic                    feedback_taken_q;
   pbuf_addr_t  [PORTS-1:0] pbuf_written_q;
   pbuf_addr_t  [PORTS-1:0] pbuf_readable_q;
 
@@ -548,6 +553,7 @@ module pmap_formal_sva_tb;
   always @(posedge clk) begin
     ingress_taken_q <= s_axis_tvalid & s_axis_tready;
     ctrl_taken_q <= ctrl_maint_valid && ctrl_maint_ready;
+    feedback_taken_q <= feedback_valid && feedback_ready;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -597,6 +603,8 @@ module pmap_formal_sva_tb;
     ingress_admissions <= ingress_admissions + 32'(admit_valid);
     ingress_maint_entries <= ingress_maint_entries +
         32'(pipe_en && ingress_ctrl_s0.valid && (ingress_ctrl_s0.maint_op != MAINT_NONE));
+    ingress_feedback_entries <= ingress_feedback_entries +
+        32'(pipe_en && ingress_ctrl_s0.valid && (ingress_ctrl_s0.maint_op == MAINT_FEEDBACK));
     timebase_passes <= timebase_passes + 32'(pipe_en && timebase_init_done &&
                                              (sweep_ptr == LOCATION_W'(TABLE_LOCATIONS - 1)));
     invalidates_taken <= invalidates_taken + 32'(timebase_maint_valid && timebase_maint_ready);
@@ -665,6 +673,15 @@ module pmap_formal_sva_tb;
       ctrl_maint.key = {8{next_random()}};
     end
 
+    // feedback elements, held until taken like a fifo head
+    if (!rst_n || feedback_taken_q) begin
+      feedback_valid = 1'b0;
+    end
+    if (!feedback_valid && chance(busy_percent / 4)) begin
+      feedback_valid   = 1'b1;
+      feedback_element = fb_element_t'(next_random());
+    end
+
     invalidate_valid = chance(busy_percent / 4);
     invalidate.op = MAINT_INVALIDATE;
     invalidate.ctx_id = ctx_id_t'(next_random());
@@ -702,12 +719,15 @@ module pmap_formal_sva_tb;
     s_axis_tvalid = '0;
     ctrl_maint_valid = 1'b0;
     ctrl_maint = '0;
+    feedback_valid = 1'b0;
+    feedback_element = '0;
     pbuf_rd_ptr = '0;
     delay_releases = 0;
     egress_handshakes = 0;
     egress_frozen = 0;
     ingress_admissions = 0;
     ingress_maint_entries = 0;
+    ingress_feedback_entries = 0;
     timebase_passes = 0;
     invalidates_taken = 0;
     ctx_compressed = 0;
@@ -795,16 +815,17 @@ module pmap_formal_sva_tb;
     end
 
     if ((delay_releases == 0) || (egress_handshakes == 0) || (egress_frozen == 0) ||
-        (ingress_admissions == 0) || (ingress_maint_entries == 0) || (timebase_passes == 0) ||
+        (ingress_admissions == 0) || (ingress_maint_entries == 0) || (ingress_feedback_entries == 0) ||
+        (timebase_passes == 0) ||
         (invalidates_taken == 0) || (ctx_compressed == 0) || (ctx_rebuilds == 0) ||
         (ctx_readouts == 0) || (ctx_comp_readouts == 0) || (lsb_checked == 0) ||
         (lsb_wide_jumps == 0) || (ts_jumps && (lsb_long_moves == 0)) || (resets == 0)) begin
       $display(
-          "FAIL formal-sva stash=%0d seed=%0d ts_jumps=%0d stimulus did not reach every property: releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d comp_readouts=%0d lsb=%0d lsb_jumps=%0d lsb_long=%0d resets=%0d",
+          "FAIL formal-sva stash=%0d seed=%0d ts_jumps=%0d stimulus did not reach every property: releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d elements=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d comp_readouts=%0d lsb=%0d lsb_jumps=%0d lsb_long=%0d resets=%0d",
           STASH_DEPTH, seed_value, ts_jumps, delay_releases, egress_handshakes, egress_frozen,
-          ingress_admissions, ingress_maint_entries, timebase_passes, invalidates_taken,
-          ctx_compressed, ctx_rebuilds, ctx_readouts, ctx_comp_readouts, lsb_checked,
-          lsb_wide_jumps, lsb_long_moves, resets);
+          ingress_admissions, ingress_maint_entries, ingress_feedback_entries, timebase_passes,
+          invalidates_taken, ctx_compressed, ctx_rebuilds, ctx_readouts, ctx_comp_readouts,
+          lsb_checked, lsb_wide_jumps, lsb_long_moves, resets);
       $fatal(1, "formal-sva stimulus incomplete");
     end
     if (!ts_jumps && (lsb_long_moves != 0)) begin
@@ -813,11 +834,11 @@ module pmap_formal_sva_tb;
       $fatal(1, "formal-sva stimulus out of range");
     end
     $display(
-        "PASS formal-sva stash=%0d seed=%0d ts_jumps=%0d cycles=%0d releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d comp_readouts=%0d lsb=%0d lsb_jumps=%0d lsb_long=%0d resets=%0d",
+        "PASS formal-sva stash=%0d seed=%0d ts_jumps=%0d cycles=%0d releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d elements=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d comp_readouts=%0d lsb=%0d lsb_jumps=%0d lsb_long=%0d resets=%0d",
         STASH_DEPTH, seed_value, ts_jumps, CYCLES, delay_releases, egress_handshakes,
-        egress_frozen, ingress_admissions, ingress_maint_entries, timebase_passes,
-        invalidates_taken, ctx_compressed, ctx_rebuilds, ctx_readouts, ctx_comp_readouts,
-        lsb_checked, lsb_wide_jumps, lsb_long_moves, resets);
+        egress_frozen, ingress_admissions, ingress_maint_entries, ingress_feedback_entries,
+        timebase_passes, invalidates_taken, ctx_compressed, ctx_rebuilds, ctx_readouts,
+        ctx_comp_readouts, lsb_checked, lsb_wide_jumps, lsb_long_moves, resets);
     $finish;
   end
 

@@ -14,6 +14,8 @@ module pmap_ingress_formal
     input maint_op_e                       ctrl_maint_op,
     input logic                            timebase_ingress_maint_valid,
     input maint_op_e                       timebase_maint_op,
+    input logic                            feedback_ingress_valid,
+    input logic      [      3:0]           element_cid,
     input logic      [PORTS-1:0]           read_advance,
     input logic      [      1:0][1:0][6:0] growth_table
 );
@@ -24,6 +26,7 @@ module pmap_ingress_formal
   localparam int unsigned WINDOW_LENGTH_W = $clog2(WINDOW_BYTES + 1);
   localparam int unsigned GROWTH_W = 7;
   localparam int unsigned PROBED_CARRIERS = 2;
+  localparam int unsigned ELEMENT_CID_W = 4;
 
   typedef logic [WINDOW_COUNT_W-1:0] window_count_t;
   typedef logic [CREDIT_W-1:0] credit_t;
@@ -49,6 +52,8 @@ module pmap_ingress_formal
   logic           [PORTS-1:0][         6:0] beat_bytes;
   maint_t                                   ctrl_ingress_maint;
   maint_t                                   timebase_ingress_maint;
+  fb_element_t                              feedback_ingress_element;
+  logic                                     ingress_feedback_ready;
   logic                                     ingress_ctrl_maint_ready;
   logic                                     ingress_timebase_maint_ready;
   pkt_ctrl_t                                ingress_parser_ctrl_s0;
@@ -87,6 +92,8 @@ module pmap_ingress_formal
     ctrl_ingress_maint.op = ctrl_maint_op;
     timebase_ingress_maint = '0;
     timebase_ingress_maint.op = timebase_maint_op;
+    feedback_ingress_element = '0;
+    feedback_ingress_element.cid = ctx_id_t'(element_cid);
   end
 
   pmap_ingress u_dut (
@@ -109,9 +116,9 @@ module pmap_ingress_formal
       .timebase_ingress_maint_valid (timebase_ingress_maint_valid),
       .ingress_timebase_maint_ready (ingress_timebase_maint_ready),
       .timebase_ingress_maint       (timebase_ingress_maint),
-      .feedback_ingress_valid       (1'b0),
-      .feedback_ingress_element     ('0),
-      .ingress_feedback_ready       (),
+      .feedback_ingress_valid       (feedback_ingress_valid),
+      .feedback_ingress_element     (feedback_ingress_element),
+      .ingress_feedback_ready       (ingress_feedback_ready),
       .ingress_parser_ctrl_s0       (ingress_parser_ctrl_s0),
       .ingress_parser_header_s0     (ingress_parser_header_s0),
       .ingress_parser_maint_s0      (ingress_parser_maint_s0),
@@ -147,16 +154,18 @@ module pmap_ingress_formal
   end
 
   // cycle history for the input rules
-  logic                       running_q;
-  logic                       init_done_q;
-  logic      [PORTS-1:0]      stalled_q;
-  logic      [PORTS-1:0]      stalled_last_q;
-  logic      [PORTS-1:0][6:0] stalled_bytes_q;
-  logic      [PORTS-1:0]      stalled_carrier_q;
-  logic                       ctrl_waiting_q;
-  maint_op_e                  ctrl_waiting_op_q;
-  logic                       timebase_waiting_q;
-  maint_op_e                  timebase_waiting_op_q;
+  logic                               running_q;
+  logic                               init_done_q;
+  logic      [        PORTS-1:0]      stalled_q;
+  logic      [        PORTS-1:0]      stalled_last_q;
+  logic      [        PORTS-1:0][6:0] stalled_bytes_q;
+  logic      [        PORTS-1:0]      stalled_carrier_q;
+  logic                               ctrl_waiting_q;
+  maint_op_e                          ctrl_waiting_op_q;
+  logic                               timebase_waiting_q;
+  maint_op_e                          timebase_waiting_op_q;
+  logic                               element_held_q;
+  logic      [ELEMENT_CID_W-1:0]      element_held_cid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,6 +179,8 @@ module pmap_ingress_formal
       ctrl_waiting_op_q     <= MAINT_NONE;
       timebase_waiting_q    <= 1'b0;
       timebase_waiting_op_q <= MAINT_NONE;
+      element_held_q        <= 1'b0;
+      element_held_cid_q    <= '0;
     end else begin
       running_q             <= 1'b1;
       init_done_q           <= init_done;
@@ -181,6 +192,8 @@ module pmap_ingress_formal
       ctrl_waiting_op_q     <= ctrl_maint_op;
       timebase_waiting_q    <= timebase_ingress_maint_valid && !ingress_timebase_maint_ready;
       timebase_waiting_op_q <= timebase_maint_op;
+      element_held_q        <= feedback_ingress_valid && !ingress_feedback_ready;
+      element_held_cid_q    <= element_cid;
     end
   end
 
@@ -220,6 +233,9 @@ module pmap_ingress_formal
     if (timebase_waiting_q) begin
       assume (timebase_ingress_maint_valid && (timebase_maint_op == timebase_waiting_op_q));
     end
+    if (element_held_q) begin
+      assume (feedback_ingress_valid && (element_cid == element_held_cid_q));
+    end
   end
 
   // reference model of the slot frame, the header windows and the credits
@@ -237,6 +253,10 @@ module pmap_ingress_formal
 
   logic                              open;
   logic                              maint_slot;
+  logic                              feedback_slot;
+  logic                              packet_slot;
+  logic                              element_waiting_q;
+  logic                              take_element;
   logic                              owner;
   logic           [       PORTS-1:0] window_full;
   growth_t        [       PORTS-1:0] table_growth;
@@ -258,6 +278,9 @@ module pmap_ingress_formal
   assign open = pipe_en && init_done;
   assign maint_slot = (frame_q == SLOT_FRAME_W'(MAINT_SLOT_EVEN)) ||
       (frame_q == SLOT_FRAME_W'(MAINT_SLOT_ODD));
+  assign feedback_slot = (frame_q == SLOT_FRAME_W'(FB_SLOT_EVEN)) ||
+      (frame_q == SLOT_FRAME_W'(FB_SLOT_ODD));
+  assign packet_slot = !maint_slot && !(feedback_slot && element_waiting_q);
   assign owner = frame_q[0];
 
   always_comb begin
@@ -275,15 +298,16 @@ module pmap_ingress_formal
     end
 
     admit = '0;
-    if (!maint_slot) begin
+    if (packet_slot) begin
       if (offer[owner]) begin
         admit[owner] = 1'b1;
       end else if (offer[!owner]) begin
         admit[!owner] = 1'b1;
       end
     end
-    admit_any  = admit != '0;
+    admit_any = admit != '0;
     admit_port = admit[1];
+    take_element = open && element_waiting_q && !maint_slot && !admit_any;
 
     for (int unsigned port = 0; port < PORTS; port++) begin
       ready[port] = open && ((write_ptr_q[port] + 1'b1) != read_ptr_q[port]) &&
@@ -306,20 +330,31 @@ module pmap_ingress_formal
         (maint_last_known_q ? !maint_last_timebase_q : ingress_timebase_maint_ready));
   end
 
+  // an element offered since the last cycle and not taken is waiting
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      element_waiting_q <= 1'b0;
+    end else begin
+      element_waiting_q <= feedback_ingress_valid && !take_element;
+    end
+  end
+
   // model state, moved in enabled cycles only
-  logic                   expect_packet_q;
-  logic                   expect_port_q;
-  logic                   expect_known_q;
-  frame_len_t             expect_length_q;
-  logic       [      2:0] expect_reserved_q;
-  growth_t                expect_growth_q;
-  logic                   expect_maint_q;
-  maint_op_e              expect_op_q;
-  tag_t                   expect_tag_q;
-  logic                   owner_offered_q;
-  logic                   slot_owner_q;
-  logic                   slot_maint_q;
-  credit_t    [PORTS-1:0] admitted_credit_q;
+  logic                           expect_packet_q;
+  logic                           expect_port_q;
+  logic                           expect_known_q;
+  frame_len_t                     expect_length_q;
+  logic       [              2:0] expect_reserved_q;
+  growth_t                        expect_growth_q;
+  logic                           expect_maint_q;
+  maint_op_e                      expect_op_q;
+  logic                           expect_element_q;
+  logic       [ELEMENT_CID_W-1:0] expect_cid_q;
+  tag_t                           expect_tag_q;
+  logic                           owner_offered_q;
+  logic                           slot_owner_q;
+  logic                           slot_maint_q;
+  credit_t    [        PORTS-1:0] admitted_credit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,6 +377,8 @@ module pmap_ingress_formal
       expect_growth_q       <= '0;
       expect_maint_q        <= 1'b0;
       expect_op_q           <= MAINT_NONE;
+      expect_cid_q          <= '0;
+      expect_element_q      <= 1'b0;
       expect_tag_q          <= '0;
       owner_offered_q       <= 1'b0;
       slot_owner_q          <= 1'b0;
@@ -357,15 +394,18 @@ module pmap_ingress_formal
       expect_length_q <= window_last_q[admit_port] ? frame_len_t'(window_length_q[admit_port]) : '0;
       expect_reserved_q <= window_last_q[admit_port] ? 3'(reserve[admit_port]) : '0;
       expect_growth_q <= growth[admit_port];
-      expect_maint_q <= take_ctrl || take_timebase;
-      expect_op_q <= take_ctrl ? ctrl_maint_op : take_timebase ? timebase_maint_op : MAINT_NONE;
+      expect_maint_q <= take_ctrl || take_timebase || take_element;
+      expect_op_q <= take_ctrl ? ctrl_maint_op : take_timebase ? timebase_maint_op :
+          take_element ? MAINT_FEEDBACK : MAINT_NONE;
+      expect_cid_q <= element_cid;
+      expect_element_q <= take_element;
       expect_tag_q <= tag_q;
-      owner_offered_q <= offer[owner] && !maint_slot;
+      owner_offered_q <= offer[owner] && packet_slot;
       slot_owner_q <= owner;
       slot_maint_q <= maint_slot;
       admitted_credit_q <= credit_q;
 
-      if (admit_any || take_ctrl || take_timebase) begin
+      if (admit_any || take_ctrl || take_timebase || take_element) begin
         tag_q <= tag_q + 1'b1;
       end
       if (take_ctrl || take_timebase) begin
@@ -410,7 +450,7 @@ module pmap_ingress_formal
   // the s0 record
   logic             s0_packet;
   logic             s0_maint;
-  logic [PORTS+1:0] slot_entries;
+  logic [PORTS+2:0] slot_entries;
 
   assign s0_packet = ingress_parser_ctrl_s0.valid && (ingress_parser_ctrl_s0.maint_op == MAINT_NONE);
   assign s0_maint = ingress_parser_ctrl_s0.valid && (ingress_parser_ctrl_s0.maint_op != MAINT_NONE);
@@ -428,7 +468,7 @@ module pmap_ingress_formal
       end
 
       // one entry per slot
-      slot_entries = {u_dut.admit, u_dut.take_ctrl, u_dut.take_timebase};
+      slot_entries = {u_dut.admit, u_dut.take_ctrl, u_dut.take_timebase, u_dut.take_element};
       assert ((slot_entries & (slot_entries - 1'b1)) == '0);
 
       // maintenance slots at counts 30 and 63 only
@@ -444,6 +484,18 @@ module pmap_ingress_formal
       if (expect_maint_q) begin
         assert (ingress_parser_ctrl_s0.maint_op == expect_op_q);
         assert (ingress_parser_maint_s0.op == expect_op_q);
+      end
+
+      // elements in feedback slots and in slots no port claims, never in maintenance slots
+      assert (ingress_feedback_ready == take_element);
+      if (ingress_feedback_ready) begin
+        assert (feedback_ingress_valid && !maint_slot && (feedback_slot || (offer == '0)));
+      end
+      if (expect_element_q) begin
+        assert (expect_maint_q && (expect_op_q == MAINT_FEEDBACK) && !expect_packet_q);
+        assert (ingress_parser_maint_s0.ctx_id == ctx_id_t'(expect_cid_q));
+        assert (ingress_parser_maint_s0.key == (CTX_KEY_WORDS * 32)'(expect_cid_q));
+        assert (!ingress_hdrbuf_wr_en && !ingress_ctrl_admit_valid);
       end
       if (slot_maint_q) begin
         assert (!s0_packet);
@@ -477,6 +529,11 @@ module pmap_ingress_formal
       assert (u_dut.slot_q == frame_q);
       assert (u_dut.tag_q == tag_q);
       assert (u_dut.maint_turn_timebase_q == (maint_last_known_q && !maint_last_timebase_q));
+      assert (u_dut.element_wait_q == element_waiting_q);
+      assert (u_dut.slot_packet_q == packet_slot);
+      if (element_waiting_q) begin
+        assert (element_held_q);
+      end
       for (int unsigned port = 0; port < PORTS; port++) begin
         assert (u_dut.window_count_q[port] == window_count_q[port]);
         assert (u_dut.window_last_q[port] == window_last_q[port]);
@@ -535,6 +592,10 @@ module pmap_ingress_formal
       cover (s0_packet && !ingress_parser_ctrl_s0.length_known && (credit_q[0] == credit_t'(4)));
       cover (s0_packet && (ingress_parser_ctrl_s0.reserved_beats == 3'd4));
       cover (stream_q[1] && (credit_q[1] != '0) && s_axis_tready[1] && s_axis_tvalid[1]);
+      cover (ingress_feedback_ready && feedback_slot && offer[owner]);
+      cover (ingress_feedback_ready && !feedback_slot);
+      cover (s0_maint && (ingress_parser_ctrl_s0.maint_op == MAINT_FEEDBACK) &&
+             (frame_q == SLOT_FRAME_W'(FB_SLOT_ODD + 1)));
     end
   end
 
