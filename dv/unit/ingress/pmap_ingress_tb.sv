@@ -12,6 +12,11 @@ module pmap_ingress_tb;
   localparam int unsigned PBUF_LIMIT = PBUF_DEPTH - 1;
   localparam int unsigned COMMIT_SETTLE = PIPE_DEPTH + 1;
   localparam int unsigned MAX_FRAME = 1518;
+  localparam int unsigned FRAME_SLOTS = 1 << SLOT_FRAME_W;
+  localparam int unsigned SATURATION_PHASE = 1;
+  localparam int unsigned SATURATION_WARMUP = 2;
+  // own slots of a port in one frame, less its maintenance and feedback slot
+  localparam int unsigned SATURATED_SHARE = FRAME_SLOTS / 2 - 2;
 
   typedef struct packed {
     logic [DATA_W-1:0] data;
@@ -41,6 +46,9 @@ module pmap_ingress_tb;
   logic                                     timebase_ingress_maint_valid;
   logic                                     ingress_timebase_maint_ready;
   maint_t                                   timebase_ingress_maint;
+  logic                                     feedback_ingress_valid;
+  fb_element_t                              feedback_ingress_element;
+  logic                                     ingress_feedback_ready;
   pkt_ctrl_t                                ingress_parser_ctrl_s0;
   logic           [HDR_W-1:0]               ingress_parser_header_s0;
   maint_t                                   ingress_parser_maint_s0;
@@ -74,9 +82,9 @@ module pmap_ingress_tb;
       .timebase_ingress_maint_valid (timebase_ingress_maint_valid),
       .ingress_timebase_maint_ready (ingress_timebase_maint_ready),
       .timebase_ingress_maint       (timebase_ingress_maint),
-      .feedback_ingress_valid       (1'b0),
-      .feedback_ingress_element     ('0),
-      .ingress_feedback_ready       (),
+      .feedback_ingress_valid       (feedback_ingress_valid),
+      .feedback_ingress_element     (feedback_ingress_element),
+      .ingress_feedback_ready       (ingress_feedback_ready),
       .ingress_parser_ctrl_s0       (ingress_parser_ctrl_s0),
       .ingress_parser_header_s0     (ingress_parser_header_s0),
       .ingress_parser_maint_s0      (ingress_parser_maint_s0),
@@ -143,16 +151,16 @@ module pmap_ingress_tb;
   int unsigned     error_count;
   int unsigned     cycle_count;
   longint unsigned seed_value;
-  int unsigned     frames_started     [PORTS];
-  int unsigned     frames_admitted    [PORTS];
-  int unsigned     frames_discarded   [PORTS];
+  int unsigned     frames_started       [PORTS];
+  int unsigned     frames_admitted      [PORTS];
+  int unsigned     frames_discarded     [PORTS];
   int unsigned     short_frames;
   int unsigned     long_frames;
   int unsigned     tiny_frames;
   int unsigned     beats_written;
   int unsigned     lent_slots;
   int unsigned     owner_conflicts;
-  int unsigned     maint_taken        [    2];
+  int unsigned     maint_taken          [    2];
   int unsigned     maint_contended;
   int unsigned     pbuf_full_cycles;
   int unsigned     credit_waits;
@@ -162,6 +170,17 @@ module pmap_ingress_tb;
   int unsigned     first_cycle_frames;
   int unsigned     frozen_cycles;
   int unsigned     maint_slot_bubbles;
+  int unsigned     elements_offered;
+  int unsigned     elements_entered;
+  int unsigned     elements_discarded;
+  int unsigned     feedback_slots_taken;
+  int unsigned     feedback_slots_owned;
+  int unsigned     feedback_slots_lent;
+  int unsigned     free_slots_taken;
+  int unsigned     element_init_waits;
+  int unsigned     element_frozen_waits;
+  int unsigned     saturated_frames;
+  int unsigned     saturated_low_share;
 
   task automatic report(input string message);
     error_count++;
@@ -175,22 +194,29 @@ module pmap_ingress_tb;
   longint unsigned             model_enabled;
   int unsigned                 model_tag;
   bit                          model_turn_timebase;
-  window_beat_t                model_window        [PORTS] [$];
-  bit                          model_streaming     [PORTS];
-  longint unsigned             model_next_allowed  [PORTS];
-  int unsigned                 model_wr_ptr        [PORTS];
+  bit                          model_element_waiting;
+  window_beat_t                model_window          [PORTS] [$];
+  bit                          model_streaming       [PORTS];
+  longint unsigned             model_next_allowed    [PORTS];
+  int unsigned                 model_wr_ptr          [PORTS];
   pkt_ctrl_t                   expected_ctrl;
   logic            [HDR_W-1:0] expected_header;
   maint_t                      expected_maint;
 
+  // slot use in whole frames of the saturation phase
+  bit                          saturation;
+  int unsigned                 saturation_frame;
+  int unsigned                 frame_admits          [PORTS];
+  int unsigned                 frame_elements;
+
   // admissions seen by the bound check
-  longint unsigned             last_admit_cycle    [PORTS];
-  int unsigned                 last_admit_reserve  [PORTS];
-  bit                          last_admit_known    [PORTS];
+  longint unsigned             last_admit_cycle      [PORTS];
+  int unsigned                 last_admit_reserve    [PORTS];
+  bit                          last_admit_known      [PORTS];
 
   // payload buffer reads by the realigner stand-in
-  longint unsigned             write_cycles        [PORTS] [$];
-  int unsigned                 rd_ptr_next         [PORTS];
+  longint unsigned             write_cycles          [PORTS] [$];
+  int unsigned                 rd_ptr_next           [PORTS];
   int unsigned                 free_latency;
   bit                          free_stalled;
 
@@ -199,6 +225,8 @@ module pmap_ingress_tb;
     model_enabled = 0;
     model_tag = 0;
     model_turn_timebase = 1'b0;
+    model_element_waiting = 1'b0;
+    saturation_frame = 0;
     expected_ctrl = '0;
     expected_maint = '0;
     for (int unsigned port = 0; port < PORTS; port++) begin
@@ -331,6 +359,10 @@ module pmap_ingress_tb;
     bit                      timebase_ready;
     bit                      take_ctrl;
     bit                      take_timebase;
+    bit                      slot_feedback;
+    bit                      packet_slot;
+    bit                      element_ready;
+    bit                      element_handshake;
     int unsigned             slot;
     pkt_ctrl_t               next_ctrl;
     logic        [HDR_W-1:0] next_header;
@@ -371,6 +403,8 @@ module pmap_ingress_tb;
     // decisions of this cycle
     slot = int'(model_enabled % (1 << SLOT_FRAME_W));
     slot_maint = (slot == MAINT_SLOT_EVEN) || (slot == MAINT_SLOT_ODD);
+    slot_feedback = (slot == FB_SLOT_EVEN) || (slot == FB_SLOT_ODD);
+    packet_slot = !slot_maint && !(slot_feedback && model_element_waiting);
     owner = slot % 2;
     accept_en = pipe_en && init_done && model_run;
     for (int unsigned port = 0; port < PORTS; port++) begin
@@ -381,7 +415,7 @@ module pmap_ingress_tb;
       end
     end
     admitted = -1;
-    if (!slot_maint) begin
+    if (packet_slot) begin
       if (offer[owner]) begin
         admitted = int'(owner);
       end else if (offer[1-owner]) begin
@@ -392,6 +426,36 @@ module pmap_ingress_tb;
         owner_conflicts++;
       end
     end
+
+    // an element waiting since the last cycle takes a feedback slot or any slot left free
+    element_ready = accept_en && model_element_waiting && !slot_maint && (admitted < 0);
+    element_handshake = feedback_ingress_valid && element_ready;
+    if (ingress_feedback_ready !== element_ready) begin
+      report(
+          $sformatf(
+          "feedback ready %b expected %b in slot %0d", ingress_feedback_ready, element_ready, slot
+          ));
+    end
+    if (element_handshake) begin
+      if (slot_feedback) begin
+        feedback_slots_taken++;
+      end else begin
+        free_slots_taken++;
+      end
+    end else if (accept_en && slot_feedback && (admitted >= 0)) begin
+      if (admitted == int'(owner)) begin
+        feedback_slots_owned++;
+      end else begin
+        feedback_slots_lent++;
+      end
+    end
+    if (feedback_ingress_valid && !init_done) begin
+      element_init_waits++;
+    end
+    if (feedback_ingress_valid && !pipe_en) begin
+      element_frozen_waits++;
+    end
+    model_element_waiting = feedback_ingress_valid && !element_handshake;
 
     ctrl_ready = accept_en && slot_maint && !(timebase_ingress_maint_valid && model_turn_timebase);
     timebase_ready = accept_en && slot_maint && !(ctrl_ingress_maint_valid && !model_turn_timebase);
@@ -480,7 +544,19 @@ module pmap_ingress_tb;
       next_ctrl.maint_op = next_maint.op;
       model_turn_timebase = take_ctrl;
       maint_taken[take_timebase]++;
+    end else if (element_handshake) begin
+      next_maint = '0;
+      next_maint.op = MAINT_FEEDBACK;
+      next_maint.ctx_id = feedback_ingress_element.cid;
+      next_maint.key[FB_W-1:0] = feedback_ingress_element;
+      next_ctrl.valid = 1'b1;
+      next_ctrl.port = 1'(owner);
+      next_ctrl.tag = tag_t'(model_tag);
+      next_ctrl.bank = ctrl_ingress_bank;
+      next_ctrl.tod_sample = tod;
+      next_ctrl.maint_op = MAINT_FEEDBACK;
     end
+    saturation_slot(slot, admitted, element_handshake);
     if (next_ctrl.valid) begin
       model_tag = (model_tag + 1) % TAGS;
     end
@@ -527,6 +603,40 @@ module pmap_ingress_tb;
     model_enabled++;
   endtask
 
+  // With both ports offering in every cycle and an element always waiting, each port keeps
+  // its own slots less one maintenance and one feedback slot per frame.
+  task automatic saturation_slot(input int unsigned slot, input int admitted,
+                                 input bit element_taken);
+    if (slot == 0) begin
+      if (saturation && saturation_frame > SATURATION_WARMUP) begin
+        saturated_frames++;
+        for (int unsigned port = 0; port < PORTS; port++) begin
+          if (frame_admits[port] < SATURATED_SHARE) begin
+            saturated_low_share++;
+            report($sformatf(
+                   "port %0d won %0d slots of a saturated frame, share %0d",
+                   port,
+                   frame_admits[port],
+                   SATURATED_SHARE
+                   ));
+          end
+        end
+        if (frame_elements != 2) begin
+          report($sformatf("%0d elements in a saturated frame", frame_elements));
+        end
+      end
+      saturation_frame = saturation ? saturation_frame + 1 : 0;
+      frame_admits = '{0, 0};
+      frame_elements = 0;
+    end
+    if (admitted >= 0) begin
+      frame_admits[admitted]++;
+    end
+    if (element_taken) begin
+      frame_elements++;
+    end
+  endtask
+
   // independent lower bound: no admission before the previous reservation ran out
   task automatic check_admission_bound(input int unsigned port, input int unsigned reserve,
                                        input bit known);
@@ -546,6 +656,34 @@ module pmap_ingress_tb;
 
   // scoreboard against the frames as generated
   ingress_frame in_flight[PORTS][$];
+  fb_element_t elements_taken[$];
+
+  // every element taken enters s0 once, in order, as a feedback operation
+  task automatic element_scoreboard_cycle();
+    fb_element_t element;
+    if (!pipe_en || !ingress_parser_ctrl_s0.valid ||
+        (ingress_parser_ctrl_s0.maint_op != MAINT_FEEDBACK)) begin
+      return;
+    end
+    if (elements_taken.size() == 0) begin
+      report("feedback operation at s0 with no element taken");
+      return;
+    end
+    element = elements_taken.pop_front();
+    elements_entered++;
+    if (ingress_parser_maint_s0.op != MAINT_FEEDBACK ||
+        ingress_parser_maint_s0.ctx_id !== element.cid ||
+        ingress_parser_maint_s0.key !== {{(CTX_KEY_WORDS * 32 - FB_W) {1'b0}}, element}) begin
+      report($sformatf(
+             "feedback operation at s0 carries %h, element taken %h",
+             ingress_parser_maint_s0.key[FB_W-1:0],
+             element
+             ));
+    end
+    if (ingress_hdrbuf_wr_en || ingress_ctrl_admit_valid) begin
+      report("feedback operation wrote the header buffer or counted as a packet");
+    end
+  endtask
 
   task automatic scoreboard_cycle();
     if (ingress_ctrl_admit_valid) begin
@@ -627,6 +765,9 @@ module pmap_ingress_tb;
 
   bit           ctrl_handshake_seen;
   bit           timebase_handshake_seen;
+  bit           element_handshake_seen;
+  bit           force_element;
+  int unsigned  element_percent;
   int unsigned  maint_percent;
   int unsigned  pipe_en_percent;
   int unsigned  init_delay;
@@ -635,6 +776,9 @@ module pmap_ingress_tb;
   function automatic int unsigned random_length();
     int unsigned pick;
     pick = random_below(100);
+    if (saturation) begin
+      return 64;
+    end
     if (pick < 8) begin
       int unsigned edges[12] = '{64, 65, 127, 128, 129, 191, 192, 193, 255, 256, 257, MAX_FRAME};
       return edges[random_below(12)];
@@ -721,6 +865,19 @@ module pmap_ingress_tb;
     end
   endtask
 
+  // feedback fifo head, held until taken, dropped by reset
+  task automatic drive_element();
+    if (element_handshake_seen) begin
+      feedback_ingress_valid = 1'b0;
+    end
+    if (!feedback_ingress_valid && (force_element || (generating && chance(element_percent)))) begin
+      feedback_ingress_valid   = 1'b1;
+      feedback_ingress_element = fb_element_t'(next_random());
+      elements_offered++;
+    end
+    force_element = 1'b0;
+  endtask
+
   // carrier table with shadow writes, commit and flip as the control plane does them
   typedef enum int unsigned {
     TABLE_OPEN,
@@ -779,6 +936,7 @@ module pmap_ingress_tb;
       realigner_ingress_pbuf_rd_ptr[port] = pbuf_addr_t'(rd_ptr_next[port]);
     end
     drive_maint();
+    drive_element();
     if (force_first_beat) begin
       first_cycle_frames += PORTS;
     end
@@ -797,6 +955,11 @@ module pmap_ingress_tb;
       driver_presenting[port] = 1'b0;
       in_flight[port].delete();
     end
+    // an element taken at the last edge is still driven, and counts once
+    elements_discarded += elements_taken.size() +
+        int'(feedback_ingress_valid && !element_handshake_seen);
+    elements_taken.delete();
+    feedback_ingress_valid = 1'b0;
   endtask
 
   // per-cycle sampling
@@ -814,7 +977,12 @@ module pmap_ingress_tb;
     end
     ctrl_handshake_seen = ctrl_ingress_maint_valid && ingress_ctrl_maint_ready;
     timebase_handshake_seen = timebase_ingress_maint_valid && ingress_timebase_maint_ready;
+    element_handshake_seen = feedback_ingress_valid && ingress_feedback_ready;
+    if (element_handshake_seen) begin
+      elements_taken.push_back(feedback_ingress_element);
+    end
     scoreboard_cycle();
+    element_scoreboard_cycle();
     model_cycle();
     model_run = 1'b1;
   endtask
@@ -826,7 +994,8 @@ module pmap_ingress_tb;
       cycle_count++;
       if (!rst_n) begin
         if (s_axis_tready !== '0 || ingress_ctrl_maint_ready !== 1'b0 ||
-            ingress_timebase_maint_ready !== 1'b0 || ingress_parser_ctrl_s0.valid !== 1'b0) begin
+            ingress_timebase_maint_ready !== 1'b0 || ingress_feedback_ready !== 1'b0 ||
+            ingress_parser_ctrl_s0.valid !== 1'b0) begin
           report("ready or s0 valid high in reset");
         end
         model_reset();
@@ -859,22 +1028,26 @@ module pmap_ingress_tb;
     end
     ctrl_handshake_seen = 1'b0;
     timebase_handshake_seen = 1'b0;
+    element_handshake_seen = 1'b0;
+    force_element = 1'b1;
     ctrl_ingress_maint_valid = 1'b0;
     timebase_ingress_maint_valid = 1'b0;
     drive_cycle();
   endtask
 
-  task automatic new_phase();
+  task automatic new_phase(input bit saturate);
+    saturation = saturate;
     pipe_en_percent = chance(25) ?
         100 : (chance(30) ? 50 + random_below(50) : 90 + random_below(11));
     for (int unsigned port = 0; port < PORTS; port++) begin
-      gap_percent[port] = chance(40) ? 0 : random_below(60);
+      gap_percent[port] = (saturate || chance(40)) ? 0 : random_below(60);
     end
     frame_mix = random_below(80);
     carrier_span = chance(50) ? 1 + random_below(4) : CARRIERS;
     maint_percent = random_below(100);
     free_latency = PIPE_DEPTH + random_below(12);
-    free_stalled = chance(10);
+    free_stalled = !saturate && chance(10);
+    element_percent = saturate ? 100 : chance(25) ? 0 : chance(25) ? 100 : random_below(30);
   endtask
 
   initial begin
@@ -923,8 +1096,24 @@ module pmap_ingress_tb;
     table_state = TABLE_OPEN;
     table_wait = 0;
     last_cycle_enabled = 1'b0;
+    elements_offered = 0;
+    elements_entered = 0;
+    elements_discarded = 0;
+    feedback_slots_taken = 0;
+    feedback_slots_owned = 0;
+    feedback_slots_lent = 0;
+    free_slots_taken = 0;
+    element_init_waits = 0;
+    element_frozen_waits = 0;
+    saturated_frames = 0;
+    saturated_low_share = 0;
+    element_handshake_seen = 1'b0;
+    force_element = 1'b0;
+    feedback_ingress_valid = 1'b0;
+    feedback_ingress_element = '0;
+    saturation = 1'b0;
     model_reset();
-    new_phase();
+    new_phase(1'b0);
 
     for (int unsigned index = 0; index < RESETS; index++) begin
       reset_at[index] = (index + 1) * CYCLES / (RESETS + 1) + random_below(CYCLES / 20);
@@ -960,6 +1149,7 @@ module pmap_ingress_tb;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    force_element = 1'b1;
     drive_cycle();
 
     // a due reset waits until both ports are inside a frame past its first beat
@@ -968,7 +1158,7 @@ module pmap_ingress_tb;
       @(posedge clk);
       #1;
       if (cycle % 3000 == 0) begin
-        new_phase();
+        new_phase(cycle / 3000 == SATURATION_PHASE);
       end
       for (int unsigned index = 0; index < RESETS; index++) begin
         if (cycle == reset_at[index]) begin
@@ -984,8 +1174,9 @@ module pmap_ingress_tb;
       end
     end
 
-    // drain: no new frames, everything started must be admitted
+    // drain: no new frames or elements, everything started must be admitted
     generating = 1'b0;
+    saturation = 1'b0;
     pipe_en_percent = 100;
     free_stalled = 1'b0;
     for (int unsigned cycle = 0; cycle < DRAIN_LIMIT; cycle++) begin
@@ -993,7 +1184,7 @@ module pmap_ingress_tb;
       #1;
       drive_cycle();
       if (driver_frame[0] == null && driver_frame[1] == null && in_flight[0].size() == 0 &&
-          in_flight[1].size() == 0) begin
+          in_flight[1].size() == 0 && !feedback_ingress_valid && elements_taken.size() == 0) begin
         break;
       end
     end
@@ -1012,24 +1203,40 @@ module pmap_ingress_tb;
       end
     end
 
+    if (elements_entered + elements_discarded != elements_offered) begin
+      report($sformatf(
+             "%0d elements offered, %0d entered s0, %0d dropped by reset",
+             elements_offered,
+             elements_entered,
+             elements_discarded
+             ));
+    end
+
     if (error_count == 0 && reset_count == RESETS && lent_slots > 0 && owner_conflicts > 0 &&
+        feedback_slots_taken > 0 && feedback_slots_owned > 0 && feedback_slots_lent > 0 &&
+        free_slots_taken > 0 && element_init_waits > 0 && element_frozen_waits > 0 &&
+        saturated_frames > 10 && elements_entered > 1000 &&
         maint_taken[0] > 0 && maint_taken[1] > 0 && maint_contended > 0 &&
         pbuf_full_cycles > 0 && credit_waits > 0 && bank_flips > 0 && tiny_frames > 0 &&
         first_cycle_frames == PORTS * RESETS && frames_admitted[0] > 1000 &&
         frames_admitted[1] > 1000) begin
       $display(
-          "PASS ingress seed=%0d cycles=%0d frames=%0d/%0d short=%0d long=%0d tiny=%0d beats=%0d lent=%0d conflicts=%0d credit_waits=%0d maint=%0d/%0d contended=%0d bubbles=%0d pbuf_full=%0d bank_flips=%0d frozen=%0d resets=%0d discarded=%0d/%0d",
+          "PASS ingress seed=%0d cycles=%0d frames=%0d/%0d short=%0d long=%0d tiny=%0d beats=%0d lent=%0d conflicts=%0d credit_waits=%0d maint=%0d/%0d contended=%0d bubbles=%0d pbuf_full=%0d bank_flips=%0d frozen=%0d resets=%0d discarded=%0d/%0d elements=%0d feedback_slots=%0d/%0d/%0d free_slots=%0d init_waits=%0d frozen_waits=%0d saturated_frames=%0d",
           seed_value, cycle_count, frames_admitted[0], frames_admitted[1], short_frames,
           long_frames, tiny_frames, beats_written, lent_slots, owner_conflicts, credit_waits,
           maint_taken[0], maint_taken[1], maint_contended, maint_slot_bubbles, pbuf_full_cycles,
-          bank_flips, frozen_cycles, reset_count, frames_discarded[0], frames_discarded[1]);
+          bank_flips, frozen_cycles, reset_count, frames_discarded[0], frames_discarded[1],
+          elements_entered, feedback_slots_taken, feedback_slots_owned, feedback_slots_lent,
+          free_slots_taken, element_init_waits, element_frozen_waits, saturated_frames);
       $finish;
     end else begin
       $display(
-          "FAIL ingress seed=%0d errors=%0d frames=%0d/%0d lent=%0d conflicts=%0d maint=%0d/%0d contended=%0d pbuf_full=%0d credit_waits=%0d bank_flips=%0d tiny=%0d first_cycle=%0d resets=%0d",
+          "FAIL ingress seed=%0d errors=%0d frames=%0d/%0d lent=%0d conflicts=%0d maint=%0d/%0d contended=%0d pbuf_full=%0d credit_waits=%0d bank_flips=%0d tiny=%0d first_cycle=%0d resets=%0d elements=%0d feedback_slots=%0d/%0d/%0d free_slots=%0d init_waits=%0d frozen_waits=%0d saturated_frames=%0d low_share=%0d",
           seed_value, error_count, frames_admitted[0], frames_admitted[1], lent_slots,
           owner_conflicts, maint_taken[0], maint_taken[1], maint_contended, pbuf_full_cycles,
-          credit_waits, bank_flips, tiny_frames, first_cycle_frames, reset_count);
+          credit_waits, bank_flips, tiny_frames, first_cycle_frames, reset_count, elements_entered,
+          feedback_slots_taken, feedback_slots_owned, feedback_slots_lent, free_slots_taken,
+          element_init_waits, element_frozen_waits, saturated_frames, saturated_low_share);
       $fatal(1, "ingress failed");
     end
   end
