@@ -129,10 +129,9 @@ module pmap_ingress
   assign slot_owner = slot_q[0];
 
   // element waiting and packet slot, registered
-  // Both flops follow every cycle because the feedback fifo runs while the
-  // pipeline is frozen. The waiting flag is set only for an element that stayed
-  // at the head, so it lags a new element by one cycle and the port input stays
-  // off the admission path.
+  // An element counts as waiting from the cycle after it reaches the port, which
+  // keeps the port off the admission path. Both flops follow every cycle because
+  // the feedback fifo runs while the pipeline is frozen.
   assign element_wait_next = feedback_ingress_valid && !take_element;
   assign slot_next_maint = (slot_next == SLOT_MAINT_FIRST) || (slot_next == SLOT_MAINT_SECOND);
   assign slot_next_feedback = (slot_next == SLOT_FEEDBACK_FIRST) ||
