@@ -77,9 +77,9 @@ module pmap_ctx_engine
             slot_s20.op = CTX_OP_INSERT;
           end
         end
-        MAINT_READOUT:                  slot_s20.op = CTX_OP_READOUT;
-        MAINT_DELETE, MAINT_INVALIDATE: slot_s20.op = CTX_OP_IDLE;
-        default:                        slot_s20.op = CTX_OP_IDLE;
+        MAINT_READOUT:                                  slot_s20.op = CTX_OP_READOUT;
+        MAINT_DELETE, MAINT_INVALIDATE, MAINT_FEEDBACK: slot_s20.op = CTX_OP_IDLE;
+        default:                                        slot_s20.op = CTX_OP_IDLE;
       endcase
     end
     slot_s20.write = (slot_s20.op == CTX_OP_COMPRESS) || (slot_s20.op == CTX_OP_DECOMP_IR) ||
