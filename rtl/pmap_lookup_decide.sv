@@ -262,36 +262,63 @@ module pmap_lookup_decide
   end
 
   // feedback element against the newest word of its location
-  logic target_valid;
-  logic target_timed_out;
-  logic feedback;
-  logic feedback_no_context;
-  logic feedback_not_compression;
-  logic feedback_applied;
+  // The element reads the registered candidates and compares its location with
+  // the write ahead itself, to keep its loads off the nets of the hit decision.
+  logic         candidate_valid;
+  signs_t       candidate_signs;
+  logic         target_passed;
+  logic         target_same_bucket;
+  logic         target_ahead;
+  logic         target_valid;
+  logic         target_timed_out;
+  logic   [1:0] target_mode;
+  logic         feedback;
+  logic         feedback_no_context;
+  logic         feedback_not_compression;
+  logic         feedback_applied;
 
   always_comb begin
-    target_valid     = 1'b0;
-    target_timed_out = 1'b0;
+    candidate_valid    = 1'b0;
+    candidate_signs    = '0;
+    target_passed      = 1'b0;
+    target_same_bucket = 1'b0;
     if (item.target.stash) begin
       for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
         if (32'(item.target.index) == index) begin
-          target_valid     = stash_valid[index];
-          target_timed_out = stash_timed_out[index];
+          candidate_valid = stash_decide_candidate_s19[index].valid;
+          candidate_signs = stash_decide_candidate_s19[index].timed_out;
+          target_passed   = stash_passed[index];
         end
       end
+      target_ahead = ahead.valid && ahead.location.stash &&
+          (ahead.location.index == item.target.index);
+      target_mode = stash_decide_word_s19.mode;
     end else begin
       for (int unsigned way = 0; way < WAYS; way++) begin
         if (32'(item.target.way) == way) begin
-          target_valid     = way_valid[way];
-          target_timed_out = way_timed_out[way];
+          candidate_valid    = table_decide_candidate_s19[way].valid;
+          candidate_signs    = table_decide_candidate_s19[way].timed_out;
+          target_passed      = way_passed[way];
+          target_same_bucket = ahead_decide_same_bucket_s19[way];
         end
       end
+      target_ahead = ahead.valid && !ahead.location.stash &&
+          (ahead.location.way == item.target.way) && target_same_bucket;
+      target_mode = table_decide_word_s19.mode;
+    end
+    if (target_ahead) begin
+      target_valid     = (ahead.kind != WRITE_CLEAR);
+      target_timed_out = ahead_timed_out(target_passed);
+      target_mode      = ahead.word.mode;
+    end else begin
+      target_valid     = candidate_valid;
+      target_timed_out = timed_out_now(candidate_signs, target_passed);
     end
   end
 
   assign feedback = (item.op == OP_READOUT) && item.feedback;
   assign feedback_no_context = item.target_error || !target_valid || target_timed_out;
-  assign feedback_not_compression = !feedback_no_context && (target_word.mode != MODE_COMPRESS);
+  assign feedback_not_compression = !feedback_no_context && (target_mode != MODE_COMPRESS);
   assign feedback_applied = feedback && !feedback_no_context && !feedback_not_compression;
 
   always_comb begin
