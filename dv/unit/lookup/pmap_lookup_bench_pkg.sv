@@ -1111,7 +1111,6 @@ package pmap_lookup_bench_pkg;
       bit          valid;
       int unsigned location;
       ref_op_e     op;
-      bit          clear;
     } written_t;
 
     written_t write_history[WRITE_HISTORY];
@@ -1123,7 +1122,6 @@ package pmap_lookup_bench_pkg;
       write_history[0].valid    = outcome.write;
       write_history[0].location = outcome.write_location;
       write_history[0].op       = op;
-      write_history[0].clear    = outcome.write && !key_valid(outcome.write_word);
     endfunction
 
     // coverage of an element's decision
