@@ -146,7 +146,10 @@ module pmap_ctx_engine_decomp
   crc_value_t                       base_s24;
   logic                             dyn_pass_s24;
 
-  pmap_decompress_prepare u_prepare (
+  pmap_decompress_prepare #(
+      .SN_WIDTH(CTX_SN_FIELD_W),
+      .TS_WIDTH(CTX_TS_FIELD_W)
+  ) u_prepare (
       .decomp_prepare_fields(engine_decomp_fields_s23),
       .prepare_decode_key   (prepare_key_s23)
   );
@@ -317,7 +320,10 @@ module pmap_ctx_engine_decomp
     for (genvar row = 0; row < CTX_DECOMP_ROWS; row++) begin : g_row
       candidate_set_t candidates;
 
-      pmap_decompress_decode u_decode (
+      pmap_decompress_decode #(
+          .SN_WIDTH(CTX_SN_FIELD_W),
+          .TS_WIDTH(CTX_TS_FIELD_W)
+      ) u_decode (
           .decode_key       (decode_key_s24[ahead]),
           .decode_refs      (exit_row[ahead][row].refs),
           .decode_candidates(candidates)
@@ -331,7 +337,10 @@ module pmap_ctx_engine_decomp
 
   assign base_row_s24 = decomp_row(engine_decomp_base_s24);
 
-  pmap_decompress_decode u_base_decode (
+  pmap_decompress_decode #(
+      .SN_WIDTH(CTX_SN_FIELD_W),
+      .TS_WIDTH(CTX_TS_FIELD_W)
+  ) u_base_decode (
       .decode_key       (decode_key_s24[PICK_BASE]),
       .decode_refs      (base_row_s24.refs),
       .decode_candidates(base_candidates_s24)
@@ -341,7 +350,10 @@ module pmap_ctx_engine_decomp
       base_row_s24.refs.dts, base_row_s24.refs.did, base_candidates_s24
   );
 
-  pmap_decompress_decode u_sent_decode (
+  pmap_decompress_decode #(
+      .SN_WIDTH(CTX_SN_FIELD_W),
+      .TS_WIDTH(CTX_TS_FIELD_W)
+  ) u_sent_decode (
       .decode_key       (decode_key_s24[PICK_SENT]),
       .decode_refs      (sent_s25.refs),
       .decode_candidates(sent_candidates_s24)

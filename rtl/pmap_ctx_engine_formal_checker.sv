@@ -161,21 +161,40 @@ module pmap_ctx_engine_formal_checker
     ts_reference = (which == 2) ? held.ts_ref_prev : held.ts_ref;
     dts_offset = (which == 3) ? held.dts_prev : held.dts;
     did_offset = (which == 3) ? held.did_prev : held.did;
-    result.sn = 16'(interval_decode({16'd0, sn_reference}, 32'(fields.k_sn), offset_of(fields.p_sn),
-                                    {16'd0, fields.sn}, 16));
+    result.sn = 16'(interval_decode(
+        {
+          16'd0, sn_reference
+        },
+        32'(fields.k_sn),
+        offset_of(
+            fields.p_sn
+        ),
+        {
+          16'd0, fields.sn
+        },
+        CTX_SN_FIELD_W
+    ));
     if (which == 1) begin
-      result.sn = result.sn + 16'(32'd1 << fields.k_sn);
+      result.sn = (result.sn + 16'(32'd1 << fields.k_sn)) & CTX_SN_FIELD_MASK;
     end
     if (fields.carries_ts) begin
       result.ts_scaled = interval_decode(ts_reference, 32'(fields.k_ts), offset_of(fields.p_ts),
-                                         fields.ts_scaled, 32);
-      result.dts = result.ts_scaled[15:0] - result.sn;
+                                         fields.ts_scaled, CTX_TS_FIELD_W);
+      result.dts = (result.ts_scaled[15:0] - result.sn) & CTX_SN_FIELD_MASK;
     end else begin
-      result.ts_scaled =
-          interval_decode(ts_reference, 16, 32'd32768, {16'd0, result.sn + dts_offset}, 32);
+      result.ts_scaled = interval_decode(
+          ts_reference,
+          CTX_SN_FIELD_W,
+          32'd1 << (CTX_SN_FIELD_W - 1),
+          {
+            16'd0, (result.sn + dts_offset) & CTX_SN_FIELD_MASK
+          },
+          CTX_TS_FIELD_W
+      );
       result.dts = dts_offset;
     end
-    result.did = fields.carries_ip_id ? (fields.ip_id - result.sn) : did_offset;
+    result.did = fields.carries_ip_id ? ((fields.ip_id - result.sn) & CTX_SN_FIELD_MASK) :
+        did_offset;
     return result;
   endfunction
 
@@ -224,15 +243,18 @@ module pmap_ctx_engine_formal_checker
     return term;
   endfunction
 
-  function automatic crc_value_t candidate_term(
-      input decomp_candidate_t values, input logic carries_ts, input crc_columns_result_t columns);
+  // The terms are summed in the engine's order. The sum does not depend on it, but a solver
+  // compares two XOR trees of the same shape far faster than two of different shapes.
+  function automatic crc_value_t candidate_crc(
+      input crc_value_t base_term, input decomp_candidate_t values, input logic carries_ts,
+      input crc_columns_result_t columns);
     crc_value_t term;
-    term = field_term(columns.columns[CTX_COLUMN_SN], values.sn) ^
+    term = base_term ^ field_term(columns.columns[CTX_COLUMN_SN], values.sn) ^
         field_term(columns.columns[CTX_COLUMN_DTS], values.dts) ^
         field_term(columns.columns[CTX_COLUMN_DID], values.did);
     if (carries_ts) begin
-      term ^= field_term(columns.columns[CTX_COLUMN_TS_LOW], values.ts_scaled[15:0]) ^
-          field_term(columns.columns[CTX_COLUMN_TS_HIGH], values.ts_scaled[31:16]);
+      term ^= field_term(columns.columns[CTX_COLUMN_TS_HIGH], values.ts_scaled[31:16]) ^
+          field_term(columns.columns[CTX_COLUMN_TS_LOW], values.ts_scaled[15:0]);
     end
     return term;
   endfunction
@@ -424,8 +446,8 @@ module pmap_ctx_engine_formal_checker
     for (int unsigned which = 0; which < CANDIDATES; which++) begin
       candidates[which] = candidate(held, fields_s25, which);
       passes[which] = crc_match(
-        base_term ^ candidate_term(
-          candidates[which], fields_s25.carries_ts, columns_s25
+        candidate_crc(
+          base_term, candidates[which], fields_s25.carries_ts, columns_s25
         ),
         fields_s25.crc,
         fields_s25.crc_index

@@ -21,6 +21,18 @@ package pmap_ctx_pkg;
   localparam int unsigned CTX_FAILURE_W = 4;
   localparam int unsigned CTX_STASH_FLAG_BIT = CTX_ID_W - 1;
 
+  // Widths at which the decompressor loop decodes SN and TS_scaled and holds its references.
+  // The narrow proof build shrinks them for the forwarding proof and keeps the word layout.
+`ifdef PMAP_PROOF_NARROW
+  localparam int unsigned CTX_SN_FIELD_W = 4;
+  localparam int unsigned CTX_TS_FIELD_W = 8;
+`else
+  localparam int unsigned CTX_SN_FIELD_W = SN_W;
+  localparam int unsigned CTX_TS_FIELD_W = TS_W;
+`endif
+  localparam logic [SN_W-1:0] CTX_SN_FIELD_MASK = SN_W'((64'(1) << CTX_SN_FIELD_W) - 64'(1));
+  localparam logic [TS_W-1:0] CTX_TS_FIELD_MASK = TS_W'((64'(1) << CTX_TS_FIELD_W) - 64'(1));
+
   // speculation rows
   localparam int unsigned CTX_DECOMP_ROWS = 5;
   localparam int unsigned CTX_ROW_KEEP = 4;
@@ -468,14 +480,14 @@ package pmap_ctx_pkg;
     row.padding          = word[23];
     row.checksum_present = word[24];
     row.payload_type     = word[31:25];
-    row.refs.sn_ref      = word[32+:16];
-    row.refs.sn_ref_prev = word[48+:16];
-    row.refs.ts_ref      = word[64+:32];
-    row.refs.ts_ref_prev = word[96+:32];
-    row.refs.dts         = word[128+:16];
-    row.refs.did         = word[144+:16];
-    row.refs.dts_prev    = word[160+:16];
-    row.refs.did_prev    = word[176+:16];
+    row.refs.sn_ref      = word[32+:16] & CTX_SN_FIELD_MASK;
+    row.refs.sn_ref_prev = word[48+:16] & CTX_SN_FIELD_MASK;
+    row.refs.ts_ref      = word[64+:32] & CTX_TS_FIELD_MASK;
+    row.refs.ts_ref_prev = word[96+:32] & CTX_TS_FIELD_MASK;
+    row.refs.dts         = word[128+:16] & CTX_SN_FIELD_MASK;
+    row.refs.did         = word[144+:16] & CTX_SN_FIELD_MASK;
+    row.refs.dts_prev    = word[160+:16] & CTX_SN_FIELD_MASK;
+    row.refs.did_prev    = word[176+:16] & CTX_SN_FIELD_MASK;
     row.residue          = word[192+:32];
     row.stride           = word[224+:16];
     row.tos              = word[240+:8];

@@ -1,10 +1,25 @@
 module pmap_decompress_prepare
   import pmap_decompress_pkg::*;
-(
+#(
+    parameter int unsigned SN_WIDTH = SN_W,
+    parameter int unsigned TS_WIDTH = TS_W
+) (
     input  decomp_fields_t     decomp_prepare_fields,
     output decomp_decode_key_t prepare_decode_key
 );
 
-  assign prepare_decode_key = fields_decode_key(decomp_prepare_fields);
+  assign prepare_decode_key = decode_prepare(
+      SN_WIDTH,
+      TS_WIDTH,
+      decomp_prepare_fields.k_sn,
+      decomp_prepare_fields.p_sn,
+      decomp_prepare_fields.sn,
+      decomp_prepare_fields.k_ts,
+      decomp_prepare_fields.p_ts,
+      decomp_prepare_fields.ts_scaled,
+      decomp_prepare_fields.carries_ts,
+      decomp_prepare_fields.carries_ip_id,
+      decomp_prepare_fields.ip_id
+  );
 
 endmodule
