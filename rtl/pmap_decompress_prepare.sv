@@ -4,7 +4,10 @@ module pmap_decompress_prepare
     parameter int unsigned SN_WIDTH = SN_W,
     parameter int unsigned TS_WIDTH = TS_W
 ) (
+    // only the widths, offsets and low bits of the record are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  decomp_fields_t     decomp_prepare_fields,
+    /* verilator lint_on UNUSEDSIGNAL */
     output decomp_decode_key_t prepare_decode_key
 );
 
