@@ -257,6 +257,10 @@ One define selects the configuration, and every size derives from it in ``pmap_p
    * - Proof
      - ``PMAP_PROOF``
      - 2 ways of 2 buckets and one stash entry. SymbiYosys proofs and the small-build tests.
+   * - Narrow proof
+     - ``PMAP_PROOF`` and ``PMAP_PROOF_NARROW``
+     - The proof build, with the decompressor loop decoding SN, DTS and DID at 4 bits and
+       TS_scaled at 8 bits (``doc/context_engine.rst``). The forwarding proof of that loop.
 
 Table depths other than the context memories are the same in all three.
 

@@ -553,6 +553,30 @@ compressor loop replaced by free outputs, so each proof carries only the loop it
 forwarding both share. The checker reads a packet's unpacked fields from
 ``ctx_decomp_fields_s25``, because they reach it through registers without a reset.
 
+``ctx_engine_forward`` runs in a narrow proof configuration, selected by ``PMAP_PROOF_NARROW``
+on top of ``PMAP_PROOF``. The decompressor loop then decodes SN, DTS, DID and the IP ID at
+``CTX_SN_FIELD_W`` (4) bits and TS_scaled at ``CTX_TS_FIELD_W`` (8) bits, and its references are
+read from the state word at those widths, in the full build's layout. The implied timestamp
+follows at the same widths, from ``(SN + DTS) mod 2^4`` with ``p = 8``. The harness gives the
+unpacked fields at those widths, with ``k_sn`` from 1 to 4 and ``k_ts`` up to 4 or 8, checks
+CRC-3 only, and leaves a free column value for every SN, DTS, DID and TS_scaled bit and for the
+first two bytes of the image end, all other columns being zero. Every candidate, every row and
+option of the S24 choice, the speculation on each outcome of the packet ahead, forwarding from
+each of S26 to S28, the stash entry, inserts, readouts and the failure count are kept, because
+only the data widths change. The reference decodes at the same widths and sums each candidate's
+CRC terms in the engine's order. After elaboration the proof replaces registers whose input the
+configuration holds constant by that constant, which changes them only before their first enabled
+load, and no operation reaches S25 before that load.
+
+The proof is bounded, and its assertions are judged one step late. An operation admitted in the
+first enabled cycle after reset reaches S25 in step 7. Step 11 then judges at S25 an operation
+four places behind it, which takes that state from S28, and the places between cover the
+speculation on the packet at S25 and forwarding from S26 and S27, with every mix of same-context
+and other operations between them. An operation five places behind reads the written word from
+the memory and is judged in step 13. An operation's result depends only on the memory word and
+the four operations ahead of it, so a depth of 14 (steps 0 to 13) covers every path, and no longer
+history adds a case. The proof does not reach that depth within its limit (README, Known issues).
+
 ``test-ctx_engine`` (``dv/unit/ctx_engine``) drives 60,000 operations per seed on six context IDs,
 two in the stash, with random stalls, and compares every result, control field and state write with
 sequential models written from the specification, with the CRC computed bit by bit over the

@@ -387,19 +387,22 @@ Built tests
        ``ctx_engine_none`` (depth 13) shows that a compression packet leaves as an IR whenever
        its context was learned by it or has not been written by the compressor since it was
        learned or inserted. A copy of the compressor loop in which a learning packet also takes
-       the found row fails it at depth 13. ``ctx_engine_forward`` (depth 13) states that every
-       decompression verdict, drop, rebuilt field set and readout equals that of a sequential
-       reference that applies the operations one at a time, for any stream of packets, inserts
-       and readouts on the five contexts with stalls, and for any base term and column values
-       from the CRC unit.
-       It does not finish within its 300 s limit and is listed as a known failure. Both
+       the found row fails it at depth 13. ``ctx_engine_forward`` (depth 14, in the narrow proof
+       configuration of ``doc/context_engine.rst``) states that every decompression verdict,
+       drop, rebuilt field set and readout equals that of a sequential reference that applies the
+       operations one at a time, for any stream of packets, inserts and readouts on the five
+       contexts with stalls, and for any base term and column values of CRC-3 from the CRC unit.
+       It does not finish within its 300 s limit and is listed as a known failure. Copies with
+       the S25 speculation choice or its same-context bit broken fail it at step 9, and one
+       whose forwarding compare lets the stash entry alias table location 0 at step 10. Both
        properties live in ``pmap_ctx_engine_formal_checker``, which the proofs instantiate and
        ``test-formal-sva`` binds under random stimulus. As the lookup guarantees, a compression
        packet that did not learn its entry goes only to a context learned or inserted since reset
        and not used for decompression since, and a learning packet has a preparation. The profile
        table holds still in the forwarding proof, and the unpacked widths are those a format
        entry can give. A depth of 13 reaches four same-context operations behind the first one
-       at S25, so every forwarding distance is exercised. Unbounded, abc pdr did not finish the
+       at S25, so every forwarding distance is exercised, and the forwarding proof's depth of 14
+       adds the memory read of a written context. Unbounded, abc pdr did not finish the
        none-state proof within ten minutes.
    * - ``formal lsb_roundtrip``, ``test-formal-sva``, ``test-formal-sva-ts-jumps``
      - The LSB round trip, proved complete by k-induction. For every SN and ``TS_scaled`` value,

@@ -167,7 +167,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Same, decompression traffic | 100 Gb/s | lowest 1.44 times the Ethernet packet rate (102 bytes: 196.3 against 136.0 Mpps) and 1.17 times the bare byte rate, judged on the compressed ingress frames, every frame rebuilt | `throughput` |
 | Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
-| Proofs | | 50 SymbiYosys tasks in a clean-clone CI run on 8 cores, 48 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (191 s), and for the decompressor loop against a sequential reference, which times out at 300 s (known issue); the compressor loop and the LSB round trip below. The two tasks that time out are listed | `formal` |
+| Proofs | | 50 SymbiYosys tasks in a clean-clone CI run on 8 cores, 48 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (191 s), and to depth 14 for the decompressor loop against a sequential reference in the narrow proof configuration, which times out at 300 s (known issue); the compressor loop and the LSB round trip below. The two tasks that time out are listed | `formal` |
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | proved complete in 23 tasks by field and timestamp width (k-induction, depth 1, and 6 for the join of the two fits), 7 to 47 s each in the clean-clone CI run (`sn_rule` the longest); 5 of 5 covers reached in 13 s. Copies with one-line faults fail: the compressor's SN offset one too high (`join`), the decoder's select compare made strict (`sn_trip`) and the SN fit one bit wider (`sn_rule`) | `formal` (`lsb_roundtrip`) |
 | Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 117 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 70 s. With UDP-RTP flows no assertion fails through step 8, and step 9 does not finish within the task's 600 s limit, nor within 1,800 s run alone (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
 | Coverage | 90% of lines and branches | 99.2% of lines (1,020 of 1,028) and 99.8% of branches (1,192 of 1,194), every unit at or above 90%, 32 of 32 cover points hit, 48 points excluded with reasons | `coverage` |
@@ -334,24 +334,28 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
 
 ## Known issues
 
-- The forwarding proof of the context engine's decompressor loop (`formal ctx_engine_forward`,
-  depth 13) does not finish within its 300 s limit. With smtbmc (yices or bitwuzla) and abc bmc3
-  alike, the step that checks the second operation at S25 runs for minutes, also with whole-field
-  formats (`k_sn` 16, `k_ts` 32) and also with every CRC column but those of SN and DTS set to
-  zero, so the cause is not yet known. The same property
-  passes as bound assertions in `test-formal-sva` (six runs of 1,049 to 1,137 readouts and 57 to
-  80 repairs each). A forwarding compare planted on a copy so that the stash entry aliases table
-  location 0 fails that simulation, and it also failed a depth-14 run of an earlier version of the
-  proof harness. A second form of the proof was tried and does not finish either. Two causes were
-  found: the CRC compares are XOR trees of up to 176 terms that the engine and the reference sum in
-  different orders, and the model is about 120,000 AND gates a step, 18,000 of them the S24 row
-  selection. With the 20 engine compares, the 4 reference compares, the decoded rows and the
-  preparations cut to free values tied together by equal inputs, and with bitwuzla, step 10 took
-  5 minutes and step 11 did not finish in 7, so depth 13 stays out of reach. The cut parts were
-  proved alone (the row selection and compares, and the decode at 8 and 16 bits), and faults
-  planted in the S25 speculation choice and the S26 to S28 forwarding priority were found at
-  depths 9 and 10. That form is not in the project, because its forwarding task still times out.
-
+- The forwarding proof of the context engine's decompressor loop (`formal ctx_engine_forward:bmc`)
+  does not finish within its 300 s limit. It runs in the narrow proof configuration
+  (`PMAP_PROOF_NARROW`, `doc/context_engine.rst`): SN, DTS, DID and the IP ID of 4 bits,
+  `TS_scaled` of 8, CRC-3 over those fields and the first two bytes of the image end, and
+  registers held constant by that configuration folded after elaboration, with bitwuzla. There the
+  model shrinks from 16,693 to about 11,500 cells, its build takes about 2 minutes on a loaded
+  machine, and steps 0 to 9 pass in about 2 minutes, where step 9 did not finish in the full-width
+  configuration. Step 10, the first to judge an operation with two same-context operations ahead,
+  did not finish within 23 minutes run alone on a loaded machine, and depth 14 is needed to judge
+  every path. With yices step 9 did not finish within 3 minutes. Two more forms did not pass step
+  10 either: fields of 3 and 6 bits with one byte of the image end (5 minutes), and CRC-3 columns
+  fixed to those of the polynomial x^3 + x + 1 (3 minutes). With every candidate passing (no CRC)
+  steps 9 and 10 pass in 16 and 47 s and step 11 did not finish within 3 minutes, so the cost lies
+  in chaining the speculative rows over several operations rather than in the CRC alone. The same
+  property passes as bound assertions in `test-formal-sva`. Copies with a planted fault fail the
+  narrow proof: the S25 speculation choice taking the primary-pass row of the packet ahead
+  whatever its verdict fails at step 9 (137 s with the model build), and the same-context bit
+  ignored in that choice at step 9 (106 s). The stash flag left out of the forwarding compare, so
+  that the stash entry aliases table location 0, fails at step 10 (a readout, 492 s). The
+  forwarding priority inverted so that the oldest of S26 to S28 wins, which needs two same-context
+  writers ahead of the reader and so step 11 at the earliest, was not found within 1,200 s, whose
+  last 19 minutes went to step 10.
 - Timing is not closed at 575 MHz. `make synth` times the full design whole before placement at
   2.019 ns, with 15,266 failing endpoints in three units: the lookup (14,490), the image (562) and
   the engine (214). Their eight groups are listed under Measured results. Two of them (12,544
