@@ -10,7 +10,7 @@ bmc: depth 14
 cover: mode cover
 cover: depth 13
 vcd off
-# the cover passes in about 150 s alone; the bmc task does not finish within 1,500 s in the
+# the cover passes in about 120 s alone; the bmc task does not finish within 1,500 s in the
 # narrow configuration, so a longer limit would only hold a job
 bmc: timeout 300
 cover: timeout 900
