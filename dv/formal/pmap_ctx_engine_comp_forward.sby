@@ -11,12 +11,16 @@ bmc: depth 10
 cover: mode cover
 cover: depth 10
 vcd off
-# three times the longest passing task under a full CI load; bmc_rtp does not finish at step 9
-# within 1,800 s either, so a longer limit would only hold a job
-timeout 600
+# bmc_ip and cover: three times the longest passing task under a full CI load. bmc_rtp passed
+# with bitwuzla in 1,342 s run alone on a loaded machine and has twice that; with yices it did not
+# finish step 9 within 1,800 s
+bmc_ip: timeout 600
+bmc_rtp: timeout 2700
+cover: timeout 600
 
 [engines]
-bmc: smtbmc yices
+bmc_ip: smtbmc yices
+bmc_rtp: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
@@ -24,6 +28,10 @@ ip: read_slang -D PMAP_PROOF -G RTP_FLOWS=0 --blackboxed-module pmap_ctx_engine_
 rtp: read_slang -D PMAP_PROOF --blackboxed-module pmap_ctx_engine_decomp pmap_pkg.sv pmap_crc_pkg.sv pmap_format_pkg.sv pmap_lookup_pkg.sv pmap_decompress_pkg.sv pmap_compress_pkg.sv pmap_ctx_pkg.sv pmap_ram_1r1w.sv pmap_decompress_prepare.sv pmap_decompress_decode.sv pmap_ctx_engine_track.sv pmap_ctx_engine_fit.sv pmap_ctx_engine_comp_row.sv pmap_ctx_engine_comp_pick.sv pmap_ctx_engine_comp_prep.sv pmap_ctx_engine_comp.sv pmap_ctx_engine_decomp.sv pmap_ctx_engine_store.sv pmap_ctx_engine.sv pmap_ctx_engine_comp_formal_checker.sv pmap_ctx_engine_comp_forward_formal.sv --top pmap_ctx_engine_comp_forward_formal
 cutpoint -blackbox
 prep -top pmap_ctx_engine_comp_forward_formal
+opt_dff
+opt -fast
+wreduce
+opt_clean
 
 [files]
 rtl/pmap_pkg.sv

@@ -167,9 +167,9 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Same, decompression traffic | 100 Gb/s | lowest 1.44 times the Ethernet packet rate (102 bytes: 196.3 against 136.0 Mpps) and 1.17 times the bare byte rate, judged on the compressed ingress frames, every frame rebuilt | `throughput` |
 | Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
-| Proofs | | 50 SymbiYosys tasks in a clean-clone CI run on 8 cores, 48 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (191 s), and to depth 14 for the decompressor loop against a sequential reference in the narrow proof configuration, which times out at 300 s (known issue); the compressor loop and the LSB round trip below. The two tasks that time out are listed | `formal` |
+| Proofs | | 50 SymbiYosys tasks in a clean-clone CI run on 8 cores, 48 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (191 s), and to depth 14 for the decompressor loop against a sequential reference in the narrow proof configuration, which times out at 300 s (known issue); the compressor loop and the LSB round trip below. The task that times out is listed | `formal` |
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | proved complete in 23 tasks by field and timestamp width (k-induction, depth 1, and 6 for the join of the two fits), 7 to 47 s each in the clean-clone CI run (`sn_rule` the longest); 5 of 5 covers reached in 13 s. Copies with one-line faults fail: the compressor's SN offset one too high (`join`), the decoder's select compare made strict (`sn_trip`) and the SN fit one bit wider (`sn_rule`) | `formal` (`lsb_roundtrip`) |
-| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 117 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 70 s. With UDP-RTP flows no assertion fails through step 8, and step 9 does not finish within the task's 600 s limit, nor within 1,800 s run alone (known issue). A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
+| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 78 s with yices. With UDP-RTP flows the same depth passes with bitwuzla in 1,342 s of wall time (687 s of CPU time) run alone on a loaded machine, where yices did not finish step 9 within 1,800 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 39 s. A copy that ignores the same-context result at S25 fails at depth 10 | `formal` (`ctx_engine_comp_forward`, run alone) |
 | Coverage | 90% of lines and branches | 99.2% of lines (1,020 of 1,028) and 99.8% of branches (1,192 of 1,194), every unit at or above 90%, 32 of 32 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 66 drawn and 64 in the table (38 in control logic): 60 killed in the clean-clone CI run, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,976 generic cells before mapping | `elab` |
@@ -474,10 +474,6 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
-- The compressor forwarding proof with UDP-RTP flows (`formal ctx_engine_comp_forward:bmc_rtp`)
-  finds no failure through step 8 (3 minutes), and step 9 does not finish within 1,800 s run
-  alone with yices, nor within 900 s with bitwuzla or abc bmc3. Its limit in CI is 600 s, three times its longest passing task. It stays listed. The same
-  properties pass as bound assertions in `test-formal-sva` and in `test-formal-sva-ts-jumps`.
 - The CI run misses its CPU aim. A clean-clone `.ci/run` with an empty HOME passed in 61 min 34 s
   of wall time and used 185 min 34 s of CPU time (user 10,426 s, system 709 s) on the 8-core
   machine, with layout runs beside it, against aims of 45 and 150 minutes. The earlier best was
@@ -485,4 +481,7 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   the 120-minute limit. The largest parts are the mutant builds, the unit testbench builds with
   coverage, the top-level builds and the proofs, of which two time out on their limits (300 and
   600 s). A mutant whose fault changes a generated header recompiles its whole unit, so the
-  compiler cache serves only about a third of the mutant compiles.
+  compiler cache serves only about a third of the mutant compiles. Since that run the UDP-RTP
+  compressor proof passes instead of timing out. It took 687 s of CPU time and 1,342 s of wall
+  time on a loaded machine, under a limit of 2,700 s, and starts first, so it may lengthen the
+  proofs' wall time by some 15 minutes and has not been measured in a CI run.
