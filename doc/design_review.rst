@@ -89,7 +89,8 @@ failing case, its severity, the fix now in the specification and the test or run
        followed at once by another packet), ``top_ctx_repair_last`` (a repair on the stride
        correction with the next packet of the context right behind it),
        ``top_decomp_back_to_back``, ``formal ctx_engine_forward`` (bounded proof of the
-       decompressor loop to depth 13, which does not finish and is a known issue) and the same
+       decompressor loop to depth 14 in the narrow proof build, which does not finish and is a
+       known issue) and the same
        property under random stimulus in ``test-formal-sva``. Timing of the loop in the README
    * - 8
      - The sweep covers 16,384 locations but there are 16,416 contexts, so stash entries never time
