@@ -569,13 +569,14 @@ configuration holds constant by that constant, which changes them only before th
 load, and no operation reaches S25 before that load.
 
 The proof is bounded, and its assertions are judged one step late. An operation admitted in the
-first enabled cycle after reset (step 1) is at S25 in step 7 and is judged in step 8. The
-operation four places behind it is at S25 in step 11 and takes that state from S28, and the
-places between cover the speculation on the packet at S25 and forwarding from S26 and S27, with
-every mix of same-context and other operations between them. The operation five places behind
-reads the written word from the memory and is judged in step 13. An operation's result depends only on the memory word and
-the four operations ahead of it, so a depth of 14 (steps 0 to 13) covers every path, and no longer
-history adds a case. The proof does not reach that depth within its limit (README, Known issues).
+first enabled cycle after reset (step 1) is at S25 in step 7 and is judged in step 8. The operation
+four places behind it is at S25 in step 11 and takes that state from S28, and the places between
+cover the speculation on the packet at S25 and forwarding from S26 and S27, with every mix of
+same-context and other operations between them. The operation five places behind reads the written
+word from the memory and is judged in step 13. An operation's result depends only on the memory word
+and the four operations ahead of it, so a depth of 14 (steps 0 to 13) covers every path, and no
+longer history adds a case. The proof does not reach that depth within its limit (README, Known
+issues).
 
 ``test-ctx_engine`` (``dv/unit/ctx_engine``) drives 60,000 operations per seed on six context IDs,
 two in the stash, with random stalls, and compares every result, control field and state write with

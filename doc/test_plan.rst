@@ -443,12 +443,13 @@ Built tests
        ``DID`` follow the packet's fields). The proof tries compressed formats 0 to 3, because the
        rule is the same for every index. It is bounded to depth 10, which judges two operations
        issued back to back after reset, so the second takes the state of the one at S25 ahead of
-       it. Task ``bmc_rtp`` passes with bitwuzla, in about 23 minutes on a loaded machine. As in
-       the decompressor proof, a register whose input is constant is replaced by that constant
-       after elaboration, which changes it only before its first enabled load. Forwarding from S26 to S28 is judged by the same checker in ``test-formal-sva`` only,
-       because depth 11 did not finish within 40 minutes. Task ``bmc_ip`` has IP-only and UDP
-       flows and ``bmc_rtp`` adds UDP-RTP. The properties live in
-       ``pmap_ctx_engine_comp_formal_checker``, bound to the engine in ``test-formal-sva``, whose
-       random profiles there refresh every 0 to 5 packets and, for one profile, in time.
+       it. Task ``bmc_rtp`` passes with bitwuzla, in about 23 minutes on a loaded machine. As in the
+       decompressor proof, a register whose input is constant is replaced by that constant after
+       elaboration, which changes it only before its first enabled load. Forwarding from S26 to S28
+       is judged by the same checker in ``test-formal-sva`` only, because depth 11 did not finish
+       within 40 minutes. Task ``bmc_ip`` has IP-only and UDP flows and ``bmc_rtp`` adds UDP-RTP.
+       The properties live in ``pmap_ctx_engine_comp_formal_checker``, bound to the engine in
+       ``test-formal-sva``, whose random profiles there refresh every 0 to 5 packets and, for one
+       profile, in time.
    * - ``make model``
      - Murphi models of the lookup and context pipeline and of the timeout rule.
