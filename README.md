@@ -339,23 +339,23 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   (`PMAP_PROOF_NARROW`, `doc/context_engine.rst`): SN, DTS, DID and the IP ID of 4 bits,
   `TS_scaled` of 8, CRC-3 over those fields and the first two bytes of the image end, and
   registers held constant by that configuration folded after elaboration, with bitwuzla. There the
-  model shrinks from 16,693 to about 11,500 cells, its build takes about 2 minutes on a loaded
-  machine, and steps 0 to 9 pass in about 2 minutes, where step 9 did not finish in the full-width
-  configuration. Step 10, the first to judge an operation with two same-context operations ahead,
-  did not finish within 23 minutes run alone on a loaded machine, and depth 14 is needed to judge
-  every path. With yices step 9 did not finish within 3 minutes, nor with abc bmc3 within 6. Two
-  more forms did not pass step 10 either: fields of 3 and 6 bits with one byte of the image end (5
-  minutes), and CRC-3 columns fixed to those of the polynomial x^3 + x + 1 (3 minutes). With every
-  candidate passing (no CRC) steps 9 and 10 pass in 16 and 47 s and step 11 did not finish within
-  3 minutes, so the cost lies in chaining the speculative rows over several operations rather than
-  in the CRC alone. The same property passes as bound assertions in `test-formal-sva`. Copies with
-  a planted fault fail the narrow proof: the S25 speculation choice taking the primary-pass row of
-  the packet ahead whatever its verdict fails at step 9 (137 s with the model build), and the
-  same-context bit ignored in that choice at step 9 (106 s). The stash flag left out of the
-  forwarding compare, so that the stash entry aliases table location 0, fails at step 10 (a
-  readout, 492 s). The forwarding priority inverted so that the oldest of S26 to S28 wins, which
-  needs two same-context writers ahead of the reader and so step 11 at the earliest, was not found
-  within 1,200 s, whose last 19 minutes went to step 10.
+  model has about 11,500 cells (16,693 before the folding), its build takes about 2 minutes on a
+  loaded machine, and steps 0 to 9 pass in about 2 minutes, where step 9 did not finish in the
+  full-width configuration. Step 10, the first to judge an operation with two same-context
+  operations ahead, did not finish within 23 minutes run alone on a loaded machine, and depth 14
+  is needed to judge every path. With yices step 9 did not finish within 3 minutes, nor with abc
+  bmc3 within 6. Two more forms did not pass step 10 either: fields of 3 and 6 bits with one byte
+  of the image end (5 minutes), and CRC-3 columns fixed to those of the polynomial x^3 + x + 1 (3
+  minutes). With every candidate passing (no CRC) steps 9 and 10 pass in 16 and 47 s and step 11
+  did not finish within 3 minutes, so the cost lies in chaining the speculative rows over several
+  operations rather than in the CRC alone. The same property passes as bound assertions in
+  `test-formal-sva`. Copies with a planted fault fail the narrow proof: the S25 speculation choice
+  taking the primary-pass row of the packet ahead whatever its verdict fails at step 9 (137 s with
+  the model build), and the same-context bit ignored in that choice at step 9 (106 s). The stash
+  flag left out of the forwarding compare, so that the stash entry aliases table location 0, fails
+  at step 10 (a readout, 492 s). The forwarding priority inverted so that the oldest of S26 to S28
+  wins, which needs two same-context writers ahead of the reader and so step 11 at the earliest,
+  was not found within 1,200 s, whose last 19 minutes went to step 10.
 - Timing is not closed at 575 MHz. `make synth` times the full design whole before placement at
   2.019 ns, with 15,266 failing endpoints in three units: the lookup (14,490), the image (562) and
   the engine (214). Their eight groups are listed under Measured results. Two of them (12,544
