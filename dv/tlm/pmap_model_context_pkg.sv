@@ -24,6 +24,13 @@ package pmap_model_context_pkg;
     bit [15:0] ip_id;
   } candidate_t;
 
+  // what the lookup makes of a feedback element
+  typedef enum int {
+    FEEDBACK_APPLIED,
+    FEEDBACK_NO_CTX,
+    FEEDBACK_NOT_COMP
+  } feedback_decision_e;
+
   // the packet path with the context table, compressor and decompressor
   class pmap_context_model extends pmap_model;
     key_word_t   key_table  [CONTEXTS];
@@ -65,6 +72,12 @@ package pmap_model_context_pkg;
     bit                 operation_in_flight;
     logic        [31:0] operation_result;
 
+    // feedback elements decided so far, and those whose lookup cycle is known only within a
+    // range over which their decision changes
+    int          feedback_applied;
+    feedback_decision_e feedback_open_low[$];
+    feedback_decision_e feedback_open_high[$];
+
     // writes of a trial prediction, undone afterwards
     bit          trial;
     undo_t       journal    [$];
@@ -76,6 +89,7 @@ package pmap_model_context_pkg;
       sweep_epoch = '0;
       sweep_pointer = 0;
       trial = 1'b0;
+      feedback_clear();
     endfunction
 
     function void reset();
@@ -90,6 +104,7 @@ package pmap_model_context_pkg;
       operation_result = '0;
       sweep_epoch = '0;
       sweep_pointer = 0;
+      feedback_clear();
     endfunction
 
     // reset clears the key table and leaves the state table as it was
@@ -274,6 +289,7 @@ package pmap_model_context_pkg;
 
       // settled by timeout_read_ok at the cycle the read samples
       if (timeouts_modelled && timeout_address(address)) result.known = 1'b0;
+      if (feedback_open_low.size() != 0 && feedback_ignore_address(address)) result.known = 1'b0;
       return result;
     endfunction
 
@@ -720,6 +736,7 @@ package pmap_model_context_pkg;
 
     `include "pmap_model_compressor.svh"
     `include "pmap_model_decompressor.svh"
+    `include "pmap_model_feedback.svh"
   endclass
 
 endpackage

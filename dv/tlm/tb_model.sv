@@ -907,6 +907,172 @@ module tb_model;
           {"IR after a learning packet passed for growth: ", outcome.describe()});
   endfunction
 
+  function automatic fb_element_t element_for(int id, fb_kind_e kind, fb_mode_e mode);
+    fb_element_t element;
+    element = '0;
+    element.cid = ctx_id_t'(id);
+    element.kind = kind;
+    element.mode = mode;
+    element.sn = 16'(id * 7);
+    element.incarnation = 4'(id);
+    element.carrier = 8'(CARRIER_COMPRESS);
+    return element;
+  endfunction
+
+  function automatic bit counters_are(int expected[GLOBAL_COUNTERS]);
+    foreach (expected[i]) if (int'(model.global_counter[i]) != expected[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic string counters_text();
+    string text;
+    text = "";
+    for (int i = int'(GCNT_FB_RX_ACK); i <= int'(GCNT_MODE_CHANGES); i++)
+      text = {text, $sformatf(" %0d", model.global_counter[i])};
+    return text;
+  endfunction
+
+  // Feedback elements against a compression entry, a decompression entry, empty and unnamed
+  // locations and an entry around its timing-out visit. The same frames run through a second
+  // model without elements, and every outcome and the whole context table must agree.
+  function automatic void feedback_rules();
+    pmap_context_model plain;
+    pmap_frame frames[$];
+    pmap_expect compressed;
+    pmap_expect restored;
+    pmap_expect twin;
+    key_word_t key;
+    state_word_t state;
+    fb_element_t element;
+    feedback_decision_e decision;
+    int expected[GLOBAL_COUNTERS];
+    int live_index;
+    int decomp_index;
+    int empty_index;
+    int low;
+    longint visit;
+    bit same;
+
+    model = new();
+    program_tables();
+    plain = model;
+    model = new();
+    program_tables();
+    void'(read_case(case_folder, "model_flows", frames));
+    check(frames.size() > 40, "model_flows holds too few frames");
+    if (frames.size() <= 40) return;
+    foreach (expected[i]) expected[i] = 0;
+    expected[GCNT_COMMITS] = 1;
+
+    // a compression entry and the decompression entry of its far end
+    compressed = model.predict(frames[0], model.bank_active);
+    restored = model.predict(carry(compressed.data, "model_flows", 0), model.bank_active);
+    twin = plain.predict(frames[0], plain.bank_active);
+    void'(plain.predict(carry(twin.data, "model_flows", 0), plain.bank_active));
+    check(compressed.learned && compressed.meta.ctx_valid && restored.meta.ctx_valid &&
+          restored.meta.mode == MODE_DECOMPRESS, {"no entries to address: ", compressed.describe(),
+                                                   "; ", restored.describe()});
+    live_index = int'(compressed.meta.ctx_id);
+    decomp_index = restored.meta.ctx_id[CTX_ID_W-1] ?
+        int'(TABLE_LOCATIONS) + int'(restored.meta.ctx_id[CTX_ID_W-2:0]) :
+        int'(restored.meta.ctx_id);
+    empty_index = 0;
+    while (model.key_table[empty_index][KEY_VALID]) empty_index++;
+
+    // acceptance by kind, and reserved codes discarded there
+    check(model.feedback_accept(element_for(live_index, FB_ACK, FB_MODE_O)) &&
+          model.feedback_accept(element_for(live_index, FB_NACK, FB_MODE_R)) &&
+          model.feedback_accept(element_for(live_index, FB_STATIC_NACK, FB_MODE_U)),
+          "an element of a defined kind and mode was not accepted into the FIFO");
+    check(!model.feedback_accept(element_for(live_index, FB_KIND_RESERVED, FB_MODE_O)) &&
+          !model.feedback_accept(element_for(live_index, FB_ACK, FB_MODE_RESERVED)) &&
+          !model.feedback_accept(element_for(live_index, FB_KIND_RESERVED, FB_MODE_RESERVED)),
+          "an element with a reserved kind or mode entered the FIFO");
+    expected[GCNT_FB_RX_ACK] = 1;
+    expected[GCNT_FB_RX_NACK] = 1;
+    expected[GCNT_FB_RX_STATIC_NACK] = 1;
+    expected[GCNT_FB_IGNORE_RESERVED] = 3;
+    check(counters_are(expected), {"counts after acceptance:", counters_text()});
+
+    // decisions, by location
+    check(model.feedback_element(element_for(live_index, FB_ACK, FB_MODE_O), 0, 0) ==
+          FEEDBACK_APPLIED, "an element for a live compression entry was not applied");
+    check(model.feedback_element(element_for(decomp_index < int'(TABLE_LOCATIONS) ? decomp_index :
+                                             (1 << (CTX_ID_W - 1)) |
+                                             (decomp_index - int'(TABLE_LOCATIONS)),
+                                             FB_NACK, FB_MODE_R), 0, 0) == FEEDBACK_NOT_COMP,
+          "an element for a decompression entry was not ignored as not compression");
+    check(model.feedback_element(element_for(empty_index, FB_ACK, FB_MODE_U), 0, 0) ==
+          FEEDBACK_NO_CTX, "an element for an empty location was not ignored as no context");
+    element = element_for(live_index, FB_ACK, FB_MODE_O);
+    element.cid_high = 1'b1;
+    check(model.feedback_element(element, 0, 0) == FEEDBACK_NO_CTX,
+          "an element with cid_high set was applied");
+    element = element_for((1 << (CTX_ID_W - 1)) | int'(STASH_DEPTH), FB_STATIC_NACK, FB_MODE_O);
+    check(model.feedback_element(element, 0, 0) == FEEDBACK_NO_CTX,
+          "an element for a stash index past the stash was applied");
+    element = element_for(live_index, FB_ACK, FB_MODE_O);
+    element.reserved = '1;
+    element.carrier = 8'hFF;
+    check(model.feedback_element(element, 0, 0) == FEEDBACK_APPLIED,
+          "the reserved bits or the carrier of an element changed its decision");
+    expected[GCNT_FB_IGNORE_NO_CTX] = 3;
+    expected[GCNT_FB_IGNORE_NOT_COMP] = 1;
+    check(counters_are(expected) && model.feedback_applied == 2,
+          $sformatf("counts after the decisions:%s, applied %0d", counters_text(),
+                    model.feedback_applied));
+
+    // packets after the elements leave as they would have without them
+    same = 1'b1;
+    for (int i = 1; i < 40; i++) begin
+      compressed = model.predict(frames[i], model.bank_active);
+      twin = plain.predict(frames[i], plain.bank_active);
+      if (!compressed.same_outcome(twin)) same = 1'b0;
+      void'(model.feedback_element(element_for(int'(compressed.meta.ctx_id), FB_ACK, FB_MODE_R),
+                                   0, 0));
+    end
+    check(same, "a packet after feedback elements left differently than without them");
+    foreach (model.key_table[i])
+      if (model.key_table[i] != plain.key_table[i] || model.state_table[i] != plain.state_table[i])
+        same = 1'b0;
+    check(same, "feedback elements changed the key or state table");
+
+    // around the timing-out visit of the live entry
+    model.sweep_to(longint'(TABLE_LOCATIONS) + 5);
+    key = model.key_table[live_index];
+    visit = longint'(key[KEY_EXPIRY+:EPOCH_BITS]) * longint'(TABLE_LOCATIONS) +
+        longint'(live_index);
+    element = element_for(live_index, FB_NACK, FB_MODE_O);
+    check(model.feedback_decision(element, visit) == FEEDBACK_APPLIED &&
+          model.feedback_decision(element, visit + 1) == FEEDBACK_NO_CTX,
+          $sformatf("element decisions at and after the timing-out visit %0d", visit));
+    model.sweep_to(visit + 100);
+    check(model.feedback_decision(element, visit) == FEEDBACK_APPLIED,
+          "an element before the visit was judged on the word the sweep cleared afterwards");
+    low = int'(model.global_counter[GCNT_FB_IGNORE_NO_CTX]);
+    decision = model.feedback_element(element, visit - 3, visit + 3);
+    check(decision == FEEDBACK_APPLIED && !model.read_register(REG_GLOBAL_COUNTER_BASE +
+                               AXIL_ADDR_W'(4 * GCNT_FB_IGNORE_NO_CTX)).known &&
+          model.feedback_read_ok(REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_FB_IGNORE_NO_CTX),
+                                 32'(low)) &&
+          model.feedback_read_ok(REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_FB_IGNORE_NO_CTX),
+                                 32'(low + 1)) &&
+          !model.feedback_read_ok(REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_FB_IGNORE_NO_CTX),
+                                  32'(low + 2)), "open decision across the timing-out visit");
+
+    // nothing is ever sent, dropped or counted as stale or a mode change this round
+    for (int i = int'(GCNT_FB_TX_ACK); i <= int'(GCNT_MODE_CHANGES); i++)
+      check(model.global_counter[i] == 0, $sformatf("global counter %0d moved", i));
+    check(model.global_counter[GCNT_FB_IGNORE_STALE] == 0 && !model.irq_status[IRQ_FB_DROP_BIT],
+          "stale count or IRQ_FB_DROP moved");
+
+    // reset forgets every count and open decision
+    model.reset();
+    check(model.feedback_open_low.size() == 0 && model.feedback_applied == 0 &&
+          model.global_counter[GCNT_FB_RX_ACK] == 0 &&
+          model.global_counter[GCNT_FB_IGNORE_NO_CTX] == 0, "feedback state after reset");
+  endfunction
+
   initial begin
     if (!$value$plusargs("cases=%s", case_folder)) case_folder = "dv/tests/cases";
     errors = 0;
@@ -925,6 +1091,7 @@ module tb_model;
     checksum_flag();
     check_order();
     growth();
+    feedback_rules();
     if (errors == 0 && checks > 0) $display("PASS model_roundtrip: %0d checks", checks);
     else $display("FAIL model_roundtrip: %0d errors in %0d checks", errors, checks);
     $finish;
