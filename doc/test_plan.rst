@@ -29,6 +29,17 @@ and state words and the response to a further command write are predicted only a
 ``CTX_STATUS.done`` has been read, because an insert or delete finishes at its S19 cycle and a
 readout later still.
 
+Feedback elements are counted by the model at their ``s_fb_axis`` handshake. Each element that
+enters the input FIFO is placed in S0 order by the same skipped tags, oldest first, since the FIFO
+keeps its order. The k-th of n elements skipped between two packets entered S0 no earlier than k
+cycles after the first packet and no later than n - k + 1 cycles before the second. The model
+decides the element at both ends of that range with the sweep as it stands at their S19 cycles,
+and where the two decisions differ the ignore counts are checked as a range. Elements still
+waiting when a test settles are placed after the last packet, once the input FIFO could have
+drained at one slot in 32, and the next packet's tag gap counts them as placed. A test that sends
+elements keeps control operations apart from them. The model sends no element this round, so
+every cycle with ``m_fb_axis_tvalid`` high fails.
+
 The model keeps each context in the state word layout of the interface specification, so a
 readout is predicted from the same word its rules read. The compressor's ``TS_scaled`` windows are
 held there over all 32 bits.
@@ -352,6 +363,49 @@ Built tests
        build through more than two epoch wraps, idle for random spans and once for exactly one
        wrap. Every packet is checked against the model, so no timed-out entry comes back, and
        ``GCNT_TIMEOUTS`` is read throughout and must equal the model exactly at the end.
+   * - ``top_fb_locations``
+     - After the full-bucket fill (table entries and the whole stash learned) and four
+       decompression inserts, elements go to live compression entries in the table and the stash,
+       decompression entries, empty locations, stash indices past the stash, live entries with
+       ``cid_high`` set, and with reserved kinds and modes, first alone and then beside packets of
+       every filling flow on both ports. The packets must leave as the model predicts without the
+       elements, and readouts show the key words, expiry included, as the model has them.
+   * - ``top_fb_back_to_back`` (seeds 1 and 2)
+     - Elements for the location a flow will learn are offered around its first packet, so some
+       are ignored before the learn and applied after it. Then two flows alternate between the
+       ports on one context each, with elements for both contexts offered all the time. An
+       element must enter S0 next to a packet of its own context from each port at least once.
+   * - ``top_fb_timeout_race``
+     - Flows with a timeout of one epoch. Around each timing-out visit port 0 sends a header in
+       every other slot and elements for that context fill the slots between, so each element's
+       S0 cycle is known. Elements decided one cycle before, at and after the visit must occur,
+       and ``GCNT_FB_IGNORE_NO_CTX`` is read after each race.
+   * - ``top_fb_in_full``
+     - The pipeline is frozen by an egress stall with headers in flight, and 20 elements and 4
+       with a reserved kind are offered back to back. Exactly 16 must be held, ``tready`` must be
+       high until then and low afterwards while frozen, and must rise within 64 cycles of the
+       first enabled cycle after the stall.
+   * - ``top_fb_out_stall``
+     - ``m_fb_axis_tready`` is held low for at least 6,000 cycles while voice flows are compressed,
+       looped into port 1 and decompressed, with an element every 16 cycles. Every packet leaves
+       after 48 enabled cycles and is rebuilt, nothing is sent on ``m_fb_axis``, and
+       ``GCNT_FB_TX_DROP`` and ``IRQ_FB_DROP`` stay clear.
+   * - ``top_fb_reset`` (seeds 1 and 2)
+     - Reset with the input FIFO full beside packets on both ports. Every global counter must
+       read zero after the post-reset clear and a full FIFO's drain time. Then an element is
+       presented from the release of a second reset. It must be taken on the third edge after the
+       release, counted at once, and not decided before the clear has finished.
+   * - ``top_fb_rate``
+     - 64-byte headers on both ports at full load, first alone, then with elements offered one
+       in 32 cycles and back to back, then elements alone. At one in 32 ``s_fb_axis_tready`` never
+       falls. Back to back, elements enter at one in 32 cycles, each port keeps at least 30
+       headers in 64 cycles, and the cycles with an element lie half a frame from the empty
+       maintenance slots. Elements alone must be taken at 60 in 64 cycles or more.
+   * - Every ``top_fb_*`` test
+     - Ends with the feedback scoreboard: the received and reserved counts add up to the accepted
+       transfers, every received element was placed in S0 once, the ignore counts and the model's
+       applied elements add up to the received ones, and ``GCNT_FB_TX_*``, ``GCNT_FB_IGNORE_STALE``
+       and ``GCNT_MODE_CHANGES`` read zero.
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value. The hash of
        every way equals a table-driven CRC-32 of its polynomial computed in Python on byte
@@ -364,7 +418,11 @@ Built tests
        Insert, delete and readout act as specified, with their ``CTX_RESULT`` for a new key, a
        present key, no room, and a present and an absent delete. An unknown CID, an unused packet
        type, a plain IP packet, CRC failures up to the failure limit and an IR past the reservation
-       each take their specified outcome.
+       each take their specified outcome. Feedback elements of each kind and mode are counted at
+       acceptance, reserved codes discarded there, and each decided against a live compression
+       entry, a decompression entry, an empty location, a stash index past the stash, ``cid_high``
+       and an entry on either side of its timing-out visit. Packets after the elements leave as
+       in a second model without them, with the same key and state tables.
    * - ``test-ingress``, ``test-egress``, ``test-timebase``, ``test-parser``, ``test-classifier``,
        ``test-deparser``, ``test-realigner``, ``test-ctrl``, ``test-regs``, ``test-crc``,
        ``test-lookup``, ``test-decompress``, ``test-decompress_image``, ``test-compress``,

@@ -58,6 +58,14 @@ module tb_top;
   logic           [AXIL_DATA_W-1:0] axil_rdata;
   logic           [            1:0] axil_rresp;
 
+  // feedback channel
+  logic                             fb_in_tvalid;
+  logic                             fb_in_tready;
+  logic           [       FB_W-1:0] fb_in_tdata;
+  logic                             fb_out_tvalid;
+  logic                             fb_out_tready;
+  logic           [       FB_W-1:0] fb_out_tdata;
+
   logic           [      TOD_W-1:0] tod;
   logic                             irq;
 
@@ -88,6 +96,12 @@ module tb_top;
       .m1_axis_tkeep(egress_tkeep[1]),
       .m1_axis_tlast(egress_tlast[1]),
       .m1_axis_tuser(egress_tuser[1]),
+      .s_fb_axis_tvalid(fb_in_tvalid),
+      .s_fb_axis_tready(fb_in_tready),
+      .s_fb_axis_tdata(fb_in_tdata),
+      .m_fb_axis_tvalid(fb_out_tvalid),
+      .m_fb_axis_tready(fb_out_tready),
+      .m_fb_axis_tdata(fb_out_tdata),
       .tod(tod),
       .s_axil_awvalid(axil_awvalid),
       .s_axil_awready(axil_awready),

@@ -95,8 +95,9 @@
   bit            axil_sample_fresh;
   longint        axil_started;
 
-  // tag of the last packet at S0; a tag skipped since is a maintenance operation, unless it
-  // belongs to an operation already run when its done bit was read
+  // tag of the last packet at S0; a tag skipped since is a maintenance operation or a feedback
+  // element, unless it belongs to one already placed when a done bit was read or the elements
+  // settled
   bit            admit_tag_known;
   tag_t          admit_tag_last;
   int            operations_unadmitted;
@@ -108,6 +109,8 @@
   longint        sweep_base;
   longint        sweep_base_cycle;
   int            release_edges;
+
+  `include "tb_top_feedback_channel.svh"
 
   // outcome each case file is built for, on the parsing carriers
   reason_e     case_reason[string];
@@ -167,6 +170,7 @@
     commit_new_seen = 1'b0;
     axil_queue.delete();
     axil_state = AXIL_IDLE;
+    feedback_clear_run();
   endfunction
 
   // ingress: accepted beats and the header window
@@ -292,13 +296,24 @@
     end
     // context state follows the old bank, so the new bank's prediction is a trial that is undone
     flight.old_bank = model.bank_active;
+
     if (sweep_known) model.sweep_to(sweep_at(enabled_cycle + longint'(LOOKUP_STAGE)));
 
-    // without timeouts the only maintenance entry is the control operation
-    if (admit_tag_known &&
-        probe_admit_tag != tag_t'(admit_tag_last + 1 + tag_t'(operations_unadmitted)) &&
-        model.operation_pending != 0)
-      model.run_pending_operation();
+    // Tags skipped since the last packet are maintenance operations and feedback elements. A
+    // pending control operation is taken to come first, so a test keeps the two apart.
+    begin
+      int skipped;
+      skipped = int'(tag_t'(probe_admit_tag - admit_tag_last - tag_t'(1) -
+                            tag_t'(operations_unadmitted)));
+      if (!admit_tag_known)
+        skipped = fb_waiting.size() != 0 ?
+            int'(tag_t'(probe_admit_tag - tag_t'(operations_unadmitted))) : 0;
+      if (skipped != 0 && model.operation_pending != 0) begin
+        model.run_pending_operation();
+        skipped--;
+      end
+      feedback_entries(skipped, enabled_cycle);
+    end
     admit_tag_known = 1'b1;
     admit_tag_last  = probe_admit_tag;
     operations_unadmitted = 0;
@@ -715,11 +730,14 @@
     check(axil_awready !== 1'b1 && axil_wready !== 1'b1 && axil_arready !== 1'b1,
           "control port ready in reset");
     check(axil_bvalid !== 1'b1 && axil_rvalid !== 1'b1, "control port response in reset");
+    check(fb_in_tready !== 1'b1, "s_fb_axis_tready high in reset");
+    check(fb_out_tvalid !== 1'b1, "m_fb_axis_tvalid high in reset");
   endtask
 
   // every clock edge, in pipeline order
   always @(posedge clk) begin : tick
     bit accepted[PORTS];
+    bit feedback_taken;
     tod_during = tod;
     cycle++;
     if (watchdog_limit > 0 && cycle > watchdog_limit) begin
@@ -736,6 +754,7 @@
       axil_arvalid <= 1'b0;
       axil_bready <= 1'b0;
       axil_rready <= 1'b0;
+      fb_in_tvalid <= 1'b0;
       irq_previous = 1'b0;
       sweep_known = 1'b0;
       release_edges = 0;
@@ -753,6 +772,8 @@
       end
       observe_release();
       for (int p = 0; p < PORTS; p++) observe_egress(p);
+      feedback_taken = fb_in_tvalid && fb_in_tready;
+      observe_feedback();
       if (irq && !irq_previous) irq_rise_cycle = enabled_cycle;
       if (!irq && irq_previous) irq_fall_cycle = enabled_cycle;
       irq_previous = irq;
@@ -773,6 +794,7 @@
         drive_ingress(p, accepted[p]);
         drive_sink(p);
       end
+      drive_feedback(feedback_taken);
       step_axil();
     end
   end
@@ -834,6 +856,10 @@
     if (want.known)
       check(data == want.data, $sformatf("read %04h returned %08h, expected %08h", address, data,
                                          want.data));
+    else if (model.feedback_open_low.size() != 0 && model.feedback_ignore_address(address))
+      check(model.feedback_read_ok(address, data),
+            $sformatf("read %04h returned %08h, the model allows %s", address, data,
+                      model.feedback_read_range(address)));
     else if (!model.timeout_read_ok(address, data, sweep_at(axil_sample_enabled),
                                     axil_sample_fresh))
       fail($sformatf("read %04h returned %08h, the model allows %s", address, data,

@@ -489,6 +489,7 @@
   `include "tb_top_ctxops.svh"
   `include "tb_top_timeouts.svh"
   `include "tb_top_rules.svh"
+  `include "tb_top_feedback.svh"
 
   // test selection
   initial begin : main
@@ -541,6 +542,7 @@
     commit_crc_only = 1'b0;
     tod_shift = 0;
     egress_bank_written = '{-1, -1};
+    feedback_init();
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -592,6 +594,9 @@
       "top_epoch_wrap":
       return 1'b1;
       "top_ctx_ops", "top_readout_race", "top_full_bucket", "top_counters", "top_fill":
+      return 1'b1;
+      "top_fb_locations", "top_fb_back_to_back", "top_fb_timeout_race", "top_fb_in_full",
+      "top_fb_out_stall", "top_fb_reset", "top_fb_rate":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -659,6 +664,13 @@
   `PMAP_TOP_TEST("top_stash_timeout", test_stash_timeout)
   `PMAP_TOP_TEST("top_timeout_queue", test_timeout_queue)
   `PMAP_TOP_TEST("top_epoch_wrap", test_epoch_wrap)
+  `PMAP_TOP_TEST("top_fb_locations", test_fb_locations)
+  `PMAP_TOP_TEST("top_fb_back_to_back", test_fb_back_to_back)
+  `PMAP_TOP_TEST("top_fb_timeout_race", test_fb_timeout_race)
+  `PMAP_TOP_TEST("top_fb_in_full", test_fb_in_full)
+  `PMAP_TOP_TEST("top_fb_out_stall", test_fb_out_stall)
+  `PMAP_TOP_TEST("top_fb_reset", test_fb_reset)
+  `PMAP_TOP_TEST("top_fb_rate", test_fb_rate)
 
 `undef PMAP_TOP_TEST
 

@@ -82,6 +82,30 @@ test-top: $(TOP_TB_BINARY)
 	    { case " $(TOP_TB_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
 	      *) exit 1 ;; esac; }'
 
+# feedback elements, a target of their own with its known failures run and reported
+TESTS += test-top-feedback
+
+TOP_FB_RUNS := \
+  top_fb_locations:1 \
+  top_fb_back_to_back:1 \
+  top_fb_back_to_back:2 \
+  top_fb_timeout_race:1 \
+  top_fb_in_full:1 \
+  top_fb_out_stall:1 \
+  top_fb_reset:1 \
+  top_fb_reset:2 \
+  top_fb_rate:1
+
+TOP_FB_KNOWN := $(filter $(TOP_FB_RUNS),$(shell cat dv/known_failures.txt))
+
+.PHONY: test-top-feedback
+test-top-feedback: $(TOP_TB_BINARY)
+	@printf '%s\n' $(TOP_FB_RUNS) | tr ':' ' ' | \
+	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
+	  sh -c 'bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) "$$0" "$$1" || \
+	    { case " $(TOP_FB_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
+	      *) exit 1 ;; esac; }'
+
 # context reuse and reset, and the timeouts, each a target of its own so a known failure of one
 # leaves the others in the pass decision
 TESTS += test-top-reuse test-top-timeouts

@@ -1,0 +1,243 @@
+  // feedback input driver
+  fb_element_t fb_queue[$];
+  int unsigned fb_interval;
+  int          fb_idle;
+  bit          fb_hold;
+
+  // an accepted element on its way to S0
+  typedef struct {
+    fb_element_t element;
+    longint      accept_cycle;
+    int          serial;
+  } fb_accepted_t;
+
+  // what became of one element, by acceptance serial
+  typedef struct {
+    fb_element_t        element;
+    longint             accept_cycle;
+    longint             earliest;
+    longint             latest;
+    feedback_decision_e decision;
+    bit                 entered;
+  } fb_record_t;
+
+  fb_accepted_t fb_waiting[$];
+  fb_record_t   fb_records[$];
+  int           fb_offered;
+  int           fb_accepted;
+  int           fb_reserved;
+  int           fb_entered;
+  int           fb_unexplained;
+  bit           fb_strict;
+  longint       fb_packet_cycle;
+  longint       fb_ready_low;
+  longint       fb_out_seen;
+  longint       fb_last_accept;
+
+  // one cycle of the input handshake, kept while a test asks for it
+  typedef struct {
+    longint cycle;
+    bit     pipe_en;
+    bit     ready;
+    bit     taken;
+    bit     reserved;
+  } fb_trace_t;
+
+  bit        fb_trace_on;
+  fb_trace_t fb_trace[$];
+
+  // the block's counts start again at reset, and so do these
+  function automatic void feedback_clear_run();
+    fb_queue.delete();
+    fb_waiting.delete();
+    fb_records.delete();
+    fb_idle = 0;
+    fb_hold = 1'b0;
+    fb_packet_cycle = -1;
+    fb_offered = 0;
+    fb_accepted = 0;
+    fb_reserved = 0;
+    fb_entered = 0;
+    fb_unexplained = 0;
+    fb_ready_low = 0;
+    fb_last_accept = -1;
+  endfunction
+
+  function automatic void feedback_init();
+    fb_in_tvalid = 1'b0;
+    fb_in_tdata = '0;
+    fb_out_tready = 1'b1;
+    fb_interval = 0;
+    fb_strict = 1'b0;
+    fb_out_seen = 0;
+    fb_trace_on = 1'b0;
+    feedback_clear_run();
+  endfunction
+
+  function automatic fb_element_t fb_element(int unsigned id, fb_kind_e kind, fb_mode_e mode);
+    fb_element_t element;
+    element = '0;
+    element.reserved = 16'(rng.next());
+    element.carrier = CARRIER_W'(rng.next());
+    element.sn = 16'(rng.next());
+    element.incarnation = FB_INCARNATION_W'(rng.next());
+    element.cid = ctx_id_t'(id);
+    element.kind = kind;
+    element.mode = mode;
+    return element;
+  endfunction
+
+  // Elements that entered S0 between the last packet and this one, oldest first. The k-th of n
+  // such entries lies between the (k)th cycle after the last packet and the (n - k + 1)th cycle
+  // before this one, so its lookup decision is known to that range.
+  function automatic void feedback_entries(int count, longint now);
+    for (int k = 1; k <= count; k++) begin
+      fb_accepted_t entry;
+      longint earliest;
+      longint latest;
+      if (fb_waiting.size() == 0) begin
+        fb_unexplained++;
+        if (fb_strict)
+          fail($sformatf("an entry into S0 before the packet at %0d with no element waiting", now));
+        continue;
+      end
+      entry = fb_waiting.pop_front();
+      earliest = fb_packet_cycle >= 0 ? fb_packet_cycle + longint'(k) : entry.accept_cycle + 2;
+      if (earliest < entry.accept_cycle + 2) earliest = entry.accept_cycle + 2;
+      latest = now - longint'(count - k + 1);
+      if (latest < earliest) begin
+        fail($sformatf("element %0d accepted at %0d entered S0 before the packet at %0d too soon",
+                       entry.serial, entry.accept_cycle, now));
+        latest = earliest;
+      end
+      feedback_decide(entry, earliest, latest);
+    end
+    fb_packet_cycle = now;
+  endfunction
+
+  function automatic void feedback_decide(fb_accepted_t entry, longint earliest, longint latest);
+    fb_record_t record;
+    record = fb_records[entry.serial];
+    record.earliest = earliest;
+    record.latest = latest;
+    record.entered = 1'b1;
+    record.decision = model.feedback_element(entry.element,
+                                             sweep_at(earliest + longint'(LOOKUP_STAGE)),
+                                             sweep_at(latest + longint'(LOOKUP_STAGE)));
+    fb_records[entry.serial] = record;
+    fb_entered++;
+  endfunction
+
+  // s_fb_axis: every handshake is counted by the model, and tready never depends on tvalid
+  task automatic observe_feedback();
+    bit reserved;
+    reserved = 1'b0;
+    if (fb_in_tvalid && fb_in_tready) begin
+      fb_element_t element;
+      fb_record_t record;
+      element = fb_element_t'(fb_in_tdata);
+      record.element = element;
+      record.accept_cycle = enabled_cycle;
+      record.earliest = -1;
+      record.latest = -1;
+      record.decision = FEEDBACK_APPLIED;
+      record.entered = 1'b0;
+      fb_accepted++;
+      fb_last_accept = cycle;
+      if (model.feedback_accept(element)) begin
+        fb_waiting.push_back('{element, enabled_cycle, fb_records.size()});
+      end else begin
+        fb_reserved++;
+        reserved = 1'b1;
+        record.entered = 1'b1;
+      end
+      fb_records.push_back(record);
+    end
+    if (fb_trace_on)
+      fb_trace.push_back('{cycle, probe_pipe_en, fb_in_tready, fb_in_tvalid && fb_in_tready,
+                           reserved});
+    if (!fb_in_tready) fb_ready_low++;
+    if (fb_out_tvalid === 1'b1) begin
+      fb_out_seen++;
+      if (fb_out_seen <= 3)
+        fail($sformatf("m_fb_axis_tvalid high with element %016h; nothing is sent this round",
+                       fb_out_tdata));
+    end
+  endtask
+
+  task automatic drive_feedback(bit accepted);
+    if (fb_in_tvalid && !accepted) return;
+    if (fb_idle > 0) begin
+      fb_idle--;
+      fb_in_tvalid <= 1'b0;
+      return;
+    end
+    if (fb_hold || fb_queue.size() == 0) begin
+      fb_in_tvalid <= 1'b0;
+      fb_in_tdata <= {rng.next(), rng.next()};
+      return;
+    end
+    fb_in_tvalid <= 1'b1;
+    fb_in_tdata <= FB_W'(fb_queue.pop_front());
+    fb_offered++;
+    fb_idle = int'(fb_interval);
+  endtask
+
+  // Every element still waiting must have passed its lookup once the input FIFO could have
+  // drained at the guaranteed one slot in 32, so those left are taken to have entered S0 in order
+  // after the last packet. A later packet's tag gap counts them as already placed.
+  localparam int unsigned FB_SLOT_SPACING = 32;
+
+  task automatic feedback_settle();
+    longint limit;
+    longint after;
+    int count;
+    while ((fb_queue.size() != 0 || fb_in_tvalid) && !finished) @(posedge clk);
+    limit = enabled_cycle + longint'((FB_IN_DEPTH + 2) * FB_SLOT_SPACING + PIPE_DEPTH);
+    while (enabled_cycle < limit && !finished) @(posedge clk);
+    count = fb_waiting.size();
+    after = fb_packet_cycle;
+    for (int k = 1; k <= count; k++) begin
+      fb_accepted_t entry;
+      longint earliest;
+      entry = fb_waiting.pop_front();
+      earliest = entry.accept_cycle + 2;
+      if (after >= 0 && earliest < after + longint'(k)) earliest = after + longint'(k);
+      feedback_decide(entry, earliest,
+                      enabled_cycle - 1 - longint'(LOOKUP_STAGE) - longint'(count - k));
+    end
+    operations_unadmitted += count;
+  endtask
+
+  // every accepted element counted once at acceptance and once at its lookup, and nothing sent
+  task automatic feedback_scoreboard();
+    logic [31:0] value[GLOBAL_COUNTERS];
+    int received;
+    int ignored;
+    feedback_settle();
+    for (int i = int'(GCNT_FB_RX_ACK); i <= int'(GCNT_MODE_CHANGES); i++)
+      read_global_counter(global_counter_e'(i), value[i]);
+    received = int'(value[GCNT_FB_RX_ACK] + value[GCNT_FB_RX_NACK] +
+                    value[GCNT_FB_RX_STATIC_NACK]);
+    ignored = int'(value[GCNT_FB_IGNORE_NO_CTX] + value[GCNT_FB_IGNORE_NOT_COMP]);
+    check(received + int'(value[GCNT_FB_IGNORE_RESERVED]) == fb_accepted,
+          $sformatf("%0d elements accepted, counted %0d received and %0d reserved", fb_accepted,
+                    received, value[GCNT_FB_IGNORE_RESERVED]));
+    check(fb_entered == received && fb_waiting.size() == 0,
+          $sformatf("%0d elements received, %0d placed at S0, %0d still waiting", received,
+                    fb_entered, fb_waiting.size()));
+    check(ignored + model.feedback_applied + model.feedback_open_low.size() == received,
+          $sformatf("%0d received, %0d ignored, %0d applied by the model, %0d open", received,
+                    ignored, model.feedback_applied, model.feedback_open_low.size()));
+    for (int i = int'(GCNT_FB_TX_ACK); i <= int'(GCNT_MODE_CHANGES); i++)
+      check(value[i] == 0, $sformatf("global counter %0d reads %0d", i, value[i]));
+    check(value[GCNT_FB_IGNORE_STALE] == 0, "GCNT_FB_IGNORE_STALE moved");
+    check(fb_out_seen == 0, $sformatf("m_fb_axis_tvalid high in %0d cycles", fb_out_seen));
+    if (fb_strict)
+      check(fb_unexplained == 0, $sformatf("%0d entries into S0 explained by no element",
+                                           fb_unexplained));
+    $display("INFO feedback: %0d offered, %0d accepted (%0d reserved), %0d received, %0d applied, %0d no context, %0d not compression, %0d open, %0d cycles with s_fb_axis_tready low",
+             fb_offered, fb_accepted, fb_reserved, received, model.feedback_applied,
+             value[GCNT_FB_IGNORE_NO_CTX], value[GCNT_FB_IGNORE_NOT_COMP],
+             model.feedback_open_low.size(), fb_ready_low);
+  endtask
