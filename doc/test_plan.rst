@@ -389,7 +389,9 @@ Built tests
      - ``m_fb_axis_tready`` is held low for at least 6,000 cycles while voice flows are compressed,
        looped into port 1 and decompressed, with an element every 16 cycles. Every packet leaves
        after 48 enabled cycles and is rebuilt, nothing is sent on ``m_fb_axis``, and
-       ``GCNT_FB_TX_DROP`` and ``IRQ_FB_DROP`` stay clear.
+       ``GCNT_FB_TX_DROP`` and ``IRQ_FB_DROP`` stay clear. The testbench loop from ``m_fb_axis``
+       back to ``s_fb_axis`` (a delay of 1 to 3,000 enabled cycles in order, 10% of elements
+       lost) then runs with ``tready`` high and must carry nothing.
    * - ``top_fb_reset`` (seeds 1 and 2)
      - Reset with the input FIFO full beside packets on both ports. Every global counter must
        read zero after the post-reset clear and a full FIFO's drain time. Then an element is

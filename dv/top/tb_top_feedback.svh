@@ -409,8 +409,17 @@
     end
     drain(400000);
     feedback_settle();
+
+    // the far end's loop, ready again, with a random delay and losses
+    fb_loop_on = 1'b1;
+    fb_loop_delay_min = 1;
+    fb_loop_delay_max = 3000;
+    fb_loop_drop_percent = 10;
     fb_out_tready = 1'b1;
     wait_cycles(500);
+    check(fb_loop_sent + fb_loop_dropped == 0,
+          $sformatf("the loop carried %0d and dropped %0d elements", fb_loop_sent,
+                    fb_loop_dropped));
     void'(ctx_check_compressed(packets));
     void'(ctx_check_loopback());
     check(low_cycles >= FB_OUT_HOLD_CYCLES,

@@ -46,6 +46,20 @@
   bit        fb_trace_on;
   fb_trace_t fb_trace[$];
 
+  // far-end loop from m_fb_axis back to s_fb_axis, with a delay in enabled cycles and losses
+  typedef struct {
+    fb_element_t element;
+    longint      due;
+  } fb_loop_t;
+
+  bit          fb_loop_on;
+  int unsigned fb_loop_delay_min;
+  int unsigned fb_loop_delay_max;
+  int unsigned fb_loop_drop_percent;
+  fb_loop_t    fb_loop[$];
+  int          fb_loop_sent;
+  int          fb_loop_dropped;
+
   // the block's counts start again at reset, and so do these
   function automatic void feedback_clear_run();
     fb_queue.delete();
@@ -61,6 +75,7 @@
     fb_unexplained = 0;
     fb_ready_low = 0;
     fb_last_accept = -1;
+    fb_loop.delete();
   endfunction
 
   function automatic void feedback_init();
@@ -71,6 +86,12 @@
     fb_strict = 1'b0;
     fb_out_seen = 0;
     fb_trace_on = 1'b0;
+    fb_loop_on = 1'b0;
+    fb_loop_delay_min = 0;
+    fb_loop_delay_max = 0;
+    fb_loop_drop_percent = 0;
+    fb_loop_sent = 0;
+    fb_loop_dropped = 0;
     feedback_clear_run();
   endfunction
 
@@ -160,10 +181,28 @@
     if (fb_out_tvalid === 1'b1) begin
       fb_out_seen++;
       if (fb_out_seen <= 3)
-        fail($sformatf("m_fb_axis_tvalid high with element %016h; nothing is sent this round",
+        fail($sformatf("m_fb_axis_tvalid high with element %016h, the model sends none",
                        fb_out_tdata));
     end
+    if (fb_loop_on && fb_out_tvalid === 1'b1 && fb_out_tready) loop_feedback(fb_out_tdata);
+    while (fb_loop.size() != 0 && fb_loop[0].due <= enabled_cycle)
+      fb_queue.push_back(fb_loop.pop_front().element);
   endtask
+
+  // the loop keeps its order, so a shorter delay waits behind a longer one
+  function automatic void loop_feedback(fb_element_t element);
+    longint due;
+    if (rng.chance(fb_loop_drop_percent)) begin
+      fb_loop_dropped++;
+      return;
+    end
+    due = enabled_cycle + longint'(fb_loop_delay_min) +
+        longint'(rng.below(fb_loop_delay_max - fb_loop_delay_min + 1));
+    if (fb_loop.size() != 0 && due < fb_loop[fb_loop.size()-1].due)
+      due = fb_loop[fb_loop.size()-1].due;
+    fb_loop.push_back('{element, due});
+    fb_loop_sent++;
+  endfunction
 
   task automatic drive_feedback(bit accepted);
     if (fb_in_tvalid && !accepted) return;
