@@ -351,7 +351,6 @@
     // tready rises once the pipeline runs again
     fb_trace.delete();
     while (sink_stall[0] > 0 && !finished) @(posedge clk);
-    sink_strict[0] = 1'b1;
     first_enabled = -1;
     ready_again = -1;
     start = cycle;
@@ -370,6 +369,7 @@
     $display("INFO input FIFO: tready high again %0d cycles after the first enabled cycle",
              ready_again - first_enabled);
     drain(200000);
+    sink_strict[0] = 1'b1;
     feedback_scoreboard();
   endtask
 

@@ -550,6 +550,8 @@
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 3_000_000;
     if (!$value$plusargs("messages=%d", message_limit)) message_limit = 40;
     trace_keys = $test$plusargs("trace_keys") != 0;
+    // +assertions_off runs a test past a firing bound checker, to see what else it finds
+    if ($test$plusargs("assertions_off")) $assertoff;
     if ($value$plusargs("egress=%s", egress_path)) begin
       egress_file = $fopen(egress_path, "w");
       if (egress_file == 0) fail($sformatf("cannot write %s", egress_path));
