@@ -373,13 +373,16 @@ Built tests
    * - ``top_fb_back_to_back`` (seeds 1 and 2)
      - Elements for the location a flow will learn are offered around its first packet, so some
        are ignored before the learn and applied after it. Then two flows alternate between the
-       ports on one context each, with elements for both contexts offered all the time. An
-       element must enter S0 next to a packet of its own context from each port at least once.
+       ports on one context each, with no gaps and elements for both contexts offered all the
+       time. An element must enter S0 next to a packet of its own context from each port at least
+       once. The maintenance slots are found first from both ports loaded with headers alone, so
+       an element between a packet and an empty maintenance slot has a known S0 cycle too.
    * - ``top_fb_timeout_race``
-     - Flows with a timeout of one epoch. Around each timing-out visit port 0 sends a header in
-       every other slot and elements for that context fill the slots between, so each element's
-       S0 cycle is known. Elements decided one cycle before, at and after the visit must occur,
-       and ``GCNT_FB_IGNORE_NO_CTX`` is read after each race.
+     - Six flows with a timeout of one epoch, each learned just before its own race so that no
+       other entry sends an invalidate meanwhile. Around the timing-out visit port 0 sends a
+       header in every other slot and elements for that context fill the slots between, so each
+       element's S0 cycle is known. Elements decided one cycle before, at and after the visit
+       must occur, and ``GCNT_FB_IGNORE_NO_CTX`` is read after each race.
    * - ``top_fb_in_full``
      - The pipeline is frozen by an egress stall with headers in flight, and 20 elements and 4
        with a reserved kind are offered back to back. Exactly 16 must be held, ``tready`` must be
@@ -402,12 +405,16 @@ Built tests
        in 32 cycles and back to back, then elements alone. At one in 32 ``s_fb_axis_tready`` never
        falls. Back to back, elements enter at one in 32 cycles, each port keeps at least 30
        headers in 64 cycles, and the cycles with an element lie half a frame from the empty
-       maintenance slots. Elements alone must be taken at 60 in 64 cycles or more.
+       maintenance slots. Elements alone must be taken at 30 in 64 cycles or more, because an
+       element takes a slot only from its second cycle at the head of the FIFO.
    * - Every ``top_fb_*`` test
      - Ends with the feedback scoreboard: the received and reserved counts add up to the accepted
-       transfers, every received element was placed in S0 once, the ignore counts and the model's
-       applied elements add up to the received ones, and ``GCNT_FB_TX_*``, ``GCNT_FB_IGNORE_STALE``
-       and ``GCNT_MODE_CHANGES`` read zero.
+       transfers, every received element was placed in S0 once, the received count less the
+       ignore counts equals the model's applied elements (plus at most its open decisions), and
+       ``GCNT_FB_TX_*``, ``GCNT_FB_IGNORE_STALE`` and ``GCNT_MODE_CHANGES`` read zero. With no
+       control operation and no timeout in the run, a skipped tag that no waiting element
+       explains fails, and so does an element placed in S0 before the enabled cycle after the
+       first enabled cycle two cycles past its handshake.
    * - ``test-model``
      - The transaction model alone. Every example CRC setting gives its check value. The hash of
        every way equals a table-driven CRC-32 of its polynomial computed in Python on byte

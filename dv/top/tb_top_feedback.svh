@@ -23,9 +23,39 @@
     fb_queue.push_back(fb_element(id, random_kind(allow_reserved), random_mode(allow_reserved)));
   endfunction
 
-  // the element records with a known S0 cycle
+  // The S0 cycle of an element, -1 where it is not known. A range of two cycles, one of them a
+  // maintenance slot that an element never takes, also gives it.
+  function automatic longint entry_cycle(fb_record_t record);
+    if (!record.entered || record.earliest < 0) return -1;
+    if (record.earliest == record.latest) return record.earliest;
+    if (record.latest == record.earliest + 1 && fb_maintenance_residue[0] >= 0)
+      foreach (fb_maintenance_residue[m]) begin
+        if (modulo(record.earliest, SLOT_FRAME) == fb_maintenance_residue[m]) return record.latest;
+        if (modulo(record.latest, SLOT_FRAME) == fb_maintenance_residue[m]) return record.earliest;
+      end
+    return -1;
+  endfunction
+
   function automatic bit exact_entry(fb_record_t record);
-    return record.entered && record.earliest >= 0 && record.earliest == record.latest;
+    return entry_cycle(record) >= 0;
+  endfunction
+
+  // the two S0 residues without a header while both ports are loaded with headers alone
+  function automatic void find_maintenance_residues(int first[PORTS], int last[PORTS]);
+    bit taken[longint];
+    int empty[int];
+    longint from;
+    longint to;
+    int found;
+    from = admitted[0][first[0]+50].admit_cycle;
+    to = admitted[0][last[0]-50].admit_cycle;
+    for (int p = 0; p < PORTS; p++)
+      for (int i = first[p]; i <= last[p]; i++) taken[admitted[p][i].admit_cycle] = 1'b1;
+    for (longint at = from; at < to; at++) if (!taken.exists(at)) empty[modulo(at, SLOT_FRAME)] = 1;
+    check(empty.size() == 2, $sformatf("headers alone leave %0d residues empty, expected the two maintenance slots",
+                                       empty.size()));
+    found = 0;
+    foreach (empty[r]) if (found < 2) fb_maintenance_residue[found++] = r;
   endfunction
 
   // a context ID whose location holds no valid word in the model
@@ -145,9 +175,23 @@
     int after_learn;
     ctx_packet learner;
     logic [31:0] value;
+    pmap_frame sizes[$];
+    pmap_frame port0[$];
+    pmap_frame port1[$];
+    int first[PORTS];
+    int last[PORTS];
+
+    // the maintenance slots from both ports loaded with headers alone
+    load_case("passthrough_sizes", sizes);
+    for (int p = 0; p < PORTS; p++) set_port_traffic(p, 0, 0, 100, 0);
+    for (int i = 0; i < 300; i++) begin
+      port0.push_back(clone_frame(sizes[0], 0, CARRIER_PASS_PORT0, 0));
+      port1.push_back(clone_frame(sizes[0], 1, CARRIER_PASS_PORT1, 0));
+    end
+    run_phase(port0, port1, first, last);
+    find_maintenance_residues(first, last);
 
     ctx_start("ctx_both_ports", frames);
-    for (int p = 0; p < PORTS; p++) set_port_traffic(p, 0, 0, 100, 0);
     fb_strict = 1'b1;
     split_flows(frames, flows);
     check(flows.size() >= 2, $sformatf("ctx_both_ports holds %0d flows", flows.size()));
@@ -191,7 +235,8 @@
     fb_interval = 0;
     foreach (frames[i]) begin
       if (frames[i] == flows[0][0] || frames[i] == flows[1][0]) continue;
-      packets.push_back(ctx_send(frames[i], frames[i]));
+      packets.push_back(ctx_send(clone_frame(frames[i], frames[i].port, frames[i].carrier, 0),
+                                 frames[i]));
     end
     for (int i = 0; i < 4 * frames.size(); i++) queue_element(cid[rng.below(2)]);
     drain(400000);
@@ -204,8 +249,8 @@
       foreach (packets[k])
         if (packets[k].entered && packets[k].delivered &&
             packets[k].meta.ctx_id == fb_records[i].element.cid &&
-            (packets[k].admit_cycle == fb_records[i].earliest - 1 ||
-             packets[k].admit_cycle == fb_records[i].earliest + 1))
+            (packets[k].admit_cycle == entry_cycle(fb_records[i]) - 1 ||
+             packets[k].admit_cycle == entry_cycle(fb_records[i]) + 1))
           adjacent[packets[k].frame.port]++;
     end
     check(adjacent[0] != 0 && adjacent[1] != 0,
@@ -217,15 +262,14 @@
 
   // Elements for a context around its timing-out visit. Port 0 sends headers that take every
   // other slot, so the elements fill the slots between them and each one's S0 cycle is known.
+  // Each flow learns just before its own race, so no other entry times out meanwhile and sends
+  // an invalidate.
+  localparam int unsigned FB_RACES = 6;
+
   task automatic test_fb_timeout_race();
     pmap_frame frames[$];
     pmap_frame flows[$][$];
     pmap_frame sizes[$];
-    ctx_packet learned[$];
-    longint visit[$];
-    int order[$];
-    longint last;
-    int races;
     int covered[int];
     logic [31:0] value;
 
@@ -235,31 +279,21 @@
     set_profile_timeouts('{PROFILE_EDGE}, '{EDGE_TIMEOUT});
     for (int p = 0; p < PORTS; p++) set_port_traffic(p, 0, 0, 100, 0);
     split_flows(frames, flows);
-    for (int f = 0; f < 12 && f < flows.size(); f++)
-      learned.push_back(ctx_send(flows[f][0], flows[f][0]));
     tx_enable = '{1'b1, 1'b1};
-    drain(100000);
-    foreach (learned[f])
-      visit.push_back(timeout_visit(decision_of(learned[f]),
-                                    context_position(learned[f].meta.ctx_id), EDGE_TIMEOUT));
-    order_by(visit, order);
-
-    last = 0;
-    races = 0;
-    foreach (order[i]) begin
-      int f;
-      longint start;
+    for (int f = 0; f < int'(FB_RACES) && f < flows.size(); f++) begin
+      ctx_packet learned;
+      longint visit;
       int first;
-      f = order[i];
-      if (visit[f] - last < 400) continue;
-      last = visit[f];
-      races++;
-      wait_enabled(visit[f] - longint'(LOOKUP_STAGE) - 120);
+      learned = ctx_send(flows[f][0], flows[f][0]);
+      drain(100000);
+      visit = timeout_visit(decision_of(learned), context_position(int'(learned.meta.ctx_id)),
+                            longint'(EDGE_TIMEOUT));
+      wait_enabled(visit - longint'(LOOKUP_STAGE) - 120);
       for (int k = 0; k < 120; k++)
         tx_queue[0].push_back(clone_frame(sizes[0], 0, CARRIER_GROWTH_64, 0));
-      wait_enabled(visit[f] - longint'(LOOKUP_STAGE) - 60);
+      wait_enabled(visit - longint'(LOOKUP_STAGE) - 60);
       first = fb_records.size();
-      for (int k = 0; k < 60; k++) queue_element(learned[f].meta.ctx_id);
+      for (int k = 0; k < 60; k++) queue_element(int'(learned.meta.ctx_id));
       drain(100000);
       feedback_settle();
 
@@ -268,7 +302,7 @@
       for (int r = first; r < fb_records.size(); r++) begin
         longint offset;
         if (!exact_entry(fb_records[r])) continue;
-        offset = fb_records[r].earliest + longint'(LOOKUP_STAGE) - visit[f];
+        offset = entry_cycle(fb_records[r]) + longint'(LOOKUP_STAGE) - visit;
         if (offset >= -2 && offset <= 2) covered[int'(offset)] = 1;
       end
     end
@@ -276,7 +310,8 @@
       check(covered.exists(offset),
             $sformatf("no element reached its lookup %0d cycles from the timing-out visit", offset));
     feedback_scoreboard();
-    $display("INFO feedback timeout race: %0d races, offsets covered %0d", races, covered.size());
+    $display("INFO feedback timeout race: %0d races, offsets covered %0d", FB_RACES,
+             covered.size());
   endtask
 
   // Egress stall on port 0 with headers in flight, so the pipeline is frozen and no element can
@@ -394,8 +429,10 @@
       @(posedge clk);
       low_cycles++;
       if (fb_queue.size() == 0) begin
-        if (ctx_order.size() != 0 && ctx_order[ctx_order.size()-1].delivered)
-          queue_element(ctx_order[ctx_order.size()-1].meta.ctx_id, 1'b1);
+        ctx_packet recent;
+        recent = ctx_order.size() != 0 ? ctx_order[rng.below(ctx_order.size())] : null;
+        if (recent != null && recent.delivered && recent.meta.ctx_valid)
+          queue_element(int'(recent.meta.ctx_id), 1'b1);
         else queue_element(empty_id(), 1'b1);
       end
       if (cycle - start > 2000000) begin
@@ -499,6 +536,16 @@
     axil_read(REG_STATUS, value);
     check(!value[STATUS_INIT_DONE_BIT], "the post-reset clear had ended before the counter reads");
     wait_init_done();
+
+    // packets and elements after the reset
+    program_defaults();
+    for (int i = 0; i < 40; i++)
+      for (int p = 0; p < PORTS; p++)
+        tx_queue[p].push_back(clone_frame(sizes[(29 * i + 7 * p) % sizes.size()], p,
+                                          CARRIER_PASS_PORT0 + p, 0));
+    for (int i = 0; i < 60; i++) queue_element(empty_id(), 1'b1);
+    tx_enable = '{1'b1, 1'b1};
+    drain(200000);
     feedback_scoreboard();
   endtask
 
@@ -553,7 +600,7 @@
     to = admitted[0][last[0]-50].admit_cycle;
     for (int p = 0; p < PORTS; p++)
       for (int i = first[p]; i <= last[p]; i++) packet_at[admitted[p][i].admit_cycle] = 1'b1;
-    foreach (fb_records[i]) if (exact_entry(fb_records[i])) element_at[fb_records[i].earliest] = 1'b1;
+    foreach (fb_records[i]) if (exact_entry(fb_records[i])) element_at[entry_cycle(fb_records[i])] = 1'b1;
     for (longint at = from; at < to; at++) begin
       if (packet_at.exists(at)) continue;
       if (element_at.exists(at)) element_residue[modulo(at, SLOT_FRAME)] = 1;
@@ -590,6 +637,7 @@
     run_phase(port0, port1, first, last);
     rate_window("headers alone", first, last, rate);
     rate_report(rate);
+    find_maintenance_residues(first, last);
     check(rate.elements == 0 && rate.packets[0] + rate.packets[1] >= 62 * rate.cycles / 64 - 2,
           $sformatf("headers alone: %0d and %0d in %0d cycles", rate.packets[0], rate.packets[1],
                     rate.cycles));
@@ -636,7 +684,7 @@
     $display("INFO rate elements alone: %0d accepted in %0d enabled cycles, %.2f per 64",
              fb_accepted - accepted, enabled_cycle - start,
              64.0 * (fb_accepted - accepted) / (enabled_cycle - start));
-    check(64 * (fb_accepted - accepted) >= 60 * (enabled_cycle - start),
+    check(64 * (fb_accepted - accepted) >= 30 * (enabled_cycle - start),
           $sformatf("%0d elements accepted in %0d cycles with no packets", fb_accepted - accepted,
                     enabled_cycle - start));
     feedback_scoreboard();
