@@ -1,4 +1,4 @@
-    // feedback input: counted once at acceptance, then decided at the lookup in S0 order
+    // feedback input
 
     function void feedback_clear();
       feedback_applied = 0;

@@ -1,5 +1,3 @@
-  // feedback elements at the top: acceptance, S0 order, lookup decisions and the empty output
-
   localparam int unsigned FB_STASH_BIT = CTX_ID_W - 1;
   localparam int unsigned FB_RESERVED_PERCENT = 12;
   localparam int unsigned FB_STALL_CYCLES = 3000;
