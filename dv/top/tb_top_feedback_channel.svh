@@ -236,9 +236,9 @@
       fb_in_tvalid <= 1'b0;
       return;
     end
+    // an idle channel draws nothing from the shared generator, so other tests keep their streams
     if (fb_hold || fb_queue.size() == 0) begin
       fb_in_tvalid <= 1'b0;
-      fb_in_tdata <= {rng.next(), rng.next()};
       return;
     end
     fb_in_tvalid <= 1'b1;
