@@ -612,6 +612,17 @@
             $sformatf("no element slot half a frame from the empty slot at residue %0d", r));
   endfunction
 
+  // fresh frames for every phase, because a frame keeps the beat cycles of each time it is sent
+  function automatic void loaded_frames(pmap_frame sizes[$], ref pmap_frame port0[$],
+                                        ref pmap_frame port1[$]);
+    port0.delete();
+    port1.delete();
+    for (int i = 0; i < 1500; i++) begin
+      port0.push_back(clone_frame(sizes[0], 0, CARRIER_PASS_PORT0, 0));
+      port1.push_back(clone_frame(sizes[0], 1, CARRIER_PASS_PORT1, 0));
+    end
+  endfunction
+
   task automatic test_fb_rate();
     pmap_frame sizes[$];
     pmap_frame port0[$];
@@ -626,12 +637,9 @@
     load_case("passthrough_sizes", sizes);
     for (int p = 0; p < PORTS; p++) set_port_traffic(p, 0, 0, 100, 0);
     fb_strict = 1'b1;
-    for (int i = 0; i < 1500; i++) begin
-      port0.push_back(clone_frame(sizes[0], 0, CARRIER_PASS_PORT0, 0));
-      port1.push_back(clone_frame(sizes[0], 1, CARRIER_PASS_PORT1, 0));
-    end
 
     // headers alone
+    loaded_frames(sizes, port0, port1);
     run_phase(port0, port1, first, last);
     rate_window("headers alone", first, last, rate);
     rate_report(rate);
@@ -645,6 +653,7 @@
     fb_interval = FB_SLOT_SPACING - 1;
     ready_low = int'(fb_ready_low);
     wait_cycles(40);
+    loaded_frames(sizes, port0, port1);
     run_phase(port0, port1, first, last);
     rate_window("elements one in 32", first, last, rate);
     rate_report(rate);
@@ -660,6 +669,7 @@
     for (int i = 0; i < 400; i++) queue_element(empty_id());
     fb_interval = 0;
     wait_cycles(40);
+    loaded_frames(sizes, port0, port1);
     run_phase(port0, port1, first, last);
     rate_window("elements back to back", first, last, rate);
     rate_report(rate);
