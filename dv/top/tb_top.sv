@@ -58,22 +58,16 @@ module tb_top;
   logic           [AXIL_DATA_W-1:0] axil_rdata;
   logic           [            1:0] axil_rresp;
 
+  // feedback channel
+  logic                             fb_in_tvalid;
+  logic                             fb_in_tready;
+  logic           [       FB_W-1:0] fb_in_tdata;
+  logic                             fb_out_tvalid;
+  logic                             fb_out_tready;
+  logic           [       FB_W-1:0] fb_out_tdata;
+
   logic           [      TOD_W-1:0] tod;
   logic                             irq;
-
-  // feedback channel, idle by default: nothing offered and every element taken
-  logic                             feedback_in_tvalid;
-  logic                             feedback_in_tready;
-  logic           [       FB_W-1:0] feedback_in_tdata;
-  logic                             feedback_out_tvalid;
-  logic                             feedback_out_tready;
-  logic           [       FB_W-1:0] feedback_out_tdata;
-
-  initial begin
-    feedback_in_tvalid = 1'b0;
-    feedback_in_tdata = '0;
-    feedback_out_tready = 1'b1;
-  end
 
   pmap_top dut (
       .clk(clk),
@@ -102,12 +96,12 @@ module tb_top;
       .m1_axis_tkeep(egress_tkeep[1]),
       .m1_axis_tlast(egress_tlast[1]),
       .m1_axis_tuser(egress_tuser[1]),
-      .s_fb_axis_tvalid(feedback_in_tvalid),
-      .s_fb_axis_tready(feedback_in_tready),
-      .s_fb_axis_tdata(feedback_in_tdata),
-      .m_fb_axis_tvalid(feedback_out_tvalid),
-      .m_fb_axis_tready(feedback_out_tready),
-      .m_fb_axis_tdata(feedback_out_tdata),
+      .s_fb_axis_tvalid(fb_in_tvalid),
+      .s_fb_axis_tready(fb_in_tready),
+      .s_fb_axis_tdata(fb_in_tdata),
+      .m_fb_axis_tvalid(fb_out_tvalid),
+      .m_fb_axis_tready(fb_out_tready),
+      .m_fb_axis_tdata(fb_out_tdata),
       .tod(tod),
       .s_axil_awvalid(axil_awvalid),
       .s_axil_awready(axil_awready),
