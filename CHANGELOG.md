@@ -1,5 +1,24 @@
 # Changelog
 
+## Unreleased
+
+### Features
+
+- Feedback channel ports `s_fb_axis` and `m_fb_axis` with a 64-bit element, and the `pmap_feedback`
+  unit with a 16-element input FIFO and a 32-element output FIFO.
+- Two feedback slots in the ingress slot frame, and elements in any packet slot that no port claims.
+- The lookup decides each element by its CID and ignores, and counts by reason, those that find no
+  valid, unexpired compression entry.
+- Global counters for received, ignored, sent and dropped elements and mode changes, and the
+  `IRQ_FB_DROP` interrupt.
+- The specification of the optimistic and reliable modes, whose compressor and decompressor rules
+  are not built yet.
+
+### Changes
+
+- Narrow proof configuration `PMAP_PROOF_NARROW` for the decompressor forwarding proof, and the
+  compressor forwarding proof with UDP-RTP flows passing with bitwuzla.
+
 ## 1.0
 
 Pirongia-MAP takes one packet header per cycle from two 512-bit AXI4-Stream ports and releases the

@@ -16,6 +16,8 @@ specified in `doc/interface.rst`.
     │         └─ payload beats ──────────── payload buffers (64 beats per port) ──────┘
     └─ tuser: carrier, direction, time of day          tod ─► time base and sweep
   s_axil ─► control plane: banked tables, commit, context operations, counters, interrupts ─► irq
+  s_fb_axis ─► feedback input FIFO ─► feedback slots at S0 ─► lookup by CID
+  m_fb_axis ◄─ feedback output FIFO
 ```
 
 ## Status
@@ -51,6 +53,14 @@ maximum length check is exact to the byte, with the UDP checksum flag held in th
 key word. A header whose checksum runs past the frame end is dropped as malformed ahead of that
 check.
 
+The feedback channel of the bidirectional modes is built up to the context engine. The block has
+the `s_fb_axis` and `m_fb_axis` ports with their 64-bit element, the `pmap_feedback` unit with its
+16-element input FIFO and 32-element output FIFO, the two feedback slots of the ingress frame, and
+the lookup's decision on each element by its CID. Elements are counted on acceptance, and those that
+find no valid, unexpired compression entry are ignored and counted by reason. The compressor does
+not yet act on an element that applies, and the decompressor sends none, so every flow runs in U
+(Known issues). The specification's sections on the modes give the rules still to be built.
+
 | Unit | RTL | Unit test | In the top |
 |---|---|---|---|
 | `pmap_ingress` | yes | `test-ingress` | yes |
@@ -66,6 +76,7 @@ check.
 | `pmap_egress` | yes | `test-egress` | yes |
 | `pmap_timebase` | yes | `test-timebase` | yes |
 | `pmap_ctrl` | yes | `test-ctrl`, `test-regs` | yes |
+| `pmap_feedback` | yes | `test-feedback` | yes |
 | `pmap_ram_1r1w`, `pmap_reset_sync` | yes | `test-ram_1r1w`, `test-reset_sync` | yes |
 
 ## Build and test
@@ -167,12 +178,16 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Same, decompression traffic | 100 Gb/s | lowest 1.44 times the Ethernet packet rate (102 bytes: 196.3 against 136.0 Mpps) and 1.17 times the bare byte rate, judged on the compressed ingress frames, every frame rebuilt | `throughput` |
 | Same, pass-through with growth 64 bytes | 100 Gb/s | lowest 1.28 times the Ethernet packet rate (65 bytes: 188.0 against 147.1 Mpps); 65 and 66 bytes fall below the bare byte rate (known limit below) | `throughput` |
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
+| Feedback elements beside saturated 64-byte traffic on both ports | one slot in 32 for elements | 1.99 elements per 64 enabled cycles, offered one in 32 cycles or back to back, with each port keeping 30.01 headers per 64 cycles (31.00 and 30.98 without elements). Elements alone enter at 31.45 per 64 cycles, because the ingress takes at most one element every two cycles | `test` (`top_fb_rate`) |
+| Feedback input held full | `s_fb_axis_tready` low at 16 held | 16 held with the pipeline frozen, `tready` high again 3 cycles after the first enabled cycle; every accepted element counted once, as received or reserved, and then applied or ignored | `test` (`top_fb_in_full`, every `top_fb_*` run) |
+| Feedback output stalled | every packet at 48 cycles | `m_fb_axis_tready` low for 9,759 cycles with 1,600 of 1,600 frames rebuilt (the decompressor sends no element yet) | `test` (`top_fb_out_stall`) |
 | Proofs | | 50 SymbiYosys tasks in a clean-clone CI run on 8 cores, 48 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (191 s), and for the decompressor loop against a sequential reference, which timed out at 300 s (known issue, now run to depth 14 in the narrow proof configuration, where it still times out); the compressor loop and the LSB round trip below. Both tasks that timed out there were listed. The UDP-RTP compressor task passes since (below), so only the decompressor task is listed | `formal` |
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | proved complete in 23 tasks by field and timestamp width (k-induction, depth 1, and 6 for the join of the two fits), 7 to 47 s each in the clean-clone CI run (`sn_rule` the longest); 5 of 5 covers reached in 13 s. Copies with one-line faults fail: the compressor's SN offset one too high (`join`), the decoder's select compare made strict (`sn_trip`) and the SN fit one bit wider (`sn_rule`) | `formal` (`lsb_roundtrip`) |
 | Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 78 s with yices. With UDP-RTP flows the same depth passes with bitwuzla in 1,342 s of wall time (687 s of CPU time) run alone on a loaded machine, where yices did not finish step 9 within 1,800 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 39 s. A copy that ignores the same-context result at S25 fails at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build) | `formal` (`ctx_engine_comp_forward`, run alone) |
 | Coverage | 90% of lines and branches | 99.2% of lines (1,020 of 1,028) and 99.8% of branches (1,192 of 1,194), every unit at or above 90%, 32 of 32 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 66 drawn and 64 in the table (38 in control logic): 60 killed in the clean-clone CI run, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,976 generic cells before mapping | `elab` |
+| Units changed for the feedback channel, synthesized alone before placement, slow corner | 1.739 ns | `pmap_feedback` 12,932 cells (2,309 sequential), 0.499 ns register to register. `pmap_ingress` 78,650 cells, 1.058 ns register to register and 1.483 ns from the port `s_axis_tkeep[25]` (1.091 and 1.484 ns before the feedback slots, on the same path). `pmap_lookup` 239,357 cells (33,796 sequential, 896 `fakeregfile_128x64`), worst path 2.457 ns from the key-table read address copy `u_table.read_bucket_q` through its unbuffered inverter of 57 loads, and 1.769 ns from the S19 decision into `u_table.write_word_q` | `synth-unit UNIT=<module>` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 2,457,265 cells (285,553 sequential), 1,664 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 2.019 ns, from the lookup's S19 stash decision to the image's S20 register through 45 cells with no net above 10 loads, and 15,266 failing endpoints in three units (tables below) | `synth` |
 | Control outputs in and after reset, netlist started from unknown values in Icarus | every control output known after reset | known in the last six cycles of reset and 64 cycles after it for the time base (synthesized and routed), the lookup, the ingress, the egress and the control plane at the layout size (Netlist reset check below). The top has not been run | `netlist-reset UNIT=<module>` |
 
@@ -192,8 +207,8 @@ the unit's own ports).
 | `u_classifier` | 23,756 | 0.647 | 0.647 | 0 | `u_parser` layer 5 PHV to `match_pick_vector_s13[1]` | |
 | `u_decompress_unpack` | 15,276 | 1.190 | 1.190 | 0 | `u_parser` layer 5 PHV to `front_s13[47]` | |
 | `u_decompress_image` | 9,282 | 2.019 | 2.019 | 562 | `u_lookup/u_stash/stash_decide_index_s19[4]` to `decompress_crc_base_request_s20[328]`, 45 cells | |
-| `u_lookup` | 260,852 (896 macros) | 1.950 | 1.950 | 14,490 | `u_table/write_bucket_q[144]` to a key-table macro, one inverter of 57 loads | 1.769 register to register (S19 decision into `u_table.write_word_q`), S18 1.768; `lookup_ctx_result_s19` output 282 ps past its budget (known issue) |
-| `u_ctx_engine` | 698,711 (640 macros) | 1.794 | 1.794 | 214 | `u_lookup/inflight_data[407]` to `key_stage[438]`, 38 cells | state store 0.946 register to register (0.793 ns of slack); compressor and decompressor not run |
+| `u_lookup` | 260,852 (896 macros) | 1.950 | 1.950 | 14,490 | `u_table/write_bucket_q[144]` to a key-table macro, one inverter of 57 loads | 1.749 register to register (stash entry copy through the S19 decision into `lookup_decomp_result_s20`); port paths 144 ps past their budget (known issue) |
+| `u_ctx_engine` | 698,711 (640 macros) | 1.794 | 1.794 | 214 | `u_lookup/inflight_data[407]` to `key_stage[438]`, 38 cells | state store 0.946 register to register (0.793 ns of slack); compressor part 1.825 (86 ps past the period); decompressor part not run |
 | `u_compress` | 75,328 | 1.510 | 1.510 | 0 | `u_ctx_engine/u_comp/u_effective_pick.select_copy_n[3]` to `u_pack.compress_crc_out_request_s26[220]` | not run |
 | `u_decompress_rebuild` | 42,094 | 1.322 | 1.322 | 0 | `u_ctx_engine/u_decomp/decoded_s25[981]` to `u_result_register.out_data[1409]` | |
 | `u_crc` | 611,446 | 0.930 | 0.930 | 0 | `u_constgen.g_width[3].polynomial_q[31]` to `u_constgen.constgen_lane_constants` | |
@@ -264,7 +279,8 @@ on all paths, port paths included. A placed figure is timed with an ideal clock.
 | `pmap_timebase` | `route-unit UNIT=pmap_timebase` | routed | 15,628 (8 `fakeregfile_128x64`) | 1,942 | 42.4% | 0.387 | 0.005 | yes | 0 | 0 | 33.922 |
 | `pmap_decompress_image` | `route-unit UNIT=pmap_decompress_image DIE_SIDE=55` | placed (stopped in clock tree synthesis, known issues) | 11,020 | 1,529 | 59.2% | 0.384 | 0.038 | yes | not routed | not routed | 2.075 |
 | `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed | 79,130 | 11,563 | 37.4% | 0.063 | 0.036 | yes | not routed | not routed | 20.867 |
-| `pmap_lookup` | `place-unit UNIT=pmap_lookup` | placed | 123,411 (56 `fakeregfile_128x64`) | 15,869 | 41.7% | -0.282 | 0.004 | no | not routed | not routed | 217.823 |
+| `pmap_lookup` | `place-unit UNIT=pmap_lookup` | placed | 133,379 (56 `fakeregfile_128x64`) | 17,295 | 41.6% | -0.144 | 0.013 | no | not routed | not routed | 214.980 |
+| `pmap_ctx_engine_comp` | `place-unit UNIT=pmap_ctx_engine_comp` | placed | 140,483 | 16,043 | 43.0% | -0.295 | 0.038 | no | not routed | not routed | 43.630 |
 | `pmap_ctx_engine_store` | `place-unit UNIT=pmap_ctx_engine_store` | placed | 18,841 (40 `fakeregfile_128x64`) | 2,167 | 41.3% | 0.402 | 0.009 | yes | not routed | not routed | 133.420 |
 
 In the compressor (13,377 pins) the worst setup path runs from the `ctx_compress_result_s25` input
@@ -284,15 +300,20 @@ the period after placement, with 0.793 ns of register-to-register slack at the s
 `memory_select_n_s25` to a macro, and its worst setup path is a port path from `pipe_en`
 (0.402 ns).
 
-The lookup (10,249 pins) was placed on the RTL before it registered its decision at S20, and it
-misses the period after placement. Its worst register-to-register path has
--0.047 ns of slack at the slow corner. It runs from the stash entry copy `u_stash.compare_write`
-through the S19 decision into the key-table write word `u_table.write_word_q` (1.769 ns, 33 cells).
-The S18 compare into `u_table.table_decide_word_s19` arrives at 1.768 ns (-0.038 ns). The worst port
-paths were the then unregistered `lookup_ctx_result_s19` outputs, which left 1.500 ns after the clock
-from the same stash copy against a budget of 1.217 ns (-0.282 ns), and the sweep visit input
-`timebase_lookup_visit_location`, which reaches `u_sweep.request_invalidate` 1.268 ns after its 30%
-input delay (-0.060 ns).
+The lookup (10,801 pins) misses the period after placement by 10 ps register to register. Its
+worst register-to-register path runs from the stash entry copy `u_stash.write` through the S19
+decision into the image's copy of the decision, `lookup_decomp_result_s20` (-0.010 ns at the slow
+corner). Its worst setup path is a port path from `pipe_en` to a key-table read data register
+(-0.144 ns), and 93 endpoints fail, all of them on port paths. An earlier placement of the same
+RTL, before the element decision was moved onto the registered S18 candidates, met the period
+register to register with 0.034 ns of slack (from `u_stash.write` into `u_table.write_word_q`) and
+missed by 0.049 ns from the input `class_lookup_ctrl_s15` to `u_table.read_bucket_q`. The run
+took 62 minutes on three threads beside other work.
+
+The context engine's compressor part (5,271 pins, 140,483 cells) misses the period after placement
+by 86 ps register to register, from the kept select copy `u_forward_pick.select_copy_n` to
+`effective_ways_s25`, the same path that leads its synthesis figure. Its worst setup path is a
+port path from the input `prep_comp_packet_s24` (-0.295 ns). It took 28 minutes on three threads.
 
 ### Netlist reset check
 
@@ -334,6 +355,24 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
 
 ## Known issues
 
+- The bidirectional modes are built only up to the context engine. The compressor treats an
+  element that the lookup applies as idle, so no context changes its mode or state on feedback, and
+  the decompressor decides no element, so nothing enters the output FIFO and `m_fb_axis_tvalid`
+  never rises. Every flow therefore runs in U. The incarnation tag, the mode and tag bits of IR and
+  IR-DYN, the 352-bit state word and the profile's mode and ACK interval are not built either, and
+  `GCNT_FB_IGNORE_STALE`, `GCNT_FB_TX_*` and `GCNT_MODE_CHANGES` read zero. The O and R loopback
+  tests and the tests of the design review's feedback rows are not in the suite.
+- The ingress takes at most one feedback element every two cycles, because an element is judged
+  waiting from its second cycle at the head of the input FIFO. Elements alone therefore enter at
+  31.45 per 64 cycles in `top_fb_rate`, and the guaranteed rate of one slot in 32 is met.
+- The top-level feedback tests keep control-plane context operations and elements apart, because
+  the testbench assumes the operation goes first when both wait. An element meets a packet of its
+  own context on the next cycle only one to three times per port and seed in `top_fb_back_to_back`,
+  and an element with no packet behind it is placed in S0 only within wide bounds.
+- The narrow proof configuration folds registers held constant after elaboration (`opt_dff`). That
+  this changes no checked behaviour is argued in `doc/context_engine.rst`, not proved. Its CRC-3
+  columns are zero past the first two bytes of the image end, so the residue, stride, payload type
+  and UDP checksum reach the data compares of the proof but not its CRC.
 - The forwarding proof of the context engine's decompressor loop (`formal ctx_engine_forward:bmc`)
   does not finish within its 300 s limit. It runs in the narrow proof configuration
   (`PMAP_PROOF_NARROW`, `doc/context_engine.rst`): SN, DTS, DID and the IP ID of 4 bits,
@@ -380,17 +419,14 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   lookup registered its decision at S20, the worst port path was `lookup_ctx_result_s19`, 565 ps
   past its 30% output budget.
 - The lookup misses the period after placement at the layout size (`make place-unit
-  UNIT=pmap_lookup`, Layout above), placed on the RTL before it registered its decision at S20. Of
-  its 595 failing setup endpoints 71 are register to register, all in the table: 51 bits of
-  `u_table.table_decide_word_s19`, 16 of the key-table write word `u_table.write_word_q` and 4 of
-  `u_table.newest_write`. At the previous placement, before the in-flight word copies, the S18 path
-  into `table_decide_word_s19` took 1.715 ns. The S18 path from `u_front.front_item_s18` into
-  `u_table.table_decide_context_s19` meets the period with 17 ps to spare. From the inputs 96
-  endpoints miss, 57 bits of `u_table.write_word_q`, 34 of `u_sweep.request_invalidate` and 5 of
-  the front's PHV registers. At the outputs 428 bits missed, 417 of `lookup_ctx_result_s19` and 11
-  of `lookup_ctx_ctrl_s19`, which arrived at 1.500 ns against a budget of 1.217 ns. The sweep's
-  record of sent invalidates, the `lookup_timebase_invalidate` outputs and the S18 stash
-  candidates, which missed at the previous placement, meet the period.
+  UNIT=pmap_lookup`, Layout above) by 10 ps register to register, from the stash entry copy
+  `u_stash.write` through the S19 decision into `lookup_decomp_result_s20`, and by 144 ps on port
+  paths (93 failing endpoints, all from ports). This is the second placement with the decision
+  registered at S20. The first, on the RTL before the element decision moved onto the registered
+  S18 candidates, met the period register to register with 34 ps to spare and missed by 49 ps from
+  an input. The placement before the S20 registers missed by 47 ps register to register and by
+  282 ps at the then unregistered outputs. The best register-to-register figure of the present RTL
+  is therefore -0.010 ns.
 - The lookup now registers its decision at S20, in one copy for the engine (`lookup_ctx_ctrl_s20`,
   `lookup_ctx_result_s20`) and one for the image (`lookup_decomp_bank_s20`,
   `lookup_decomp_result_s20`). The engine decodes its S20 operation from those registers, and the
@@ -400,8 +436,8 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   setup path, port paths included, is 1.946 ns (207 ps over the period) from the key-table read
   address copy `u_table.read_bucket_q` through the unbuffered inverter of 56 loads described above,
   and the S20 outputs leave from registers. The whole-design `make synth` figures above were made
-  before this change, and neither `make synth` nor the lookup's placement has been run since. The
-  two-stage base-term lane (`pmap_crc_base_lane`) has not been synthesized.
+  before this change, and `make synth` has not been run since. The two-stage base-term lane
+  (`pmap_crc_base_lane`) has not been synthesized.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is picked by one-hot ends. Every
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
@@ -419,10 +455,13 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   The compressor's path into the forwarded final state took 3.51 ns through a buffer of 137 loads
   and now takes 1.065 ns, and the macro write data arrive at 1.264 ns. Those two figures come from
   `make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report step
-  cannot read the black box, so its netlist was timed with OpenSTA outside the make targets. Of
-  the engine only the state store has been placed (Layout above).
+  cannot read the black box, so its netlist was timed with OpenSTA outside the make targets. The
+  state store and the compressor part have been placed (Layout above). The compressor part misses
+  by 86 ps register to register on its first placement, and the decompressor part has not been
+  placed.
 - `pmap_ingress` (1.484 ns from a port, 1.343 ns register to register) is within 15% of the period
-  before placement in `make synth` and has not been placed.
+  before placement in `make synth` and has not been placed. Alone, with the feedback slots, it gives
+  1.483 ns from a port and 1.058 ns register to register (`make synth-unit UNIT=pmap_ingress`).
 - `make pnr` has not reached placement. Its synthesis keeps the module hierarchy through technology
   mapping (`SYNTH_HIERARCHICAL=1`), so ABC maps one module at a time. Mapped flat in a first run,
   the layout build was still in ABC after four and a half hours. The second run finished synthesis
@@ -443,23 +482,19 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   clock tree synthesis at 40% utilization, where detailed placement could not place one clock
   buffer among its 40 macros (`DPL-0036`). At `CORE_UTILIZATION=30` it passed that step and was
   stopped in global routing.
-- The context engine's compressor and decompressor, the ingress and the CRC unit have not been
-  placed since the RTL changes above. The lookup (123,411 cells at the layout size) took 86 minutes on three threads from
-  synthesis to `repair_design` with a peak of 2.1 GB, 45 minutes of it in global placement and
-  16 in macro placement. The compressor (75,328 cells) took about 50 minutes on two threads,
-  28 of them in global placement. The context engine (698,711 cells in `make synth`) is to be
-  placed in its three parts. The state store has 1,188 pins, the compressor part 5,269 (a
-  `DIE_SIDE` of at least 64 µm) and the decompressor part 12,186 (at least 147 µm). At 40%
-  utilization the compressor part's 132,801 cells in `make synth-unit` need a far larger die than
-  its pins do. The state store is placed (Layout above) with 0.793 ns of register-to-register
-  slack at the slow corner, and the compressor and decompressor parts have not been run. The CRC lane (`pmap_crc_lane`) has 58,979 pins, nearly all of them its
+- The context engine's decompressor part, the ingress and the CRC unit have not been placed since
+  the RTL changes above. The lookup (133,379 cells at the layout size) took 62 minutes on three
+  threads from synthesis to `repair_design` beside other work, and the engine's compressor part
+  (140,483 cells) 28 minutes. The context engine (698,711 cells in `make synth`) is placed in its
+  three parts. The decompressor part has 12,186 pins (a `DIE_SIDE` of at least 147 µm) and about
+  350,000 cells, far more than the others, and has not been run. The CRC lane (`pmap_crc_lane`) has 58,979 pins, nearly all of them its
   58,356-bit constant input, so it needs a `DIE_SIDE` of at least 708 µm for its 70,854 cells and
   has not been run. The ingress has 22,835 pins, so it needs a `DIE_SIDE` of at least 274 µm,
   which leaves its cells about 15% of the core, and an earlier placement at 8% utilization did not
   leave global placement within 2.5 hours.
 - The lookup picks the format and length verdicts by the key word's checksum flag at S18, one more
-  2:1 select on the context select of the table, the stash and the in-flight path. That select is in the placed
-  lookup above, whose S18 paths miss the period by up to 38 ps.
+  2:1 select on the context select of the table, the stash and the in-flight path. That select is
+  in the placed lookup above, whose worst register-to-register path ends in the S20 decision.
 - OpenSTA warns (`STA-1111`) that some arcs of the XOR, XNOR and half-adder cells in the
   fast-corner library have no match in the slow-corner library. Its effect on the fast-corner
   figures has not been checked.
