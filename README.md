@@ -181,9 +181,9 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Feedback elements beside saturated 64-byte traffic on both ports | one slot in 32 for elements | 1.99 elements per 64 enabled cycles, offered one in 32 cycles or back to back, with each port keeping 30.01 headers per 64 cycles (31.00 and 30.98 without elements). Elements alone enter at 31.45 per 64 cycles, because the ingress takes at most one element every two cycles | `test` (`top_fb_rate`) |
 | Feedback input held full | `s_fb_axis_tready` low at 16 held | 16 held with the pipeline frozen, `tready` high again 3 cycles after the first enabled cycle; every accepted element counted once, as received or reserved, and then applied or ignored | `test` (`top_fb_in_full`, every `top_fb_*` run) |
 | Feedback output stalled | every packet at 48 cycles | `m_fb_axis_tready` low for 9,759 cycles with 1,600 of 1,600 frames rebuilt (the decompressor sends no element yet) | `test` (`top_fb_out_stall`) |
-| Proofs | | 50 SymbiYosys tasks in a clean-clone CI run on 8 cores, 48 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (191 s), and for the decompressor loop against a sequential reference, which timed out at 300 s (known issue, now run to depth 14 in the narrow proof configuration, where it still times out); the compressor loop and the LSB round trip below. Both tasks that timed out there were listed. The UDP-RTP compressor task passes since (below), so only the decompressor task is listed | `formal` |
+| Proofs | | 48 SymbiYosys tasks in a clean-clone CI run on 8 cores, 47 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits with feedback elements, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (114 s); the compressor loop and the LSB round trip below. The decompressor loop against a sequential reference runs to depth 14 in the narrow proof configuration and times out at 300 s (known issue) | `formal` |
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | proved complete in 23 tasks by field and timestamp width (k-induction, depth 1, and 6 for the join of the two fits), 7 to 47 s each in the clean-clone CI run (`sn_rule` the longest); 5 of 5 covers reached in 13 s. Copies with one-line faults fail: the compressor's SN offset one too high (`join`), the decoder's select compare made strict (`sn_trip`) and the SN fit one bit wider (`sn_rule`) | `formal` (`lsb_roundtrip`) |
-| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 78 s with yices. With UDP-RTP flows the same depth passes with bitwuzla in 1,342 s of wall time (687 s of CPU time) run alone on a loaded machine, where yices did not finish step 9 within 1,800 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 39 s. A copy that ignores the same-context result at S25 fails at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build) | `formal` (`ctx_engine_comp_forward`, run alone) |
+| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 78 s with yices. With UDP-RTP flows the same depth passes with bitwuzla in 695 s in the clean-clone CI run (1,342 s of wall time and 687 s of CPU time run alone on a loaded machine), where yices did not finish step 9 within 1,800 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 39 s. A copy that ignores the same-context result at S25 fails at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build) | `formal` (`ctx_engine_comp_forward`, run alone) |
 | Coverage | 90% of lines and branches | 99.2% of lines (1,020 of 1,028) and 99.8% of branches (1,192 of 1,194), every unit at or above 90%, 32 of 32 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 66 drawn and 64 in the table (38 in control logic): 60 killed in the clean-clone CI run, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,976 generic cells before mapping | `elab` |
