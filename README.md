@@ -184,9 +184,9 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Proofs | | 48 SymbiYosys tasks in a clean-clone CI run on 8 cores, 47 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits with feedback elements, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (114 s); the compressor loop and the LSB round trip below. The decompressor loop against a sequential reference runs to depth 14 in the narrow proof configuration and times out at 300 s (known issue) | `formal` |
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | proved complete in 23 tasks by field and timestamp width (k-induction, depth 1, and 6 for the join of the two fits), 7 to 47 s each in the clean-clone CI run (`sn_rule` the longest); 5 of 5 covers reached in 13 s. Copies with one-line faults fail: the compressor's SN offset one too high (`join`), the decoder's select compare made strict (`sn_trip`) and the SN fit one bit wider (`sn_rule`) | `formal` (`lsb_roundtrip`) |
 | Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 78 s with yices. With UDP-RTP flows the same depth passes with bitwuzla in 695 s in the clean-clone CI run (1,342 s of wall time and 687 s of CPU time run alone on a loaded machine), where yices did not finish step 9 within 1,800 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 39 s. A copy that ignores the same-context result at S25 fails at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build) | `formal` (`ctx_engine_comp_forward`, run alone) |
-| Coverage | 90% of lines and branches | 99.2% of lines (1,020 of 1,028) and 99.8% of branches (1,192 of 1,194), every unit at or above 90%, 32 of 32 cover points hit, 48 points excluded with reasons | `coverage` |
-| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 66 drawn and 64 in the table (38 in control logic): 60 killed in the clean-clone CI run, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
-| Elaboration | no latch, loop, undriven or multiply driven net | clean, 87,976 generic cells before mapping | `elab` |
+| Coverage | 90% of lines and branches | 99.2% of lines (1,040 of 1,048) and 99.8% of branches (1,232 of 1,234), every unit at or above 90% (`pmap_feedback` 100% of both), 40 of 40 cover points hit, 48 points excluded with reasons | `coverage` |
+| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 69 drawn and 67 in the table (40 in control logic): 63 killed in the clean-clone CI run, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
+| Elaboration | no latch, loop, undriven or multiply driven net | clean, 88,418 generic cells before mapping | `elab` |
 | Units changed for the feedback channel, synthesized alone before placement, slow corner | 1.739 ns | `pmap_feedback` 12,932 cells (2,309 sequential), 0.499 ns register to register. `pmap_ingress` 78,650 cells, 1.058 ns register to register and 1.483 ns from the port `s_axis_tkeep[25]` (1.091 and 1.484 ns before the feedback slots, on the same path). `pmap_lookup` 239,357 cells (33,796 sequential, 896 `fakeregfile_128x64`), worst path 2.457 ns from the key-table read address copy `u_table.read_bucket_q` through its unbuffered inverter of 57 loads, and 1.769 ns from the S19 decision into `u_table.write_word_q` | `synth-unit UNIT=<module>` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 2,457,265 cells (285,553 sequential), 1,664 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 2.019 ns, from the lookup's S19 stash decision to the image's S20 register through 45 cells with no net above 10 loads, and 15,266 failing endpoints in three units (tables below) | `synth` |
 | Control outputs in and after reset, netlist started from unknown values in Icarus | every control output known after reset | known in the last six cycles of reset and 64 cycles after it for the time base (synthesized and routed), the lookup, the ingress, the egress and the control plane at the layout size (Netlist reset check below). The top has not been run | `netlist-reset UNIT=<module>` |
@@ -509,14 +509,11 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
-- The CI run misses its CPU aim. A clean-clone `.ci/run` with an empty HOME passed in 61 min 34 s
-  of wall time and used 185 min 34 s of CPU time (user 10,426 s, system 709 s) on the 8-core
-  machine, with layout runs beside it, against aims of 45 and 150 minutes. The earlier best was
-  187 min 49 s. On two cores that CPU time is about an hour and a half of wall time or more, inside
-  the 120-minute limit. The largest parts are the mutant builds, the unit testbench builds with
-  coverage, the top-level builds and the proofs, of which two time out on their limits (300 and
-  600 s). A mutant whose fault changes a generated header recompiles its whole unit, so the
-  compiler cache serves only about a third of the mutant compiles. Since that run the UDP-RTP
-  compressor proof passes instead of timing out. It took 687 s of CPU time and 1,342 s of wall
-  time on a loaded machine, under a limit of 2,700 s, and starts first, so it may lengthen the
-  proofs' wall time by some 15 minutes and has not been measured in a CI run.
+- The CI run's wall time misses its aim of 45 minutes. The last clean-clone `.ci/run` with an empty
+  HOME on the 8-core machine, with other builds beside it, passed lint, test (32 targets), elab,
+  formal and mutants in 33 min 54 s of wall time and 117 min 35 s of CPU time (user 6,452 s,
+  system 602 s), and stopped at coverage, whose exclusions still named lines that had moved and
+  whose list of measured targets lacked `test-top-feedback`. After those two fixes `make coverage`
+  passed on that run's data, and the whole run was not repeated. The earlier best was 185 min 34 s
+  of CPU time with layout runs beside it. The UDP-RTP compressor proof, which passes now, took
+  695 s of its 2,700 s limit and starts first among the proofs.
