@@ -153,6 +153,8 @@ package pmap_compress_pkg;
     logic [FORMAT_W-1:0] format;
     logic [SN_W-1:0]     sn;
     logic [OFFSET_W-1:0] did;
+    fb_mode_e            mode;
+    logic [FB_INCARNATION_W-1:0] incarnation;
   } ctx_comp_result_t;
 
   // what the packing needs besides the loop result, the control and the header vector

@@ -33,7 +33,10 @@ module pmap_ctx_engine
     output logic                                                ctx_ctrl_readout_valid,
     output ctx_key_t                                            ctx_ctrl_readout_key,
     output ctx_word_t                                           ctx_ctrl_readout_state,
-    output logic                                                ctx_ctrl_readout_error
+    output logic                                                ctx_ctrl_readout_error,
+    output logic                                                ctx_feedback_valid,
+    output fb_element_t                                         ctx_feedback_element,
+    output global_count_mask_t                                  ctx_ctrl_fb_count
 );
 
   localparam int unsigned FIELDS_FIRST = 16;
@@ -492,10 +495,11 @@ module pmap_ctx_engine
   end
 
   // s25: readout of the state as every older packet left it, with one copy of its selects
-  // per 64 bits of key or state
+  // per 64 bits of key or 32 bits of state
   localparam int unsigned READOUT_SLICE_W = 64;
+  localparam int unsigned STATE_SLICE_W = 32;
   localparam int unsigned KEY_SLICES = CTX_KEY_WORDS * 32 / READOUT_SLICE_W;
-  localparam int unsigned STATE_SLICES = CTX_STATE_W / READOUT_SLICE_W;
+  localparam int unsigned STATE_SLICES = CTX_STATE_W / STATE_SLICE_W;
 
   typedef struct packed {
     logic read;
@@ -541,13 +545,13 @@ module pmap_ctx_engine
           key_stage[CTX_WRITE_STAGE][slice*READOUT_SLICE_W+:READOUT_SLICE_W];
     end
     for (int unsigned slice = 0; slice < STATE_SLICES; slice++) begin
-      resolved_word_s25[slice*READOUT_SLICE_W+:READOUT_SLICE_W] =
+      resolved_word_s25[slice*STATE_SLICE_W+:STATE_SLICE_W] =
           readout_state_n_s25[slice].pred_same ?
-          base_word_s25[slice*READOUT_SLICE_W+:READOUT_SLICE_W] :
-          final_stage[0].word[slice*READOUT_SLICE_W+:READOUT_SLICE_W];
-      ctx_ctrl_readout_state[slice*READOUT_SLICE_W+:READOUT_SLICE_W] =
-          {READOUT_SLICE_W{!readout_state_n_s25[slice].read}} &
-          resolved_word_s25[slice*READOUT_SLICE_W+:READOUT_SLICE_W];
+          base_word_s25[slice*STATE_SLICE_W+:STATE_SLICE_W] :
+          final_stage[0].word[slice*STATE_SLICE_W+:STATE_SLICE_W];
+      ctx_ctrl_readout_state[slice*STATE_SLICE_W+:STATE_SLICE_W] =
+          {STATE_SLICE_W{!readout_state_n_s25[slice].read}} &
+          resolved_word_s25[slice*STATE_SLICE_W+:STATE_SLICE_W];
     end
   end
 
@@ -577,5 +581,10 @@ module pmap_ctx_engine
   assign ctx_decomp_phv_s25    = phv_stage[CTX_WRITE_STAGE];
   assign ctx_decomp_fields_s25 = fields_stage[CTX_WRITE_STAGE];
   assign ctx_decomp_key_s25    = key_stage[CTX_WRITE_STAGE];
+
+  // feedback elements and counts
+  assign ctx_feedback_valid = 1'b0;
+  assign ctx_feedback_element = '0;
+  assign ctx_ctrl_fb_count = '0;
 
 endmodule

@@ -22,8 +22,12 @@ module pmap_ctx_engine_store
   localparam int unsigned MEMORY_COPY_LOCATIONS = 512;
   localparam int unsigned MEMORY_COPIES =
       (TABLE_LOCATIONS + MEMORY_COPY_LOCATIONS - 1) / MEMORY_COPY_LOCATIONS;
-  localparam int unsigned STASH_SLICE_W = 64;
+  localparam int unsigned STASH_SLICE_W = 44;
   localparam int unsigned STASH_SLICES = CTX_STATE_W / STASH_SLICE_W;
+
+  if (STASH_SLICES * STASH_SLICE_W != CTX_STATE_W) begin : g_slice_check
+    $error("stash slices must cover the state word");
+  end
 
   typedef struct packed {
     logic                  enable;

@@ -18,7 +18,9 @@ package pmap_ctx_pkg;
   localparam int unsigned CTX_VALUE_W = 16;
   localparam int unsigned CTX_TS_W = 32;
   localparam int unsigned CTX_REPEAT_W = 5;
-  localparam int unsigned CTX_FAILURE_W = 4;
+  localparam int unsigned CTX_FAILURE_W = 8;
+  localparam int unsigned CTX_UNACK_W = 14;
+  localparam int unsigned CTX_ACK_COUNT_W = 8;
   localparam int unsigned CTX_STASH_FLAG_BIT = CTX_ID_W - 1;
 
   // Widths at which the decompressor loop decodes SN and TS_scaled and holds its references.
@@ -62,7 +64,8 @@ package pmap_ctx_pkg;
     CTX_OP_DECOMP_DYN  = 3'd3,
     CTX_OP_DECOMP_COMP = 3'd4,
     CTX_OP_INSERT      = 3'd5,
-    CTX_OP_READOUT     = 3'd6
+    CTX_OP_READOUT     = 3'd6,
+    CTX_OP_FEEDBACK    = 3'd7
   } ctx_op_e;
 
   typedef enum logic [1:0] {
@@ -122,6 +125,8 @@ package pmap_ctx_pkg;
     logic [FORMATS-1:0]  format_mask;
     logic [4:0]          sn_width_min;
     logic [4:0]          ts_width_min;
+    fb_mode_e            mode;
+    logic [7:0]          ack_interval;
   } ctx_profile_t;
 
   // compressor state word
@@ -302,6 +307,9 @@ package pmap_ctx_pkg;
     profile.format_mask     = raw[4*32+16+:FORMATS];
     profile.sn_width_min    = raw[5*32+:5];
     profile.ts_width_min    = raw[5*32+8+:5];
+    profile.mode            = (fb_mode_e'(raw[2*32+:2]) == FB_MODE_RESERVED) ? FB_MODE_U :
+        fb_mode_e'(raw[2*32+:2]);
+    profile.ack_interval    = raw[2*32+8+:8];
     return profile;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -446,7 +454,7 @@ package pmap_ctx_pkg;
     ctx_word_t word;
     word          = '0;
     word[1:0]     = control.state;
-    word[7:4]     = control.failures;
+    word[11:4]    = control.failures;
     word[22]      = row.df;
     word[23]      = row.padding;
     word[24]      = row.checksum_present;
@@ -470,7 +478,7 @@ package pmap_ctx_pkg;
   function automatic ctx_decomp_ctrl_t decomp_ctrl(input ctx_word_t word);
     ctx_decomp_ctrl_t control;
     control.state    = ctx_machine_e'(word[1:0]);
-    control.failures = word[7:4];
+    control.failures = word[11:4];
     return control;
   endfunction
 
@@ -549,7 +557,7 @@ package pmap_ctx_pkg;
     ctx_decomp_ctrl_t next;
     next          = control;
     next.failures = (control.failures == '1) ? control.failures : control.failures + 1'b1;
-    if ((failure_limit != '0) && (next.failures >= failure_limit)) begin
+    if ((failure_limit != '0) && (next.failures >= CTX_FAILURE_W'(failure_limit))) begin
       next.state = MACHINE_STATIC;
     end
     return next;

@@ -115,6 +115,8 @@ package pmap_decompress_pkg;
     logic [31:0]  residue;
     logic [15:0]  dts;
     logic [15:0]  did;
+    fb_mode_e     mode;
+    logic [FB_INCARNATION_W-1:0] incarnation;
   } decomp_dynamic_t;
 
   // unpacked compressed header, one per packet at S15

@@ -258,6 +258,7 @@ module pmap_top
   fb_element_t ctx_feedback_element;
   global_count_mask_t feedback_ctrl_count;
   global_count_mask_t lookup_ctrl_fb_count;
+  global_count_mask_t ctx_ctrl_fb_count;
   global_count_mask_t fb_ctrl_count;
 
   // observation points, read by the testbench only
@@ -569,7 +570,10 @@ module pmap_top
       .ctx_ctrl_readout_valid        (ctx_ctrl_readout_valid),
       .ctx_ctrl_readout_key          (ctx_ctrl_readout_key),
       .ctx_ctrl_readout_state        (ctx_ctrl_readout_state),
-      .ctx_ctrl_readout_error        (ctx_ctrl_readout_error)
+      .ctx_ctrl_readout_error        (ctx_ctrl_readout_error),
+      .ctx_feedback_valid            (ctx_feedback_valid),
+      .ctx_feedback_element          (ctx_feedback_element),
+      .ctx_ctrl_fb_count             (ctx_ctrl_fb_count)
   );
 
   // compress action unit, preparation S13 to S23 and packing S26 to S34
@@ -728,12 +732,8 @@ module pmap_top
       .feedback_ctrl_count     (feedback_ctrl_count)
   );
 
-  // The decompressor does not decide feedback yet, so nothing enters the output FIFO.
-  assign ctx_feedback_valid = 1'b0;
-  assign ctx_feedback_element = '0;
-
   // each global counter has one source unit
-  assign fb_ctrl_count = feedback_ctrl_count | lookup_ctrl_fb_count;
+  assign fb_ctrl_count = feedback_ctrl_count | lookup_ctrl_fb_count | ctx_ctrl_fb_count;
 
   // observation points
   assign admit_valid_s0 = ingress_parser_ctrl_s0.valid && (ingress_parser_ctrl_s0.maint_op == MAINT_NONE);
