@@ -2,7 +2,8 @@
 """Deliberate one-line RTL faults: draw rows into the table, or run them.
 
 draw: picks lines of a unit's RTL with shuf (fixed random source), picks the fault from the fixed
-operator list, and appends rows to mutants.tsv. Rows are never rewritten; a row leaves the table
+operator list, and appends rows to mutants.tsv. With --since it draws only from lines that changed
+after that commit, so a new feature gets rows in its own logic. Rows are never rewritten; a row leaves the table
 only by hand, when it does not build or its line is gone.
 run: applies each row to a copy of the tree and runs the row's test there. A failing test (the
 testbench's checks or its cycle watchdog) kills the mutant; a build error or a wall-clock time-out
@@ -102,13 +103,27 @@ def unit_files(unit):
     return files
 
 
-def candidates(unit):
+def changed_lines(path, since):
+    """Line numbers of the file that differ from its text at commit `since`."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", path],
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(first, first + count))
+    return lines
+
+
+def candidates(unit, since=None):
     found = []
     for path in unit_files(unit):
+        changed = changed_lines(path, since) if since else None
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, start=1):
                 code = text.split("//")[0]
                 if SKIP.match(code) or not code.strip():
+                    continue
+                if changed is not None and number not in changed:
                     continue
                 if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                     kind = "control" if CONTROL_WORDS.search(code) else "data"
@@ -124,11 +139,11 @@ def mutate_line(text, seed):
     return re.sub(pattern, replacement, code, count=1) + text[len(code):]
 
 
-def draw(unit, test, count, seed):
+def draw(unit, test, count, seed, since=None):
     rows = read_table()
     existing = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
-    pool = candidates(unit)
+    pool = candidates(unit, since)
     added = []
     for kind, share in (("control", (count + 1) // 2), ("data", count // 2)):
         keyed = {f"{path}:{number}": (path, number, text) for k, path, number, text in pool if k == kind}
@@ -308,6 +323,7 @@ def main():
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", default="pirongia")
+    draw_parser.add_argument("--since", help="draw only from lines changed after this commit")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=int, default=900)
@@ -315,7 +331,7 @@ def main():
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.unit, args.test, args.count, args.seed)
+        draw(args.unit, args.test, args.count, args.seed, args.since)
         return 0
     return run(args.jobs, args.timeout, shlex.split(args.make_args), args.ids)
 
