@@ -28,23 +28,25 @@ module pmap_compress_pack
 
   // what travels with a packet through the work stages
   typedef struct packed {
-    pkt_ctrl_t           ctrl;
-    phv_t                phv;
-    comp_side_t          side;
-    logic                encode;
-    logic                profile_pass;
-    comp_type_e          packet_type;
-    logic [FORMAT_W-1:0] format_sent;
-    crc_select_e         crc_select;
-    logic [K_SN_W-1:0]   k_sn;
-    logic [K_TS_W-1:0]   k_ts;
-    logic                carries_ip_id;
-    logic                carries_length;
-    logic                carries_marker;
-    logic [SN_W-1:0]     sn;
+    pkt_ctrl_t                   ctrl;
+    phv_t                        phv;
+    comp_side_t                  side;
+    logic                        encode;
+    logic                        profile_pass;
+    comp_type_e                  packet_type;
+    logic [FORMAT_W-1:0]         format_sent;
+    crc_select_e                 crc_select;
+    logic [K_SN_W-1:0]           k_sn;
+    logic [K_TS_W-1:0]           k_ts;
+    logic                        carries_ip_id;
+    logic                        carries_length;
+    logic                        carries_marker;
+    logic [SN_W-1:0]             sn;
+    fb_mode_e                    mode;
+    logic [FB_INCARNATION_W-1:0] incarnation;
   } slot_t;
 
-  // the longest image is IPv6 UDP-RTP with the timestamp and the length
+  // the longest image is an IPv6 UDP-RTP IR or IR-DYN
   if (image_static_length(1'b1, 1'b1, 1'b1) + TAIL_BYTES > CRC_IMAGE_BYTES) begin : g_image_fits
     $fatal(1, "pmap_compress_pack: CRC image longer than the lane");
   end
@@ -86,6 +88,8 @@ module pmap_compress_pack
     slot.encode = packet && side.fit && ctrl.ctx_valid && result.valid;
     slot.packet_type = result.packet_type;
     slot.sn = result.sn;
+    slot.mode = result.mode;
+    slot.incarnation = result.incarnation;
 
     tail_fields = '0;
     tail_fields.sn = result.sn;
@@ -93,6 +97,8 @@ module pmap_compress_pack
     tail_fields.did = result.did;
     tail_fields.ts_scaled = rtp ? side.prep.ts_scaled : '0;
     tail_fields.ip_length = phv.ip.length;
+    tail_fields.mode = result.mode;
+    tail_fields.incarnation = result.incarnation;
     tail_fields.dynamic = side.prep.dynamic;
     if (side.prep.dynamic.checksum_present) begin
       tail_fields.udp_checksum = phv.udp.checksum;
@@ -110,12 +116,14 @@ module pmap_compress_pack
         slot.crc_select = side.ir_crc;
         tail_fields.carries_ts = 1'b1;
         tail_fields.carries_length = 1'b1;
+        tail_fields.carries_mode = 1'b1;
       end
       COMP_TYPE_IR_DYN: begin
         slot.format_sent = side.ir_dyn_format;
         slot.crc_select = side.ir_dyn_crc;
         tail_fields.carries_ts = 1'b1;
         tail_fields.carries_length = 1'b1;
+        tail_fields.carries_mode = 1'b1;
       end
       COMP_TYPE_COMPRESSED, COMP_TYPE_UNUSED: begin
         slot.format_sent = result.format;
@@ -312,21 +320,22 @@ module pmap_compress_pack
     /* verilator lint_on UNUSEDSIGNAL */
     logic        [7:0] type_byte;
     logic        [7:0] dynamic_byte;
-    logic              marker_bit;
+    logic        [1:0] type_flags;
     int unsigned       length_at;
     int unsigned       checksum_at;
 
     slot_side   = slot_s27.side;
     length_at   = 0;
     checksum_at = 0;
+    // an IR has no marker bit and sends the mode in byte 2 bits 5:4
     case (slot_s27.packet_type)
-      COMP_TYPE_IR: marker_bit = 1'b0;
-      COMP_TYPE_IR_DYN: marker_bit = slot_side.prep.marker;
+      COMP_TYPE_IR: type_flags = slot_s27.mode;
+      COMP_TYPE_IR_DYN: type_flags = {slot_side.prep.marker, 1'b0};
       COMP_TYPE_COMPRESSED, COMP_TYPE_UNUSED:
-      marker_bit = slot_s27.carries_marker && slot_side.prep.marker;
-      default: marker_bit = 1'b0;
+      type_flags = {slot_s27.carries_marker && slot_side.prep.marker, 1'b0};
+      default: type_flags = 2'd0;
     endcase
-    type_byte = {slot_s27.packet_type, marker_bit, 1'b0, slot_s27.format_sent};
+    type_byte = {slot_s27.packet_type, type_flags, slot_s27.format_sent};
     dynamic_byte = {
       slot_side.prep.kind,
       slot_side.prep.ipv6,
@@ -341,7 +350,9 @@ module pmap_compress_pack
 
     case (slot_s27.packet_type)
       COMP_TYPE_IR: begin
-        header |= header_byte(3, {slot_side.prep.kind, slot_side.prep.ipv6, 5'd0});
+        header |= header_byte(
+            3, {slot_side.prep.kind, slot_side.prep.ipv6, 1'b0, slot_s27.incarnation}
+        );
         header |= header_byte(IR_SN_BYTE, slot_s27.sn[15:8]);
         header |= header_byte(IR_SN_BYTE + 1, slot_s27.sn[7:0]);
         header |= header_byte(IR_STRIDE_BYTE, slot_side.stride[15:8]);
@@ -355,6 +366,7 @@ module pmap_compress_pack
         header |= header_byte(DYN_TOS_BYTE, slot_side.prep.dynamic.tos);
         header |= header_byte(DYN_TTL_BYTE, slot_side.prep.dynamic.ttl);
         header |= header_byte(DYN_PT_BYTE, {1'b0, slot_side.prep.dynamic.payload_type});
+        header |= header_byte(DYN_MODE_BYTE, mode_byte(slot_s27.mode, slot_s27.incarnation));
         header |= header_byte(DYN_SN_BYTE, slot_s27.sn[15:8]);
         header |= header_byte(DYN_SN_BYTE + 1, slot_s27.sn[7:0]);
         header |= header_byte(DYN_IP_ID_BYTE, slot_side.prep.ip_id[15:8]);

@@ -56,6 +56,7 @@ package pmap_compress_pkg;
   localparam int unsigned DYN_STRIDE_BYTE = 12;
   localparam int unsigned DYN_TS_BYTE = 14;
   localparam int unsigned DYN_RESIDUE_BYTE = 18;
+  localparam int unsigned DYN_MODE_BYTE = 7;
   localparam int unsigned DYN_LENGTH_BYTE = 22;
   localparam int unsigned DYN_CHECKSUM_BYTE = 24;
   localparam int unsigned DYN_FIXED_BYTES = 24;
@@ -147,13 +148,13 @@ package pmap_compress_pkg;
 
   // handed back by the context engine at S25
   typedef struct packed {
-    logic                valid;
-    comp_state_e         state;
-    comp_type_e          packet_type;
-    logic [FORMAT_W-1:0] format;
-    logic [SN_W-1:0]     sn;
-    logic [OFFSET_W-1:0] did;
-    fb_mode_e            mode;
+    logic                        valid;
+    comp_state_e                 state;
+    comp_type_e                  packet_type;
+    logic [FORMAT_W-1:0]         format;
+    logic [SN_W-1:0]             sn;
+    logic [OFFSET_W-1:0]         did;
+    fb_mode_e                    mode;
     logic [FB_INCARNATION_W-1:0] incarnation;
   } ctx_comp_result_t;
 
@@ -255,26 +256,30 @@ package pmap_compress_pkg;
   // CRC image
   localparam int unsigned SEQUENCE_BYTES = 6;
   localparam int unsigned TS_FIELD_BYTES = 4;
+  localparam int unsigned MODE_FIELD_BYTES = 1;
   localparam int unsigned DYNAMIC_TAIL_BYTES = 10;
   localparam int unsigned TAIL_BYTES = SEQUENCE_BYTES + TS_FIELD_BYTES + LENGTH_FIELD_BYTES +
-      CHECKSUM_FIELD_BYTES + DYNAMIC_TAIL_BYTES;
+      MODE_FIELD_BYTES + CHECKSUM_FIELD_BYTES + DYNAMIC_TAIL_BYTES;
   typedef logic [TAIL_BYTES-1:0][7:0] tail_bytes_t;
   typedef logic [HEADER_BITS-1:0] header_bits_t;
   typedef logic [FIELD_BITS-1:0] field_bits_t;
 
   // sequence part, optional fields, checksum and dynamic tail
   typedef struct packed {
-    logic [SN_W-1:0]      sn;
-    logic [OFFSET_W-1:0]  dts;
-    logic [OFFSET_W-1:0]  did;
-    logic [TS_W-1:0]      ts_scaled;
-    logic [15:0]          ip_length;
-    logic [15:0]          udp_checksum;
-    logic [RESIDUE_W-1:0] residue;
-    logic [STRIDE_W-1:0]  stride;
-    comp_dynamic_t        dynamic;
-    logic                 carries_ts;
-    logic                 carries_length;
+    logic [SN_W-1:0]             sn;
+    logic [OFFSET_W-1:0]         dts;
+    logic [OFFSET_W-1:0]         did;
+    logic [TS_W-1:0]             ts_scaled;
+    logic [15:0]                 ip_length;
+    fb_mode_e                    mode;
+    logic [FB_INCARNATION_W-1:0] incarnation;
+    logic [15:0]                 udp_checksum;
+    logic [RESIDUE_W-1:0]        residue;
+    logic [STRIDE_W-1:0]         stride;
+    comp_dynamic_t               dynamic;
+    logic                        carries_ts;
+    logic                        carries_length;
+    logic                        carries_mode;
   } image_tail_t;
 
   // The caller zeroes the fields a kind does not have, and the checksum when it is absent.
@@ -300,6 +305,10 @@ package pmap_compress_pkg;
       tail[at+1] = fields.ip_length[7:0];
       at += LENGTH_FIELD_BYTES;
     end
+    if (fields.carries_mode) begin
+      tail[at] = mode_byte(fields.mode, fields.incarnation);
+      at += MODE_FIELD_BYTES;
+    end
     tail[at]   = fields.udp_checksum[15:8];
     tail[at+1] = fields.udp_checksum[7:0];
     at += CHECKSUM_FIELD_BYTES;
@@ -321,8 +330,8 @@ package pmap_compress_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned image_tail_length(input image_tail_t fields);
     return SEQUENCE_BYTES + (fields.carries_ts ? TS_FIELD_BYTES : 0) +
-        (fields.carries_length ? LENGTH_FIELD_BYTES : 0) + CHECKSUM_FIELD_BYTES +
-        DYNAMIC_TAIL_BYTES;
+        (fields.carries_length ? LENGTH_FIELD_BYTES : 0) +
+        (fields.carries_mode ? MODE_FIELD_BYTES : 0) + CHECKSUM_FIELD_BYTES + DYNAMIC_TAIL_BYTES;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -29,9 +29,11 @@ module pmap_decompress_image
 
   localparam int unsigned SEQUENCE_BYTES = 6;
   localparam int unsigned TS_BYTES = 4;
+  localparam int unsigned MODE_BYTES = 1;
   localparam int unsigned DYNAMIC_BYTES = 10;
   localparam int unsigned TRAILER_FIXED_BYTES = SEQUENCE_BYTES + CHECKSUM_FIELD_BYTES + DYNAMIC_BYTES;
-  localparam int unsigned TRAILER_BYTES = TRAILER_FIXED_BYTES + TS_BYTES + LENGTH_FIELD_BYTES;
+  localparam int unsigned TRAILER_BYTES = TRAILER_FIXED_BYTES + TS_BYTES + LENGTH_FIELD_BYTES +
+      MODE_BYTES;
   localparam int unsigned TRAILER_LENGTH_W = $clog2(TRAILER_BYTES + 1);
   localparam int unsigned BASE_DELAY_STAGES = 5;
   localparam int unsigned CHECK_DELAY_STAGES = 3;
@@ -52,6 +54,8 @@ module pmap_decompress_image
     logic [TS_W-1:0] ts_scaled;
     logic            carries_length;
     logic [15:0]     ip_length;
+    logic            carries_mode;
+    logic [7:0]      mode_tag;
     logic [15:0]     udp_checksum;
     logic [31:0]     residue;
     logic [15:0]     stride;
@@ -99,6 +103,10 @@ module pmap_decompress_image
     if (fields.carries_length) begin
       {trailer.bytes[at], trailer.bytes[at+1]} = fields.ip_length;
       at += LENGTH_FIELD_BYTES;
+    end
+    if (fields.carries_mode) begin
+      trailer.bytes[at] = fields.mode_tag;
+      at += MODE_BYTES;
     end
     {trailer.bytes[at], trailer.bytes[at+1]} = fields.udp_checksum;
     {trailer.bytes[at+2], trailer.bytes[at+3], trailer.bytes[at+4], trailer.bytes[at+5]} =
@@ -202,6 +210,9 @@ module pmap_decompress_image
       trailer_fields_s15.ts_scaled = decomp_ctx_fields_s15.ts_scaled;
       trailer_fields_s15.carries_length = 1'b1;
       trailer_fields_s15.ip_length = decomp_ctx_fields_s15.ip_length;
+      trailer_fields_s15.carries_mode = 1'b1;
+      trailer_fields_s15.mode_tag =
+          mode_byte(decomp_ctx_fields_s15.dynamic.mode, decomp_ctx_fields_s15.dynamic.incarnation);
       if (udp_kind(
               decomp_ctx_fields_s15.dynamic.kind
           ) && decomp_ctx_fields_s15.dynamic.checksum_present) begin

@@ -21,7 +21,7 @@ module pmap_decompress_image_checker
   localparam int unsigned IR_CHECK_STAGES = 3;
   localparam int unsigned BASE_STAGES = 5;
   localparam int unsigned IMAGE_MIN_BYTES = 28;
-  localparam int unsigned IMAGE_MAX_BYTES = 70;
+  localparam int unsigned IMAGE_MAX_BYTES = 71;
 
   default clocking cb @(posedge clk);
   endclocking

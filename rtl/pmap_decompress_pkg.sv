@@ -25,11 +25,13 @@ package pmap_decompress_pkg;
   localparam int unsigned IR_STRIDE_BYTE = 6;
   localparam int unsigned IR_TS_BYTE = 8;
   localparam int unsigned IR_CRC_BYTE = 12;
+  localparam int unsigned MODE_LOW_BIT = 4;
 
   // IR-DYN bytes
   localparam int unsigned DYN_TOS_BYTE = 4;
   localparam int unsigned DYN_TTL_BYTE = 5;
   localparam int unsigned DYN_PT_BYTE = 6;
+  localparam int unsigned DYN_MODE_BYTE = 7;
   localparam int unsigned DYN_SN_BYTE = 8;
   localparam int unsigned DYN_IP_ID_BYTE = 10;
   localparam int unsigned DYN_STRIDE_BYTE = 12;
@@ -103,19 +105,19 @@ package pmap_decompress_pkg;
 
   // dynamic fields sent in IR and IR-DYN
   typedef struct packed {
-    decomp_kind_e kind;
-    logic         ipv6;
-    logic         checksum_present;
-    logic         padding;
-    logic         df;
-    logic [7:0]   tos;
-    logic [7:0]   ttl;
-    logic [6:0]   payload_type;
-    logic [15:0]  stride;
-    logic [31:0]  residue;
-    logic [15:0]  dts;
-    logic [15:0]  did;
-    fb_mode_e     mode;
+    decomp_kind_e                kind;
+    logic                        ipv6;
+    logic                        checksum_present;
+    logic                        padding;
+    logic                        df;
+    logic [7:0]                  tos;
+    logic [7:0]                  ttl;
+    logic [6:0]                  payload_type;
+    logic [15:0]                 stride;
+    logic [31:0]                 residue;
+    logic [15:0]                 dts;
+    logic [15:0]                 did;
+    fb_mode_e                    mode;
     logic [FB_INCARNATION_W-1:0] incarnation;
   } decomp_dynamic_t;
 

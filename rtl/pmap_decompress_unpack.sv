@@ -443,6 +443,8 @@ module pmap_decompress_unpack
         fields_s14.dynamic.tos = bytes_s14[DYN_TOS_BYTE];
         fields_s14.dynamic.ttl = bytes_s14[DYN_TTL_BYTE];
         fields_s14.dynamic.payload_type = bytes_s14[DYN_PT_BYTE][6:0];
+        fields_s14.dynamic.mode = fb_mode_e'(bytes_s14[DYN_MODE_BYTE][MODE_LOW_BIT+:2]);
+        fields_s14.dynamic.incarnation = bytes_s14[DYN_MODE_BYTE][FB_INCARNATION_W-1:0];
         fields_s14.dynamic.stride = get16(bytes_s14, DYN_STRIDE_BYTE);
         fields_s14.dynamic.residue = get32(bytes_s14, DYN_RESIDUE_BYTE);
       end
@@ -471,6 +473,8 @@ module pmap_decompress_unpack
         fields_s14.dynamic.stride = get16(bytes_s14, IR_STRIDE_BYTE);
         fields_s14.dynamic.residue          = rtp_kind_s14 ?
             middle_s14.embedded.timestamp - middle_s14.product : '0;
+        fields_s14.dynamic.mode = fb_mode_e'(bytes_s14[TYPE_BYTE][MODE_LOW_BIT+:2]);
+        fields_s14.dynamic.incarnation = bytes_s14[KIND_BYTE][FB_INCARNATION_W-1:0];
       end
       PACKET_UNUSED: begin
       end

@@ -117,6 +117,12 @@ package pmap_format_pkg;
     return image;
   endfunction
 
+  // mode and incarnation tag, as IR-DYN byte 7 and the image of an IR or IR-DYN hold them
+  function automatic logic [7:0] mode_byte(input fb_mode_e mode,
+                                           input logic [FB_INCARNATION_W-1:0] incarnation);
+    return {2'd0, mode, incarnation};
+  endfunction
+
   // the static part followed by the rest of the image
   function automatic image_bytes_t image_join(input logic udp, input logic rtp, input logic ipv6,
                                               input image_static_t fields,

@@ -13,8 +13,8 @@ package pmap_compress_ref_pkg;
   localparam int CRC_INDEX_32 = 3;
   localparam int CRC_WIDTH[4] = '{3, 7, 8, 32};
 
-  // IPv6 UDP-RTP carrying the timestamp and the length
-  localparam int LONGEST_IMAGE_BYTES = 70;
+  // an IPv6 UDP-RTP IR or IR-DYN
+  localparam int LONGEST_IMAGE_BYTES = 71;
 
   // table entries as the testbench chose them
   typedef struct {
@@ -266,10 +266,13 @@ package pmap_compress_ref_pkg;
     logic [15:0]  ip_id;
     logic [15:0]  ip_length;
     logic [15:0]  udp_checksum;
+    logic [1:0]   mode;
+    logic [3:0]   incarnation;
   } ref_fields_t;
 
   // CRC image in the specification's order
-  function automatic bytes_t crc_image(ref_fields_t fields, bit carries_ts, bit carries_length);
+  function automatic bytes_t crc_image(ref_fields_t fields, bit carries_ts, bit carries_length,
+                                       bit carries_mode);
     bytes_t image;
     bit udp_kind;
     bit rtp;
@@ -299,6 +302,7 @@ package pmap_compress_ref_pkg;
     push16(image, fields.did);
     if (carries_ts) push32(image, fields.ts_scaled);
     if (carries_length) push16(image, fields.ip_length);
+    if (carries_mode) push8(image, {2'd0, fields.mode, fields.incarnation});
     push16(image, (udp_kind && fields.checksum_present) ? fields.udp_checksum : 16'd0);
     push32(image, rtp ? fields.residue : 32'd0);
     push16(image, rtp ? fields.stride : 16'd0);
@@ -309,12 +313,13 @@ package pmap_compress_ref_pkg;
     return image;
   endfunction
 
+  // byte 2 bits 5:4 hold the marker and a zero, or an IR's mode
   function automatic void common_bytes(ref bytes_t header, input ref_fields_t fields,
-                                       input int packet_type, input bit marker_bit,
+                                       input int packet_type, input logic [1:0] flags,
                                        input int format_index);
     push8(header, {1'b1, fields.cid[14:8]});
     push8(header, fields.cid[7:0]);
-    push8(header, {2'(packet_type), marker_bit, 1'b0, 4'(format_index)});
+    push8(header, {2'(packet_type), flags, 4'(format_index)});
   endfunction
 
   // IR prefix: common bytes, kind byte, SN, stride, TS_scaled, CRC
@@ -323,8 +328,8 @@ package pmap_compress_ref_pkg;
     bytes_t header;
     bit rtp;
     rtp = fields.kind == KIND_RTP;
-    common_bytes(header, fields, TYPE_IR, 1'b0, format_index);
-    push8(header, {2'(fields.kind), fields.ipv6, 5'd0});
+    common_bytes(header, fields, TYPE_IR, fields.mode, format_index);
+    push8(header, {2'(fields.kind), fields.ipv6, 1'b0, fields.incarnation});
     push16(header, fields.sn);
     push16(header, rtp ? fields.stride : 16'd0);
     push32(header, rtp ? fields.ts_scaled : 32'd0);
@@ -343,13 +348,13 @@ package pmap_compress_ref_pkg;
     bytes_t header;
     bit rtp;
     rtp = fields.kind == KIND_RTP;
-    common_bytes(header, fields, TYPE_IR_DYN, fields.marker, format_index);
+    common_bytes(header, fields, TYPE_IR_DYN, {fields.marker, 1'b0}, format_index);
     push8(header, {
           2'(fields.kind), fields.ipv6, fields.checksum_present, fields.padding, fields.df, 2'd0});
     push8(header, fields.tos);
     push8(header, fields.ttl);
     push8(header, {1'b0, fields.payload_type});
-    push8(header, 8'd0);
+    push8(header, {2'd0, fields.mode, fields.incarnation});
     push16(header, fields.sn);
     push16(header, fields.ipv6 ? 16'd0 : fields.ip_id);
     push16(header, rtp ? fields.stride : 16'd0);
@@ -368,7 +373,7 @@ package pmap_compress_ref_pkg;
                                                ref_format_t entry, logic [31:0] crc);
     bytes_t header;
     bit bits[$];
-    common_bytes(header, fields, TYPE_COMPRESSED, entry.carries_marker && fields.marker,
+    common_bytes(header, fields, TYPE_COMPRESSED, {entry.carries_marker && fields.marker, 1'b0},
                  format_index);
     push_bits(bits, 32'(fields.sn), entry.k_sn);
     if (entry.k_ts > 0) push_bits(bits, fields.ts_scaled, entry.k_ts);

@@ -178,6 +178,8 @@ module pmap_compress_tb;
   int     count_length_carried;
   int     count_no_length;
   int     count_timestamp_edges;
+  int     count_mode            [2] [3];
+  int     count_incarnation     [2] [16];
 
   // header features each run must have sent
   localparam int FEATURES = 10;
@@ -514,6 +516,8 @@ module pmap_compress_tb;
     fields.ip_id = profile.ipv6 ? 16'd0 : phv.ip.ip_id;
     fields.ip_length = phv.ip.length;
     fields.udp_checksum = phv.udp.checksum;
+    fields.mode = slot.result.mode;
+    fields.incarnation = slot.result.incarnation;
     return fields;
   endfunction
 
@@ -663,6 +667,8 @@ module pmap_compress_tb;
     end
     slot.result.sn  = (profile.kind == KIND_RTP) ? slot.phv.rtp.sequence_number : 16'($urandom);
     slot.result.did = profile.ipv6 ? 16'd0 : 16'(slot.phv.ip.ip_id - slot.result.sn);
+    slot.result.mode = fb_mode_e'($urandom_range(2, 0));
+    slot.result.incarnation = FB_INCARNATION_W'($urandom);
   endfunction
 
   // expected request and output of a packet at S25
@@ -673,6 +679,7 @@ module pmap_compress_tb;
     bit packet25;
     bit carries_ts;
     bit carries_length;
+    bit carries_mode;
     int format_index;
     int replaced;
     logic [31:0] crc;
@@ -706,6 +713,7 @@ module pmap_compress_tb;
     slot.encode = 1;
     slot.packet_type = int'(slot.result.packet_type);
     fields = packet_fields(slot, profile);
+    carries_mode = slot.packet_type != TYPE_COMPRESSED;
     case (slot.packet_type)
       TYPE_IR: begin
         format_index = profile.ir_format;
@@ -729,7 +737,7 @@ module pmap_compress_tb;
         carries_length = entry.carries_length;
       end
     endcase
-    slot.image = crc_image(fields, carries_ts, carries_length);
+    slot.image = crc_image(fields, carries_ts, carries_length, carries_mode);
     crc = crc_bitwise(CRC_WIDTH[slot.select], crc_settings[slot.bank][slot.select], slot.image);
     case (slot.packet_type)
       TYPE_IR: header = ir_header(fields, format_index, slot.select, crc);
@@ -1019,6 +1027,10 @@ module pmap_compress_tb;
         if (slot.packet_type == TYPE_IR_DYN) begin
           count_feature[(slot.select==CRC_INDEX_32)?7 : 8]++;
         end
+        if (slot.packet_type != TYPE_COMPRESSED) begin
+          count_mode[slot.packet_type-TYPE_IR_DYN][slot.result.mode]++;
+          count_incarnation[slot.packet_type-TYPE_IR_DYN][slot.result.incarnation]++;
+        end
         if (slot.kind == KIND_RTP && profiles[slot.bank][slot.ctrl15.profile].stride <= 1) begin
           count_feature[9]++;
         end
@@ -1202,6 +1214,22 @@ module pmap_compress_tb;
         problems = {problems, $sformatf(" crc%0d=%0d", CRC_WIDTH[index], count_crc_width[index])};
       end
     end
+    for (int index = 0; index < 2; index++) begin
+      for (int mode = 0; mode < 3; mode++) begin
+        if (count_mode[index][mode] < 5) begin
+          enough   = 0;
+          problems = {problems, $sformatf(" type%0d/mode%0d=%0d", index + TYPE_IR_DYN, mode,
+                                          count_mode[index][mode])};
+        end
+      end
+      for (int tag = 0; tag < 16; tag++) begin
+        if (count_incarnation[index][tag] < 2) begin
+          enough   = 0;
+          problems = {problems, $sformatf(" type%0d/tag%0d=%0d", index + TYPE_IR_DYN, tag,
+                                          count_incarnation[index][tag])};
+        end
+      end
+    end
     for (int index = 0; index < FEATURES; index++) begin
       if (count_feature[index] < 5) begin
         enough   = 0;
@@ -1242,6 +1270,13 @@ module pmap_compress_tb;
              count_type[TYPE_IR], count_type[TYPE_IR_DYN], count_type[TYPE_COMPRESSED],
              count_profile_pass, count_growth_pass);
     $display("  extension header passes %0d", count_extension_pass);
+    for (int index = 0; index < 2; index++) begin
+      string tags;
+      tags = "";
+      for (int tag = 0; tag < 16; tag++) tags = {tags, $sformatf(" %0d", count_incarnation[index][tag])};
+      $display("  %s modes U/O/R %0d/%0d/%0d, tags 0 to 15%s", (index == 0) ? "IR-DYN" : "IR",
+               count_mode[index][0], count_mode[index][1], count_mode[index][2], tags);
+    end
     $display("  padded %0d, inferable %0d, length carried %0d, no length %0d", count_padded,
              count_inferable, count_length_carried, count_no_length);
     $display("  timestamps at a multiple of stride' or one below %0d", count_timestamp_edges);

@@ -181,12 +181,13 @@ package pmap_decompress_ref_pkg;
   endfunction
 
   // common bytes
+  // byte 2 bits 5:4 hold the marker and a zero, or an IR's mode
   function automatic void push_common(ref bytes_t bytes, input logic [14:0] cid,
-                                      input logic [1:0] packet_type, input bit marker,
+                                      input logic [1:0] packet_type, input logic [1:0] flags,
                                       input logic [3:0] format);
     bytes.push_back({1'b1, cid[14:8]});
     bytes.push_back(cid[7:0]);
-    bytes.push_back({packet_type, marker, 1'b0, format});
+    bytes.push_back({packet_type, flags, format});
   endfunction
 
   // compressed format: bit field, optional length, optional checksum
@@ -212,7 +213,7 @@ package pmap_decompress_ref_pkg;
     bit bits[$];
     logic [7:0] value;
     bytes.delete();
-    push_common(bytes, packet.cid, 2'd0, packet.marker, packet.format);
+    push_common(bytes, packet.cid, 2'd0, {packet.marker, 1'b0}, packet.format);
     push_bits(bits, packet.sn, packet.k_sn);
     push_bits(bits, packet.ts, packet.k_ts);
     if (packet.carries_ip_id) push_bits(bits, u64_t'(packet.ip_id), 16);
@@ -246,19 +247,21 @@ package pmap_decompress_ref_pkg;
     logic [31:0] residue;
     logic [15:0] ip_length;
     logic [15:0] checksum;
+    logic [1:0]  mode;
+    logic [3:0]  incarnation;
     bit          crc32;
     logic [31:0] crc;
   } dynamic_t;
 
   function automatic void encode_dynamic(dynamic_t packet, ref bytes_t bytes);
     bytes.delete();
-    push_common(bytes, packet.cid, 2'd1, packet.marker, packet.format);
+    push_common(bytes, packet.cid, 2'd1, {packet.marker, 1'b0}, packet.format);
     bytes.push_back(
         {packet.kind, packet.ipv6, packet.checksum_present, packet.padding, packet.df, 2'b00});
     bytes.push_back(packet.tos);
     bytes.push_back(packet.ttl);
     bytes.push_back({1'b0, packet.payload_type});
-    bytes.push_back(8'h00);
+    bytes.push_back({2'b00, packet.mode, packet.incarnation});
     push16(bytes, packet.sn);
     push16(bytes, packet.ip_id);
     push16(bytes, packet.stride);
@@ -279,14 +282,16 @@ package pmap_decompress_ref_pkg;
     logic [15:0] sn;
     logic [15:0] stride;
     logic [31:0] ts;
+    logic [1:0]  mode;
+    logic [3:0]  incarnation;
     bit          crc32;
     logic [31:0] crc;
   } prefix_t;
 
   function automatic void encode_prefix(prefix_t packet, ref bytes_t bytes);
     bytes.delete();
-    push_common(bytes, packet.cid, 2'd2, 1'b0, packet.format);
-    bytes.push_back({packet.kind, packet.ipv6, 5'd0});
+    push_common(bytes, packet.cid, 2'd2, packet.mode, packet.format);
+    bytes.push_back({packet.kind, packet.ipv6, 1'b0, packet.incarnation});
     push16(bytes, packet.sn);
     push16(bytes, packet.stride);
     push32(bytes, packet.ts);
@@ -634,6 +639,8 @@ package pmap_decompress_ref_pkg;
         fields.dynamic.tos = comp[4];
         fields.dynamic.ttl = comp[5];
         fields.dynamic.payload_type = comp[6][6:0];
+        fields.dynamic.mode = fb_mode_e'(comp[7][5:4]);
+        fields.dynamic.incarnation = comp[7][3:0];
         fields.sn = read16(comp, 8);
         fields.ip_id = read16(comp, 10);
         fields.dynamic.stride = read16(comp, 12);
@@ -679,6 +686,8 @@ package pmap_decompress_ref_pkg;
         fields.dynamic.stride = read16(comp, 6);
         stride = (fields.dynamic.stride == 0) ? 16'd1 : fields.dynamic.stride;
         fields.dynamic.residue = rtp ? phv.rtp.timestamp - 32'(stride) * fields.ts_scaled : 0;
+        fields.dynamic.mode = fb_mode_e'(comp[2][5:4]);
+        fields.dynamic.incarnation = comp[3][3:0];
         length = 16 + header_bytes_of(comp[3][7:6], ipv6);
       end
       default: begin

@@ -416,6 +416,8 @@ module pmap_decompress_tb;
   int           unpack_errors_seen;
   int           unpack_types       [ 4];
   int           k_sn_seen          [17];
+  int           mode_seen          [ 2] [ 4];
+  int           incarnation_seen   [ 2] [16];
   int           k_ts_seen          [33];
   int           checksum_bounds;
   int           ir_fit_injected;
@@ -529,6 +531,8 @@ module pmap_decompress_tb;
     u64_t               sent_crc;
     logic        [15:0] sent_length;
     logic        [15:0] sent_checksum;
+    logic        [ 1:0] sent_mode;
+    logic        [ 3:0] sent_incarnation;
 
     sent_sn = 0;
     sent_ts = 0;
@@ -536,6 +540,8 @@ module pmap_decompress_tb;
     sent_crc = 0;
     sent_length = 0;
     sent_checksum = 0;
+    sent_mode = 0;
+    sent_incarnation = 0;
     ctrl = noise_ctrl();
     phv = noise_phv();
     ctrl.valid = 1'b1;
@@ -614,6 +620,8 @@ module pmap_decompress_tb;
         packet.residue = $urandom;
         packet.ip_length = 16'($urandom);
         packet.checksum = 16'($urandom);
+        packet.mode = 2'($urandom);
+        packet.incarnation = 4'($urandom);
         packet.crc32 = raw[3:2] == 2'd3;
         packet.crc = $urandom;
         encode_dynamic(packet, bytes);
@@ -624,6 +632,8 @@ module pmap_decompress_tb;
         sent_crc = packet.crc32 ? u64_t'(packet.crc) : u64_t'(packet.crc[7:0]);
         sent_length = packet.ip_length;
         sent_checksum = packet.checksum_present ? packet.checksum : 16'd0;
+        sent_mode = packet.mode;
+        sent_incarnation = packet.incarnation;
       end
       2'd2: begin
         prefix_t   packet;
@@ -638,6 +648,8 @@ module pmap_decompress_tb;
         packet.sn = (header.kind == 2'd2) ? header.sn : 16'($urandom);
         packet.stride = ($urandom_range(3, 0) == 0) ? 16'd0 : 16'($urandom);
         packet.ts = $urandom;
+        packet.mode = 2'($urandom);
+        packet.incarnation = 4'($urandom);
         packet.crc32 = raw[3:2] == 2'd3;
         packet.crc = $urandom;
         encode_prefix(packet, prefix);
@@ -661,6 +673,8 @@ module pmap_decompress_tb;
         sent_crc = packet.crc32 ? u64_t'(packet.crc) : u64_t'(packet.crc[7:0]);
         sent_length = phv.ip.length;
         sent_checksum = 16'd0;
+        sent_mode = packet.mode;
+        sent_incarnation = packet.incarnation;
       end
       default: begin
         for (int index = 0; index < 8; index++) bytes.push_back(8'($urandom));
@@ -672,7 +686,7 @@ module pmap_decompress_tb;
     // comp window
     while (bytes.size() < COMP_HDR_BYTES) bytes.push_back(8'($urandom));
     bytes[0][7] = 1'b1;
-    bytes[2][4] = 1'b0;
+    if (packet_type != 2'd2) bytes[2][4] = 1'b0;
     if (packet_type != 2'd3) bytes[2][7:6] = packet_type;
     for (int index = 0; index < COMP_HDR_BYTES; index++) phv.comp[8*index+:8] = bytes[index];
 
@@ -700,7 +714,8 @@ module pmap_decompress_tb;
       fields = slot.expected.fields;
       if ((u64_t'(fields.sn) != sent_sn) || (u64_t'(fields.ts_scaled) != sent_ts) ||
           (fields.ip_id != sent_ip_id) || (u64_t'(fields.crc) != sent_crc) ||
-          (fields.ip_length != sent_length) ||
+          (fields.ip_length != sent_length) || (fields.dynamic.mode != sent_mode) ||
+          (fields.dynamic.incarnation != sent_incarnation) ||
           ((packet_type == 2'd0) && (32'(fields.length) != header_length)) ||
           ((packet_type == 2'd1) && ((fields.udp_checksum != sent_checksum) ||
                                      (32'(fields.length) != header_length)))) begin
@@ -781,6 +796,9 @@ module pmap_decompress_tb;
       k_sn_seen[expected.k_sn]++;
       k_ts_seen[expected.k_ts]++;
       if (expected.checksum_end_error) checksum_bounds++;
+    end else if (expected.packet_type != PACKET_UNUSED) begin
+      mode_seen[expected.packet_type-PACKET_IR_DYN][expected.dynamic.mode]++;
+      incarnation_seen[expected.packet_type-PACKET_IR_DYN][expected.dynamic.incarnation]++;
     end
   endtask
 
@@ -1139,6 +1157,18 @@ module pmap_decompress_tb;
           rebuild_types[1], rebuild_types[2], inferred_lengths, resets, cycle);
       for (int k = 1; k <= 16; k++) begin
         if (k_sn_seen[k] == 0) fail($sformatf("k_sn %0d never unpacked", k));
+      end
+      for (int index = 0; index < 2; index++) begin
+        for (int mode = 0; mode < 4; mode++) begin
+          if (mode_seen[index][mode] == 0) begin
+            fail($sformatf("type %0d mode %0d never unpacked", index + 1, mode));
+          end
+        end
+        for (int tag = 0; tag < 16; tag++) begin
+          if (incarnation_seen[index][tag] == 0) begin
+            fail($sformatf("type %0d incarnation tag %0d never unpacked", index + 1, tag));
+          end
+        end
       end
       for (int k = 0; k <= 32; k++) begin
         if (((k <= 16) || (k == 32)) && (k_ts_seen[k] == 0)) begin

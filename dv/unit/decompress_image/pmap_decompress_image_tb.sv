@@ -101,6 +101,9 @@ module pmap_decompress_image_tb;
     logic [31:0]  ts_scaled;
     bit           carries_length;
     logic [15:0]  ip_length;
+    bit           carries_mode;
+    logic [1:0]   mode;
+    logic [3:0]   incarnation;
     logic [15:0]  udp_checksum;
     logic [31:0]  residue;
     logic [15:0]  stride;
@@ -159,6 +162,8 @@ module pmap_decompress_image_tb;
   int           version_seen        [                     2];
   int           width_seen          [            CRC_WIDTHS];
   int           quiet_checked;
+  int           mode_seen           [2][4];
+  int           incarnation_seen    [2][16];
   int           no_context;
 
   function automatic void report_error(string message);
@@ -237,6 +242,7 @@ module pmap_decompress_image_tb;
     push16(message, fields.did);
     if (fields.carries_ts) push32(message, fields.ts_scaled);
     if (fields.carries_length) push16(message, fields.ip_length);
+    if (fields.carries_mode) message.push_back({2'd0, fields.mode, fields.incarnation});
     push16(message, (udp && fields.checksum_present) ? fields.udp_checksum : 16'd0);
     push32(message, rtp ? fields.residue : 32'd0);
     push16(message, rtp ? fields.stride : 16'd0);
@@ -407,6 +413,9 @@ module pmap_decompress_image_tb;
     fields.carries_ts = 1'b1;
     fields.carries_length = 1'b1;
     fields.ip_length = 16'($urandom());
+    fields.carries_mode = 1'b1;
+    fields.mode = 2'($urandom());
+    fields.incarnation = 4'($urandom());
     fields.tos = 8'($urandom());
     fields.ttl = 8'($urandom());
     fields.df = ipv6 ? 1'b0 : 1'($urandom());
@@ -478,6 +487,8 @@ module pmap_decompress_image_tb;
     item.fields.dynamic.residue = fields.residue;
     item.fields.dynamic.dts = fields.dts;
     item.fields.dynamic.did = fields.did;
+    item.fields.dynamic.mode = fb_mode_e'(fields.mode);
+    item.fields.dynamic.incarnation = fields.incarnation;
     // bits above a CRC-8 never reach the compare
     if ((item.width_index == 2) && ($urandom_range(0, 4) == 0)) begin
       item.fields.crc[31:8] = 24'($urandom());
@@ -564,6 +575,9 @@ module pmap_decompress_image_tb;
       fields.carries_ts = 1'b1;
       fields.carries_length = 1'b1;
       fields.ip_length = 16'($urandom());
+      fields.carries_mode = 1'b1;
+      fields.mode = 2'($urandom());
+      fields.incarnation = 4'($urandom());
       fields.checksum_present = (kind != 0) ? 1'($urandom()) : ($urandom_range(0, 4) == 0);
       fields.udp_checksum = fields.checksum_present ? 16'($urandom()) : 16'd0;
 
@@ -593,6 +607,8 @@ module pmap_decompress_image_tb;
       item.fields.dynamic.residue = fields.residue;
       item.fields.dynamic.dts = fields.dts;
       item.fields.dynamic.did = fields.did;
+      item.fields.dynamic.mode = fb_mode_e'(fields.mode);
+      item.fields.dynamic.incarnation = fields.incarnation;
     end
 
     item.result = noise_result();
@@ -697,6 +713,8 @@ module pmap_decompress_image_tb;
         kind_seen[at_s19.kind]++;
         version_seen[at_s19.ipv6]++;
         width_seen[at_s19.width_index]++;
+        mode_seen[1][at_s19.fields.dynamic.mode]++;
+        incarnation_seen[1][at_s19.fields.dynamic.incarnation]++;
       end
     end
 
@@ -724,6 +742,8 @@ module pmap_decompress_image_tb;
         width_seen[at_s23.width_index]++;
         if (at_s23.fields.packet_type == PACKET_IR_DYN) begin
           base_ir_dyn++;
+          mode_seen[0][at_s23.fields.dynamic.mode]++;
+          incarnation_seen[0][at_s23.fields.dynamic.incarnation]++;
         end else begin
           base_compressed++;
           if (at_s23.fields.carries_ts) base_with_ts++;
@@ -909,6 +929,19 @@ module pmap_decompress_image_tb;
       if (width_seen[width] == 0) report_error($sformatf("CRC index %0d not covered", width));
     end
     if ((quiet_checked == 0) || (no_context == 0)) report_error("quiet packets not covered");
+    for (int index = 0; index < 2; index++) begin
+      for (int mode = 0; mode < 4; mode++) begin
+        if (mode_seen[index][mode] == 0) begin
+          report_error($sformatf("%s mode %0d not covered", (index == 0) ? "IR-DYN" : "IR", mode));
+        end
+      end
+      for (int tag = 0; tag < 16; tag++) begin
+        if (incarnation_seen[index][tag] == 0) begin
+          report_error($sformatf("%s incarnation tag %0d not covered", (index == 0) ? "IR-DYN" : "IR",
+                                 tag));
+        end
+      end
+    end
     if (resets < 2) report_error("no reset under traffic");
 
     if (errors == 0) begin
