@@ -8,8 +8,8 @@ the testbench wrote. Every miss is printed and the exit status is 1 if there is 
 
 A compressed frame is checked against its original from the compressed header layouts and the
 CRC image of the interface specification: common bytes, unchanged bytes behind the compressed
-region, every field an IR or IR-DYN carries, and the CRC of both from an implementation of its
-own (zlib.crc32 for the 32-bit setting).
+region, every field an IR or IR-DYN carries (the compressor's mode and incarnation tag included),
+and the CRC of both from an implementation of its own (zlib.crc32 for the 32-bit setting).
 
 A test that programs CRC registers or formats of its own states them in comment lines, and each
 compressed packet is then checked against its own CRC as well:
@@ -47,6 +47,7 @@ IR_PREFIX = 16
 COMPRESSED_LONGEST = 19
 KIND_UDP = 1
 KIND_UDP_RTP = 2
+MODE_RESERVED = 3
 
 # example CRC settings: width, polynomial, initial value, final XOR, reflect in, reflect out,
 # and the check value over "123456789"
@@ -293,7 +294,8 @@ class Fields:
         unit = stride or 1
         return self.timestamp // unit, self.timestamp % unit
 
-    def image(self, stride, with_timestamp, with_length):
+    def image(self, stride, with_timestamp, with_length, mode_byte=None):
+        """mode_byte is the mode and tag byte of an IR or IR-DYN, which compressed packets lack."""
         stride = stride if self.rtp() else 0
         scaled, residue = self.scaled(stride)
         data = bytes([self.kind_byte(), self.protocol]) + self.src + self.dst
@@ -309,6 +311,8 @@ class Fields:
             data += struct.pack("!I", scaled & 0xFFFFFFFF)
         if with_length:
             data += struct.pack("!H", self.ip_length)
+        if mode_byte is not None:
+            data += bytes([mode_byte])
         data += struct.pack("!H", self.udp_checksum)
         data += struct.pack("!IHBBBB", residue, stride, self.payload_type, self.tos, self.ttl,
                             self.flags)
@@ -321,6 +325,14 @@ def check_crc(label, sent, width_bytes, image, misses, program=None, port=0):
     expected = program.crc(width, image, port) if program else crc(width, image)
     if sent != expected:
         misses.append(f"{label} CRC-{width} {sent:0{width // 4}x}, expected {expected:0{width // 4}x}")
+
+
+def check_mode(label, mode, tag, misses):
+    """A compressor context runs in U, O or R and its incarnation tag is never zero."""
+    if mode == MODE_RESERVED:
+        misses.append(f"{label} with the reserved mode code {mode}")
+    if tag == 0:
+        misses.append(f"{label} with incarnation tag 0")
 
 
 def bit_field(data, start, count):
@@ -384,10 +396,10 @@ def check_compressed(original, egress, meta, kinds, port, program=None):
         misses.append(f"CID {cid} on the wire, meta context {meta & 0x7FFF} valid {(meta >> 15) & 1}")
     if egress[2] & 0x0F != (meta >> 16) & 0x0F:
         misses.append(f"format {egress[2] & 0x0F} on the wire, meta format {(meta >> 16) & 0x0F}")
-    if egress[2] & 0x10:
-        misses.append("byte 2 bit 4 set")
     packet_type = egress[2] >> 6
     marker = (egress[2] >> 5) & 1
+    if packet_type != PACKET_IR and egress[2] & 0x10:
+        misses.append("byte 2 bit 4 set")
     if packet_type in (PACKET_IR, PACKET_IR_DYN):
         kind = egress[3] >> 6
         if kind > KIND_UDP_RTP:
@@ -407,9 +419,11 @@ def check_compressed(original, egress, meta, kinds, port, program=None):
     if packet_type == PACKET_IR:
         if len(header) != IR_PREFIX + fields.region or header[IR_PREFIX:] != original[:fields.region]:
             misses.append(f"IR of {len(header)} header bytes does not embed the original headers")
-        if marker or header[3] != fields.kind_byte():
-            misses.append(f"IR marker bit {marker}, kind byte {header[3]:02x}, expected "
-                          f"{fields.kind_byte():02x}")
+        mode, tag = (egress[2] >> 4) & 0x3, header[3] & 0x0F
+        if header[3] & 0xF0 != fields.kind_byte():
+            misses.append(f"IR kind byte {header[3]:02x}, expected {fields.kind_byte():02x} "
+                          f"with the tag in bits 3:0")
+        check_mode("IR", mode, tag, misses)
         sn, stride, scaled = struct.unpack("!HHI", header[4:12])
         if not fields.rtp():
             fields.sn = sn
@@ -418,7 +432,7 @@ def check_compressed(original, egress, meta, kinds, port, program=None):
         if sn != fields.sn or scaled != fields.scaled(stride)[0]:
             misses.append(f"IR SN {sn} TS_scaled {scaled} at stride {stride}, expected "
                           f"{fields.sn} and {fields.scaled(stride)[0]}")
-        image = fields.image(stride, True, True)
+        image = fields.image(stride, True, True, header[3] & 0x0F | mode << 4)
         if program is not None:
             program.contexts[(port, cid)] = dict(sn=fields.sn, stride=stride if fields.rtp() else 0)
         if header[12:15] == bytes(3) and not (program and program.format_crc(egress[2] & 0x0F) == 32):
@@ -434,8 +448,12 @@ def check_compressed(original, egress, meta, kinds, port, program=None):
             fields.sn = struct.unpack("!H", header[8:10])[0]
         stride = struct.unpack("!H", header[12:14])[0] if fields.rtp() else 0
         scaled, residue = fields.scaled(stride)
-        expected = struct.pack("!BBBBHHHIIH", fields.tos, fields.ttl, fields.payload_type, 0,
-                               fields.sn, fields.ip_id, stride, scaled, residue, fields.ip_length)
+        if header[7] & 0xC0:
+            misses.append(f"IR-DYN byte 7 {header[7]:02x} has bits 7:6 set")
+        check_mode("IR-DYN", (header[7] >> 4) & 0x3, header[7] & 0x0F, misses)
+        expected = struct.pack("!BBBBHHHIIH", fields.tos, fields.ttl, fields.payload_type,
+                               header[7], fields.sn, fields.ip_id, stride, scaled, residue,
+                               fields.ip_length)
         at = 24
         if fields.checksum_present:
             expected += struct.pack("!H", fields.udp_checksum)
@@ -448,7 +466,7 @@ def check_compressed(original, egress, meta, kinds, port, program=None):
             misses.append(f"IR-DYN of {len(header)} bytes leaves {len(header) - at} for its CRC")
         else:
             check_crc("IR-DYN", int.from_bytes(header[at:], "big"), len(header) - at,
-                      fields.image(stride, True, True), misses, program, port)
+                      fields.image(stride, True, True, header[7]), misses, program, port)
     elif packet_type == PACKET_COMPRESSED:
         if len(header) > COMPRESSED_LONGEST:
             misses.append(f"compressed header of {len(header)} bytes")
