@@ -1260,13 +1260,17 @@ first. The CID on the wire is the compressor's own context ID.
      - Packet type.
    * - 2
      - 5
-     - RTP marker (IR-DYN, and compressed formats that carry the marker), else zero.
+     - IR: bit 1 of the compressor's mode. Others: RTP marker (IR-DYN, and compressed formats that
+       carry the marker), else zero.
    * - 2
      - 4
-     - Zero.
+     - IR: bit 0 of the compressor's mode. Others: zero.
    * - 2
      - 3:0
      - Format table index.
+
+The mode is the compressor context's own (0 U, 1 O, 2 R). IR and IR-DYN carry it with the
+context's 4-bit incarnation tag (`Incarnation tag`_), and compressed packets carry neither.
 
 An IR is a 16-byte prefix in front of the original headers, which follow unchanged: the IP header
 (IPv4 with IHL 5, or IPv6), then UDP and RTP as the kind requires. Its overhead is 16 bytes.
@@ -1278,9 +1282,9 @@ An IR is a 16-byte prefix in front of the original headers, which follow unchang
    * - Bytes
      - Field
    * - 0 to 2
-     - Common bytes, type 2, marker bit zero.
+     - Common bytes, type 2, the mode in byte 2 bits 5:4.
    * - 3
-     - Bits 7:6 kind, bit 5 IPv6, bits 4:0 zero.
+     - Bits 7:6 kind, bit 5 IPv6, bit 4 zero, bits 3:0 incarnation tag.
    * - 4, 5
      - ``SN``. For UDP-RTP a copy of the RTP sequence number.
    * - 6, 7
@@ -1308,7 +1312,7 @@ An IR is a 16-byte prefix in front of the original headers, which follow unchang
    * - 6
      - Bit 7 zero, bits 6:0 RTP payload type.
    * - 7
-     - Zero.
+     - Bits 7:6 zero, bits 5:4 mode, bits 3:0 incarnation tag.
    * - 8, 9
      - ``SN``.
    * - 10, 11
@@ -1327,6 +1331,9 @@ An IR is a 16-byte prefix in front of the original headers, which follow unchang
      - CRC-8 or CRC-32, as the format entry says.
 
 An IR-DYN is 25 to 30 bytes long. For IP-only and UDP kinds the timestamp bytes are zero.
+
+The compressor sends IR byte 3 bit 4 and IR-DYN byte 7 bits 7:6 as zero. The decompressor ignores
+them on receipt and takes the mode and tag as received, the reserved mode code 3 included.
 
 .. list-table:: Compressed format
    :header-rows: 1
@@ -1363,6 +1370,8 @@ own field values in this order. Multi-byte fields are most significant byte firs
 #. ``SN`` (2), ``DTS`` (2), ``DID`` (2).
 #. ``TS_scaled`` (4), when the packet carries it (IR, IR-DYN, a format with ``k_ts > 0``).
 #. IP length field (2), when the packet carries it (IR, IR-DYN, a format that carries the length).
+#. Mode and tag byte (1), IR and IR-DYN only: bits 7:6 zero, bits 5:4 the mode and bits 3:0 the
+   incarnation tag that the packet carries.
 #. UDP checksum (2), in every image. It is the packet's UDP checksum when the UDP checksum present
    flag is set, and zero otherwise or for the IP-only kind.
 #. Dynamic tail (10 bytes, in every image): timestamp residue (4), timestamp stride (2), payload
@@ -1630,7 +1639,8 @@ location last held, a write still in flight included, also when that was a decom
 (whose tag counts as zero) or a state left from before a reset. A context therefore never shares its
 tag with the compressor context it replaced.
 
-IR and IR-DYN carry the compressor's mode and tag inside their CRC image (`Layouts for the modes`_).
+IR and IR-DYN carry the compressor's mode and tag inside their CRC image (`Compressed header
+layouts`_, `CRC image`_).
 A decompressor context stores both from every IR or IR-DYN that passes its CRC, and every element it
 sends echoes the stored tag. A compressor context ignores an element whose tag differs from its own,
 the mode included, and counts it in ``GCNT_FB_IGNORE_STALE``. The one exception is a STATIC-NACK
@@ -1840,40 +1850,10 @@ NACK or STATIC-NACK.
 Layouts for the modes
 ~~~~~~~~~~~~~~~~~~~~~
 
-The modes add fields to IR and IR-DYN, to the CRC image, to the context state word and to profile
-word 2, and widen the failure count. These fields come into use with the rules above. Until then
-`Compressed header layouts`_, `CRC image`_, `Context state word`_ and `Table words`_ give the
-layouts in force.
-
-.. list-table:: Mode and tag in IR and IR-DYN
-   :header-rows: 1
-   :widths: 14 10 12 64
-
-   * - Packet
-     - Byte
-     - Bits
-     - Field
-   * - IR
-     - 2
-     - 5:4
-     - Compressor's mode.
-   * - IR
-     - 3
-     - 3:0
-     - Compressor's incarnation tag.
-   * - IR-DYN
-     - 7
-     - 5:4
-     - Compressor's mode.
-   * - IR-DYN
-     - 7
-     - 3:0
-     - Compressor's incarnation tag.
-
-Every other bit of these bytes keeps its meaning, so IR byte 3 bit 4 and IR-DYN byte 7 bits 7:6 stay
-zero. The CRC image of an IR or IR-DYN gains one byte between the IP length field and the UDP
-checksum, with the mode in bits 5:4, the tag in bits 3:0 and bits 7:6 zero. Compressed packets have
-no such byte, and the last twelve bytes of every image keep their positions.
+IR and IR-DYN carry the compressor's mode and incarnation tag, and their CRC image holds both
+(`Compressed header layouts`_, `CRC image`_). The modes also add fields to the context state word
+and to profile word 2, and widen the failure count. These fields come into use with the rules
+above. Until then `Context state word`_ and `Table words`_ give the layouts in force.
 
 The context state grows to 352 bits, returned by a readout in eleven words, so ``CTX_STATE`` is read
 with ``w`` from 0 to 10. The fields below are added or widened, and every other field keeps its

@@ -446,7 +446,9 @@ Built tests
        length over the limit, the same on a context with the flag clear, and packets at their
        packet limit and one byte over it. The decompressor image test
        checks every IR verdict and base term from the real CRC lanes against a bitwise CRC of the
-       specification's image.
+       specification's image. The compressor, decompressor and decompressor image tests fail a run
+       whose IRs and IR-DYNs miss a mode (U, O and R, and at the decompressor also the reserved
+       code 3) or one of the 16 incarnation tags.
    * - ``make formal``, ``test-formal-sva``
      - Constant latency of the pipeline delay, egress ordering and skid bounds, slot frame and
        credits, and the sweep, as unbounded proofs and as bound assertions. Two bounded proofs of
