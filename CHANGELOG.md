@@ -16,6 +16,9 @@
 
 ### Changes
 
+- IR and IR-DYN carry the compressor's mode and incarnation tag (IR byte 2 bits 5:4 and byte 3
+  bits 3:0, IR-DYN byte 7), and their CRC image gains one byte with both after the IP length
+  field. Compressed packets are unchanged.
 - Narrow proof configuration `PMAP_PROOF_NARROW` for the decompressor forwarding proof, and the
   compressor forwarding proof with UDP-RTP flows passing with bitwuzla.
 
