@@ -167,7 +167,7 @@ module pmap_compress_tb;
   int     count_longest_image;
   int     count_outputs;
   int     count_type            [3];
-  int     count_kind            [3] [2];
+  int     count_kind            [3] [ 2];
   int     count_profile_pass;
   int     count_extension_pass;
   int     count_growth_pass;
@@ -178,7 +178,7 @@ module pmap_compress_tb;
   int     count_length_carried;
   int     count_no_length;
   int     count_timestamp_edges;
-  int     count_mode            [2] [3];
+  int     count_mode            [2] [ 3];
   int     count_incarnation     [2] [16];
 
   // header features each run must have sent
@@ -665,7 +665,7 @@ module pmap_compress_tb;
     if (slot.result.packet_type == type_e'(TYPE_COMPRESSED)) begin
       slot.result.format = FORMAT_W'(candidates[rand_range(0, candidates.size()-1)]);
     end
-    slot.result.sn  = (profile.kind == KIND_RTP) ? slot.phv.rtp.sequence_number : 16'($urandom);
+    slot.result.sn = (profile.kind == KIND_RTP) ? slot.phv.rtp.sequence_number : 16'($urandom);
     slot.result.did = profile.ipv6 ? 16'd0 : 16'(slot.phv.ip.ip_id - slot.result.sn);
     slot.result.mode = fb_mode_e'($urandom_range(2, 0));
     slot.result.incarnation = FB_INCARNATION_W'($urandom);
@@ -1217,16 +1217,22 @@ module pmap_compress_tb;
     for (int index = 0; index < 2; index++) begin
       for (int mode = 0; mode < 3; mode++) begin
         if (count_mode[index][mode] < 5) begin
-          enough   = 0;
-          problems = {problems, $sformatf(" type%0d/mode%0d=%0d", index + TYPE_IR_DYN, mode,
-                                          count_mode[index][mode])};
+          enough = 0;
+          problems = {
+            problems,
+            $sformatf(" type%0d/mode%0d=%0d", index + TYPE_IR_DYN, mode, count_mode[index][mode])
+          };
         end
       end
       for (int tag = 0; tag < 16; tag++) begin
         if (count_incarnation[index][tag] < 2) begin
-          enough   = 0;
-          problems = {problems, $sformatf(" type%0d/tag%0d=%0d", index + TYPE_IR_DYN, tag,
-                                          count_incarnation[index][tag])};
+          enough = 0;
+          problems = {
+            problems,
+            $sformatf(
+                " type%0d/tag%0d=%0d", index + TYPE_IR_DYN, tag, count_incarnation[index][tag]
+            )
+          };
         end
       end
     end
@@ -1271,11 +1277,14 @@ module pmap_compress_tb;
              count_profile_pass, count_growth_pass);
     $display("  extension header passes %0d", count_extension_pass);
     for (int index = 0; index < 2; index++) begin
+      string name;
       string tags;
+      name = (index == 0) ? "IR-DYN" : "IR";
       tags = "";
-      for (int tag = 0; tag < 16; tag++) tags = {tags, $sformatf(" %0d", count_incarnation[index][tag])};
-      $display("  %s modes U/O/R %0d/%0d/%0d, tags 0 to 15%s", (index == 0) ? "IR-DYN" : "IR",
-               count_mode[index][0], count_mode[index][1], count_mode[index][2], tags);
+      for (int tag = 0; tag < 16; tag++)
+      tags = {tags, $sformatf(" %0d", count_incarnation[index][tag])};
+      $display("  %s modes U/O/R %0d/%0d/%0d, tags 0 to 15%s", name, count_mode[index][0],
+               count_mode[index][1], count_mode[index][2], tags);
     end
     $display("  padded %0d, inferable %0d, length carried %0d, no length %0d", count_padded,
              count_inferable, count_length_carried, count_no_length);

@@ -162,8 +162,8 @@ module pmap_decompress_image_tb;
   int           version_seen        [                     2];
   int           width_seen          [            CRC_WIDTHS];
   int           quiet_checked;
-  int           mode_seen           [2][4];
-  int           incarnation_seen    [2][16];
+  int           mode_seen           [                     2] [         4];
+  int           incarnation_seen    [                     2] [        16];
   int           no_context;
 
   function automatic void report_error(string message);
@@ -937,8 +937,8 @@ module pmap_decompress_image_tb;
       end
       for (int tag = 0; tag < 16; tag++) begin
         if (incarnation_seen[index][tag] == 0) begin
-          report_error($sformatf("%s incarnation tag %0d not covered", (index == 0) ? "IR-DYN" : "IR",
-                                 tag));
+          report_error($sformatf(
+                       "%s incarnation tag %0d not covered", (index == 0) ? "IR-DYN" : "IR", tag));
         end
       end
     end
