@@ -188,6 +188,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 69 drawn and 67 in the table (40 in control logic): 63 killed in the clean-clone CI run, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 88,418 generic cells before mapping | `elab` |
 | Units changed for the feedback channel, synthesized alone before placement, slow corner | 1.739 ns | `pmap_feedback` 12,932 cells (2,309 sequential), 0.499 ns register to register. `pmap_ingress` 78,650 cells, 1.058 ns register to register and 1.483 ns from the port `s_axis_tkeep[25]` (1.091 and 1.484 ns before the feedback slots, on the same path). `pmap_lookup` 239,357 cells (33,796 sequential, 896 `fakeregfile_128x64`), worst path 2.457 ns from the key-table read address copy `u_table.read_bucket_q` through its unbuffered inverter of 57 loads, and 1.769 ns from the S19 decision into `u_table.write_word_q` | `synth-unit UNIT=<module>` |
+| Units changed for the mode and tag of IR and IR-DYN, synthesized alone before placement, slow corner | 1.739 ns | `pmap_compress` 75,926 cells (75,328 before), worst path 1.612 ns (1.604 before) from the port `class_lookup_ctrl_s15` to `compress_lookup_fit_s15`, and 1.391 ns (1.380 before) from the port `ctx_compress_result_s25` (format index) to the S26 image request. `pmap_decompress_image` 9,857 cells (9,509 before), worst path 1.286 ns on the IR verdict as before, and 0.835 ns (0.851 before) from the port `lookup_decomp_result_s20` to the S21 base request | `synth-unit UNIT=<module>` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 2,457,265 cells (285,553 sequential), 1,664 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 2.019 ns, from the lookup's S19 stash decision to the image's S20 register through 45 cells with no net above 10 loads, and 15,266 failing endpoints in three units (tables below) | `synth` |
 | Control outputs in and after reset, netlist started from unknown values in Icarus | every control output known after reset | known in the last six cycles of reset and 64 cycles after it for the time base (synthesized and routed), the lookup, the ingress, the egress and the control plane at the layout size (Netlist reset check below). The top has not been run | `netlist-reset UNIT=<module>` |
 
