@@ -1,6 +1,7 @@
     // compressor start state for a learning packet or a freshly inserted entry
     static function compressor_state_t start_state(fields_t f, int loss_window,
-                                                   bit [15:0] refresh_time);
+                                                   bit [15:0] refresh_time,
+                                                   bit [3:0] incarnation);
       compressor_state_t s;
       s.state = CONTEXT_NONE;
       s.update_repeat = loss_window;
@@ -25,6 +26,10 @@
       s.residue_or_sn = f.kind == KIND_RTP ? f.residue[15:0] : f.sn;
       s.dts = f.dts;
       s.did = f.did;
+      s.mode = MODE_U;
+      s.incarnation = incarnation;
+      s.pending_sn = f.sn;
+      s.unacknowledged = 0;
       return s;
     endfunction
 
@@ -59,6 +64,15 @@
       if (s.block_count == 0) return;
       if (field_above(low, current_low, timestamp)) low = current_low;
       if (field_above(current_high, high, timestamp)) high = current_high;
+    endfunction
+
+    // the current block of both fields becomes the previous one
+    static function void rotate_blocks(ref compressor_state_t s);
+      s.sn_low_previous = s.sn_low;
+      s.sn_high_previous = s.sn_high;
+      s.ts_low_previous = s.ts_low;
+      s.ts_high_previous = s.ts_high;
+      s.block_count = 0;
     endfunction
 
     static function void join_block(ref bit [31:0] low, ref bit [31:0] high,
@@ -135,10 +149,11 @@
       bit rtp;
       rtp = f.kind == KIND_RTP;
       format = format_of(outcome.bank, profile.ir_format);
-      crc = crc_over(outcome.bank, format.crc_index, f, 1'b1, 1'b1);
+      crc = crc_over(outcome.bank, format.crc_index, f, 1'b1, 1'b1, 1'b1);
       if (format.crc_index == CRC_INDEX_8) crc = 32'(crc[7:0]);
       common_bytes(header, index, PACKET_IR, 1'b0, profile.ir_format);
-      header.push_back({2'(f.kind), f.ipv6, 5'b0});
+      header[2][5:4] = f.mode;
+      header.push_back({2'(f.kind), f.ipv6, 1'b0, f.incarnation});
       push_word(header, f.sn);
       push_word(header, rtp ? f.stride : 16'h0);
       push_long(header, rtp ? f.ts_scaled : 32'h0);
@@ -152,13 +167,13 @@
       bit rtp;
       rtp = f.kind == KIND_RTP;
       format = format_of(outcome.bank, profile.ir_dyn_format);
-      crc = crc_over(outcome.bank, format.crc_index, f, 1'b1, 1'b1);
+      crc = crc_over(outcome.bank, format.crc_index, f, 1'b1, 1'b1, 1'b1);
       common_bytes(header, index, PACKET_IR_DYN, f.marker, profile.ir_dyn_format);
       header.push_back({2'(f.kind), f.ipv6, f.checksum_present, f.padding, f.df, 2'b0});
       header.push_back(f.tos);
       header.push_back(f.ttl);
       header.push_back({1'b0, f.payload_type});
-      header.push_back(8'h00);
+      header.push_back({2'b0, f.mode, f.incarnation});
       push_word(header, f.sn);
       push_word(header, f.ipv6 ? 16'h0 : f.ip_id);
       push_word(header, rtp ? f.stride : 16'h0);
@@ -225,6 +240,8 @@
       bit start;
       bit refresh_due;
       bit carries_offsets;
+      bit reliable;
+      bit unacknowledged_limit;
 
       // profile and its IR and IR-DYN entries
       profile = profile_of(outcome.bank, int'(outcome.profile));
@@ -291,18 +308,29 @@
       if (profile.kind != KIND_RTP) f.sn = start ? 16'h0 : 16'(found.residue_or_sn + 1);
       f.dts = profile.kind == KIND_RTP ? 16'(f.ts_scaled[15:0] - f.sn) : 16'h0;
       f.did = profile.ipv6 ? 16'h0 : 16'(f.ip_id - f.sn);
-      s = start ? start_state(f, profile.loss_window, outcome.frame.tod_sample[31:16]) : found;
+      if (start)
+        s = start_state(f, profile.loss_window, outcome.frame.tod_sample[31:16],
+                        next_incarnation(found.incarnation));
+      else s = found;
       found = s;
+      reliable = s.mode == MODE_R;
 
       // changes and refresh
       if (dynamic_change(s, f)) begin
         s.update_repeat = profile.loss_window;
         if (s.state == CONTEXT_FULL) s.state = CONTEXT_STATIC;
+        s.pending_sn = f.sn;
+        s.unacknowledged = 0;
       end
 
       // The far end takes the checksum flag from an IR only, so a change of it restarts the IRs.
       if (s.checksum_present != f.checksum_present) s.state = CONTEXT_NONE;
-      if (s.dts != f.dts || s.did != f.did) s.offset_repeat = profile.loss_window;
+      if (s.dts != f.dts || s.did != f.did) begin
+        s.offset_repeat = profile.loss_window;
+        s.pending_sn = f.sn;
+      end
+      f.mode = 2'(s.mode);
+      f.incarnation = s.incarnation;
       refresh_due = (profile.refresh_packets != 0 &&
                      (s.refresh_count == 0 || int'(s.refresh_count) >= profile.refresh_packets)) ||
           (profile.refresh_time != 0 &&
@@ -331,6 +359,8 @@
       endcase
 
       // context update
+      unacknowledged_limit = reliable && s.state == CONTEXT_FULL &&
+          s.unacknowledged == UNACK_LIMIT;
       begin
         bit [31:0] sn_low;
         bit [31:0] sn_high;
@@ -342,13 +372,9 @@
       end
       join_block(s.ts_low, s.ts_high, f.ts_scaled, s.block_count == 0, 1'b1);
       s.block_count++;
-      if (s.block_count >= profile.loss_window) begin
-        s.sn_low_previous = s.sn_low;
-        s.sn_high_previous = s.sn_high;
-        s.ts_low_previous = s.ts_low;
-        s.ts_high_previous = s.ts_high;
-        s.block_count = 0;
-      end
+      if (reliable) begin
+        if (s.block_count > profile.loss_window) s.block_count = profile.loss_window;
+      end else if (s.block_count >= profile.loss_window) rotate_blocks(s);
       s.df = f.df;
       s.padding = f.padding;
       s.checksum_present = f.checksum_present;
@@ -362,7 +388,7 @@
       else s.refresh_count = int'(s.refresh_count) + 1 >= profile.refresh_packets ? '0 :
           16'(s.refresh_count + 1);
       if (packet_type == PACKET_IR) s.last_refresh = outcome.frame.tod_sample[31:16];
-      if (packet_type != PACKET_COMPRESSED && s.update_repeat != 0) begin
+      if (!reliable && packet_type != PACKET_COMPRESSED && s.update_repeat != 0) begin
         s.update_repeat--;
         if (s.update_repeat == 0) s.state = CONTEXT_FULL;
       end
@@ -373,7 +399,22 @@
         carries_offsets = (profile.kind != KIND_RTP || format.k_ts != 0) &&
             (profile.ipv6 || format.carries_ip_id);
       end
-      if (carries_offsets && s.offset_repeat != 0) s.offset_repeat--;
+      if (!reliable && carries_offsets && s.offset_repeat != 0) s.offset_repeat--;
+
+      // unacknowledged packets and the limits of R
+      if (s.unacknowledged < UNACK_LIMIT) s.unacknowledged++;
+      if (unacknowledged_limit) begin
+        s.state = CONTEXT_STATIC;
+        s.sn_low = f.sn;
+        s.sn_high = f.sn;
+        s.ts_low = f.ts_scaled;
+        s.ts_high = f.ts_scaled;
+        rotate_blocks(s);
+        s.pending_sn = 16'(f.sn + 1);
+        s.unacknowledged = 0;
+      end else if (reliable && s.state == CONTEXT_STATIC &&
+                   s.unacknowledged == 2 * profile.loss_window)
+        s.state = CONTEXT_NONE;
 
       // growth against the reservation
       splice(outcome, ip_offset, header, ip_offset + region);

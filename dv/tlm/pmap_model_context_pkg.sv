@@ -78,6 +78,9 @@ package pmap_model_context_pkg;
     feedback_decision_e feedback_open_low[$];
     feedback_decision_e feedback_open_high[$];
 
+    // elements in the output FIFO, oldest first
+    fb_element_t output_fifo[$];
+
     // writes of a trial prediction, undone afterwards
     bit          trial;
     undo_t       journal    [$];
@@ -105,6 +108,30 @@ package pmap_model_context_pkg;
       sweep_epoch = '0;
       sweep_pointer = 0;
       feedback_clear();
+    endfunction
+
+    // Power-up contents of one state location, which the testbench chose before the first
+    // clock edge. Only the tag of a later learn or insert depends on them.
+    function void power_up_state(int index, state_word_t word);
+      state_table[index] = word;
+    endfunction
+
+    // table or stash index of a context ID, -1 outside both
+    static function int index_of(ctx_id_t id);
+      if (id[CTX_ID_W-1]) begin
+        if (int'(id[CTX_ID_W-2:0]) >= int'(STASH_DEPTH)) return -1;
+        return int'(TABLE_LOCATIONS) + int'(id[CTX_ID_W-2:0]);
+      end
+      if (int'(id) >= int'(TABLE_LOCATIONS)) return -1;
+      return int'(id);
+    endfunction
+
+    function compressor_state_t compressor_of(ctx_id_t id);
+      return unpack_compressor(state_table[index_of(id)]);
+    endfunction
+
+    function decompressor_state_t decompressor_of(ctx_id_t id);
+      return unpack_decompressor(state_table[index_of(id)]);
     endfunction
 
     // reset clears the key table and leaves the state table as it was
@@ -139,9 +166,9 @@ package pmap_model_context_pkg;
     endfunction
 
     function logic [31:0] crc_over(int bank, int index, fields_t f, bit with_ts,
-                                   bit with_length);
+                                   bit with_length, bit with_mode = 1'b0);
       byte unsigned image[$];
-      crc_image(image, f, with_ts, with_length);
+      crc_image(image, f, with_ts, with_length, with_mode);
       return crc_compute(crc_of(bank, index), image);
     endfunction
 
@@ -434,8 +461,17 @@ package pmap_model_context_pkg;
       operation_result = result_word(1'b1, present, index);
       place_key(index, key);
       touch(index, profile_of(bank, int'(key[KEY_PROFILE+:3])).timeout);
-      write_state(index, '0);
+      write_state(index, inserted_state(index, key));
       return 1'b1;
+    endfunction
+
+    // the none state, with the next tag for a compression entry
+    function state_word_t inserted_state(int index, key_word_t key);
+      state_word_t word;
+      word = '0;
+      if (key[KEY_MODE+:2] == MODE_COMPRESS)
+        word[336+:4] = next_incarnation(state_incarnation(state_table[index]));
+      return word;
     endfunction
 
     function bit control_delete(key_word_t key);

@@ -25,11 +25,50 @@
       return candidate;
     endfunction
 
-    function void fail_crc(int index, decompressor_state_t s, profile_t profile);
-      if (s.failures < FAILURE_COUNT_MAX) s.failures++;
+    // the element a packet offers to the output FIFO
+    static function void decide_element(pmap_expect outcome, fb_kind_e kind, int mode,
+                                        bit [14:0] cid, bit [3:0] incarnation, bit [15:0] sn);
+      fb_element_t element;
+      element = '0;
+      element.cid = ctx_id_t'(cid);
+      element.incarnation = incarnation;
+      element.kind = kind;
+      element.mode = fb_mode_e'(mode);
+      element.sn = sn;
+      element.carrier = CARRIER_W'(outcome.frame.carrier);
+      outcome.feedback_valid = 1'b1;
+      outcome.feedback = element;
+    endfunction
+
+    // A failure of every candidate, a failing IR-DYN, or in O and R a drop for the context
+    // state. The element kind is NACK for compressed packets and STATIC-NACK for IR-DYN.
+    function void fail_crc(pmap_expect outcome, int index, decompressor_state_t s,
+                           profile_t profile, fb_kind_e kind, bit [14:0] cid);
+      s.failures = failure_step(s.failures);
       if (profile.failure_limit != 0 && s.failures >= profile.failure_limit)
         s.state = CONTEXT_STATIC;
       write_state(index, pack_decompressor(s));
+      outcome.state_written = 1'b1;
+      if (profile.feedback_mode != MODE_U && failure_reported(s.failures))
+        decide_element(outcome, kind, profile.feedback_mode, cid, s.incarnation_seen, s.sn_ref);
+    endfunction
+
+    // ACK count and the ACK of a passing packet, after its own update of the state
+    static function void decide_pass(pmap_expect outcome, ref decompressor_state_t s,
+                                     input profile_t profile, input bit announce,
+                                     input bit [15:0] sn, input bit [14:0] cid);
+      int count;
+      bit send;
+      count = s.ack_count + 1;
+      if (count > ACK_COUNT_TOP) count = ACK_COUNT_TOP;
+      send = 1'b0;
+      if (int'(s.mode_seen) != profile.feedback_mode) send = announce || count >= 16;
+      if (announce && profile.feedback_mode != MODE_U) send = 1'b1;
+      if (!announce && profile.feedback_mode == MODE_R && count >= profile.ack_interval)
+        send = 1'b1;
+      s.ack_count = send ? 0 : count;
+      if (send)
+        decide_element(outcome, FB_ACK, profile.feedback_mode, cid, s.incarnation_seen, sn);
     endfunction
 
     // references move on a pass, an offset that changed keeps its old value
@@ -136,9 +175,11 @@
       end
       f.dts = kind == KIND_RTP ? 16'(f.ts_scaled[15:0] - f.sn) : 16'h0;
       f.did = ipv6 ? 16'h0 : 16'(f.ip_id - f.sn);
+      f.mode = comp[2][5:4];
+      f.incarnation = comp[3][3:0];
 
       received = format.crc_index == CRC_INDEX_8 ? 32'(comp[15]) : bytes_long(comp, 12);
-      computed = crc_over(outcome.bank, format.crc_index, f, 1'b1, 1'b1);
+      computed = crc_over(outcome.bank, format.crc_index, f, 1'b1, 1'b1, 1'b1);
       if (received != computed) begin
         drop_with(outcome, REASON_DROP_CRC, $sformatf("IR CRC %0h, computed %0h", received,
                                                       computed));
@@ -177,6 +218,9 @@
       s.dts_previous = f.dts;
       s.did = f.did;
       s.did_previous = f.did;
+      s.mode_seen = f.mode;
+      s.incarnation_seen = f.incarnation;
+      decide_pass(outcome, s, profile, 1'b1, f.sn, cid);
       write_state(index, pack_decompressor(s));
       outcome.state_written = 1'b1;
       outcome.note = "IR";
@@ -257,6 +301,9 @@
       locations_of(key, location);
       index = lookup(key, location);
       if (index < 0) begin
+        profile = profile_of(outcome.bank, int'(outcome.profile));
+        if (profile.feedback_mode != MODE_U)
+          decide_element(outcome, FB_STATIC_NACK, profile.feedback_mode, cid, 4'd0, 16'h0);
         drop_with(outcome, REASON_DROP_NO_CTX);
         return;
       end
@@ -291,10 +338,14 @@
       if (packet_type == PACKET_IR_DYN) begin
         if (int'(comp[3][7:6]) != f.kind || comp[3][5] != f.ipv6 ||
             (f.kind == KIND_IP_ONLY && comp[3][4])) begin
+          if (profile.feedback_mode != MODE_U)
+            fail_crc(outcome, index, s, profile, FB_STATIC_NACK, cid);
           drop_with(outcome, REASON_DROP_CTX_STATE, "IR-DYN of another kind or version");
           return;
         end
         if (comp[3][4] != f.checksum_present) begin
+          if (profile.feedback_mode != MODE_U)
+            fail_crc(outcome, index, s, profile, FB_STATIC_NACK, cid);
           drop_with(outcome, REASON_DROP_CTX_STATE, "IR-DYN UDP checksum flag differs from the key");
           return;
         end
@@ -313,17 +364,21 @@
         f.udp_checksum = f.checksum_present ? bytes_word(comp, 24) : 16'h0;
         f.dts = f.kind == KIND_RTP ? 16'(f.ts_scaled[15:0] - f.sn) : 16'h0;
         f.did = f.ipv6 ? 16'h0 : 16'(f.ip_id - f.sn);
+        f.mode = comp[7][5:4];
+        f.incarnation = comp[7][3:0];
         received = format.crc_index == CRC_INDEX_8 ? 32'(comp[header_length-1]) :
             bytes_long(comp, header_length - 4);
-        if (received != crc_over(outcome.bank, format.crc_index, f, 1'b1, 1'b1)) begin
-          fail_crc(index, s, profile);
-          outcome.state_written = 1'b1;
+        if (received != crc_over(outcome.bank, format.crc_index, f, 1'b1, 1'b1, 1'b1)) begin
+          fail_crc(outcome, index, s, profile, FB_STATIC_NACK, cid);
           drop_with(outcome, REASON_DROP_CRC, "IR-DYN CRC");
           return;
         end
         take_dynamic(s, f);
         move_references(s, f);
         s.state = CONTEXT_FULL;
+        s.mode_seen = f.mode;
+        s.incarnation_seen = f.incarnation;
+        decide_pass(outcome, s, profile, 1'b1, f.sn, cid);
         write_state(index, pack_decompressor(s));
         outcome.state_written = 1'b1;
         outcome.note = "IR-DYN";
@@ -335,17 +390,19 @@
       if (s.state != CONTEXT_FULL || ((format.k_ts != 0 || format.carries_marker) &&
                                       f.kind != KIND_RTP) || (format.carries_ip_id && f.ipv6))
       begin
+        if (profile.feedback_mode != MODE_U) fail_crc(outcome, index, s, profile, FB_NACK, cid);
         drop_with(outcome, REASON_DROP_CTX_STATE, $sformatf("context state %0d", s.state));
         return;
       end
       decompress_compressed(outcome, comp, format, format_index, index, s, profile, f,
-                            header_length, field_bytes, comp_offset);
+                            header_length, field_bytes, comp_offset, cid);
     endfunction
 
     function void decompress_compressed(pmap_expect outcome, byte unsigned comp[$],
                                         format_t format, int format_index, int index,
                                         decompressor_state_t s, profile_t profile, fields_t f,
-                                        int header_length, int field_bytes, int comp_offset);
+                                        int header_length, int field_bytes, int comp_offset,
+                                        bit [14:0] cid);
       candidate_t candidate[4];
       crc_outcome_e verdict[4];
       bit [31:0] sn_bits;
@@ -396,6 +453,7 @@
         if (received == crc_over(outcome.bank, format.crc_index, f, format.k_ts != 0,
                                  format.carries_length)) begin
           move_references(s, f);
+          decide_pass(outcome, s, profile, 1'b0, f.sn, cid);
           write_state(index, pack_decompressor(s));
           outcome.state_written = 1'b1;
           outcome.note = $sformatf("compressed sn %04h", f.sn);
@@ -404,7 +462,6 @@
           return;
         end
       end
-      fail_crc(index, s, profile);
-      outcome.state_written = 1'b1;
+      fail_crc(outcome, index, s, profile, FB_NACK, cid);
       drop_with(outcome, REASON_DROP_CRC, "every candidate failed");
     endfunction

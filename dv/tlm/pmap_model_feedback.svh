@@ -4,6 +4,7 @@
       feedback_applied = 0;
       feedback_open_low.delete();
       feedback_open_high.delete();
+      output_fifo.delete();
     endfunction
 
     static function bit feedback_reserved(fb_element_t element);
@@ -72,20 +73,143 @@
       endcase
     endfunction
 
-    // An element at S0 between two sweep positions of its lookup. It never touches the entry, so
-    // nothing but the counts changes.
+    // An element at S0 between two sweep positions of its lookup. It never touches the key word.
+    // Where the entry times out inside that range the element's effect on the state is left out,
+    // because the next packet of the flow learns afresh and the element moves no tag.
     function feedback_decision_e feedback_element(fb_element_t element, longint earliest,
                                                   longint latest);
       feedback_decision_e low;
       feedback_decision_e high;
       low  = feedback_decision(element, earliest);
       high = feedback_decision(element, latest);
-      if (low == high) feedback_count(low);
-      else begin
+      if (low == high) begin
+        feedback_count(low);
+        if (low == FEEDBACK_APPLIED) feedback_apply(element, feedback_index(element));
+      end else begin
         feedback_open_low.push_back(low);
         feedback_open_high.push_back(high);
       end
       return low;
+    endfunction
+
+    // compressor side of an applied element
+
+    static function bit serial_before(bit [15:0] a, bit [15:0] b);
+      return 16'(b - a) < 16'h8000;
+    endfunction
+
+    // an ACK of this SN confirms the state
+    static function bit ack_confirms(compressor_state_t s, bit [15:0] sn);
+      bit [31:0] low;
+      bit [31:0] high;
+      conservative_range(s, 1'b0, low, high);
+      return serial_before(s.pending_sn, sn) && serial_before(sn, high[15:0]);
+    endfunction
+
+    static function bit [15:0] next_after_high(compressor_state_t s);
+      bit [31:0] low;
+      bit [31:0] high;
+      conservative_range(s, 1'b0, low, high);
+      return 16'(high[15:0] + 16'h1);
+    endfunction
+
+    // The state after an element, in S0 order among the packets of its context. Counts stale
+    // elements and mode changes.
+    function compressor_state_t feedback_step(compressor_state_t s, fb_element_t element,
+                                              int loss_window);
+      bit any_tag;
+      bit mode_changed;
+      any_tag = element.kind == FB_STATIC_NACK && element.incarnation == '0;
+      if (!any_tag && element.incarnation != s.incarnation) begin
+        global_counter[GCNT_FB_IGNORE_STALE]++;
+        return s;
+      end
+
+      // mode request
+      mode_changed = 1'b0;
+      if (!any_tag && int'(element.mode) != s.mode) begin
+        global_counter[GCNT_MODE_CHANGES]++;
+        mode_changed = 1'b1;
+        s.mode = int'(element.mode);
+        if (s.state == CONTEXT_FULL) s.state = CONTEXT_STATIC;
+        s.update_repeat = loss_window;
+        s.pending_sn = next_after_high(s);
+        s.unacknowledged = 0;
+      end
+      if (s.mode == MODE_U) return s;
+
+      // kind under the mode now in force
+      case (element.kind)
+        FB_ACK: begin
+          if (!ack_confirms(s, element.sn)) begin
+            if (!mode_changed) global_counter[GCNT_FB_IGNORE_STALE]++;
+            return s;
+          end
+          s.state = CONTEXT_FULL;
+          s.update_repeat = 0;
+          s.pending_sn = element.sn;
+          s.unacknowledged = 0;
+          if (s.mode == MODE_R) begin
+            s.offset_repeat = 0;
+            if (s.block_count != 0 && serial_before(s.sn_low, element.sn)) rotate_blocks(s);
+          end
+        end
+        FB_NACK: begin
+          if (s.state == CONTEXT_FULL) s.state = CONTEXT_STATIC;
+          if (s.mode == MODE_O) s.update_repeat = loss_window;
+          s.pending_sn = next_after_high(s);
+          s.unacknowledged = 0;
+        end
+        default: begin
+          s.state = CONTEXT_NONE;
+          if (s.mode == MODE_O) s.update_repeat = loss_window;
+          s.pending_sn = next_after_high(s);
+          s.unacknowledged = 0;
+        end
+      endcase
+      return s;
+    endfunction
+
+    function void feedback_apply(fb_element_t element, int index);
+      profile_t profile;
+      profile = profile_of(bank_active, int'(key_table[index][KEY_PROFILE+:3]));
+      store_compressor(index, feedback_step(load_compressor(index), element,
+                                            profile.loss_window));
+    endfunction
+
+    // output FIFO
+
+    // One clock cycle of the output FIFO, enabled or not. An element offered in the cycle enters
+    // only if the FIFO held fewer than FB_OUT_DEPTH at its start, and the element taken at a
+    // handshake is the oldest one present at the start. False when the model holds none to take.
+    function bit feedback_output_cycle(bit offered, fb_element_t element, bit taken,
+                                       output fb_element_t sent);
+      int held;
+      bit found;
+      held = output_fifo.size();
+      sent = '0;
+      found = 1'b0;
+      if (taken && held != 0) begin
+        sent = output_fifo.pop_front();
+        found = 1'b1;
+        case (sent.kind)
+          FB_ACK: global_counter[GCNT_FB_TX_ACK]++;
+          FB_NACK: global_counter[GCNT_FB_TX_NACK]++;
+          default: global_counter[GCNT_FB_TX_STATIC_NACK]++;
+        endcase
+      end
+      if (offered) begin
+        if (held < int'(FB_OUT_DEPTH)) output_fifo.push_back(element);
+        else begin
+          global_counter[GCNT_FB_TX_DROP]++;
+          irq_status[IRQ_FB_DROP_BIT] = 1'b1;
+        end
+      end
+      return found;
+    endfunction
+
+    function int feedback_output_held();
+      return output_fifo.size();
     endfunction
 
     function bit feedback_ignore_address(logic [AXIL_ADDR_W-1:0] address);

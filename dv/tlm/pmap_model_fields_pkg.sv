@@ -24,7 +24,14 @@ package pmap_model_fields_pkg;
   localparam int COMMON_BYTES = 3;
   localparam int CRC_INDEX_8 = 2;
   localparam int CRC_INDEX_32 = 3;
-  localparam int FAILURE_COUNT_MAX = 15;
+  localparam int FAILURE_COUNT_TOP = 255;
+  localparam int FAILURE_COUNT_WRAP = 240;
+
+  localparam int MODE_U = 0;
+  localparam int MODE_O = 1;
+  localparam int MODE_R = 2;
+  localparam int UNACK_LIMIT = 16383;
+  localparam int ACK_COUNT_TOP = 255;
 
   typedef logic [CTX_KEY_WORDS*32-1:0] key_word_t;
   typedef logic [CTX_STATE_WORDS*32-1:0] state_word_t;
@@ -80,6 +87,8 @@ package pmap_model_fields_pkg;
     bit [15:0]   format_mask;
     int          min_sn_width;
     int          min_ts_width;
+    int          feedback_mode;
+    int          ack_interval;
   } profile_t;
 
   typedef struct {
@@ -122,6 +131,8 @@ package pmap_model_fields_pkg;
     bit [7:0]   ttl;
     bit         df;
     bit         padding;
+    bit [1:0]   mode;
+    bit [3:0]   incarnation;
   } fields_t;
 
   typedef struct {
@@ -148,6 +159,10 @@ package pmap_model_fields_pkg;
     bit [15:0] residue_or_sn;
     bit [7:0]  tos;
     bit [7:0]  ttl;
+    int        mode;
+    bit [3:0]  incarnation;
+    bit [15:0] pending_sn;
+    int        unacknowledged;
   } compressor_state_t;
 
   typedef struct {
@@ -169,6 +184,9 @@ package pmap_model_fields_pkg;
     bit [15:0] stride;
     bit [7:0]  tos;
     bit [7:0]  ttl;
+    bit [1:0]  mode_seen;
+    bit [3:0]  incarnation_seen;
+    int        ack_count;
   } decompressor_state_t;
 
   // table words
@@ -190,6 +208,8 @@ package pmap_model_fields_pkg;
     profile.format_mask = word[4][31:16];
     profile.min_sn_width = int'(word[5][4:0]);
     profile.min_ts_width = int'(word[5][12:8]);
+    profile.feedback_mode = word[2][1:0] == 2'd3 ? MODE_U : int'(word[2][1:0]);
+    profile.ack_interval = word[2][15:8] == 8'd0 ? 1 : int'(word[2][15:8]);
     return profile;
   endfunction
 
@@ -337,7 +357,7 @@ package pmap_model_fields_pkg;
 
   // CRC image of one packet's field values
   function automatic void crc_image(ref byte unsigned image[$], input fields_t f, input bit with_ts,
-                                    input bit with_length);
+                                    input bit with_length, input bit with_mode = 1'b0);
     bit rtp;
     bit udp;
     rtp = f.kind == KIND_RTP;
@@ -365,6 +385,7 @@ package pmap_model_fields_pkg;
     // an IR or IR-DYN of any kind carries the four TS_scaled bytes, zero outside UDP-RTP
     if (with_ts) push_long(image, f.ts_scaled);
     if (with_length) push_word(image, f.ip_length);
+    if (with_mode) image.push_back({2'b0, f.mode, f.incarnation});
     push_word(image, udp && f.checksum_present ? f.udp_checksum : 16'h0);
 
     // dynamic tail at fixed distances from the end
@@ -504,13 +525,35 @@ package pmap_model_fields_pkg;
 
   // state words
 
+  // tag of a context that replaces one holding this tag, never zero
+  function automatic bit [3:0] next_incarnation(bit [3:0] previous);
+    return previous == 4'd15 ? 4'd1 : previous + 4'd1;
+  endfunction
+
+  function automatic bit [3:0] state_incarnation(state_word_t word);
+    return word[336+:4];
+  endfunction
+
+  // failure count after one more failure
+  function automatic int failure_step(int failures);
+    return failures >= FAILURE_COUNT_TOP ? FAILURE_COUNT_WRAP : failures + 1;
+  endfunction
+
+  // a failure count that draws a NACK or STATIC-NACK
+  function automatic bit failure_reported(int failures);
+    return failures == 1 || failures == 2 || failures == 4 || failures == 8 ||
+        (failures != 0 && failures % 16 == 0);
+  endfunction
+
   function automatic state_word_t pack_compressor(compressor_state_t s);
     state_word_t word;
     word = '0;
     word[1:0] = 2'(s.state);
+    word[3:2] = 2'(s.mode);
     word[8:4] = 5'(s.update_repeat);
     word[13:9] = 5'(s.offset_repeat);
     word[18:14] = 5'(s.block_count);
+    word[21:20] = 2'(s.unacknowledged >> 12);
     word[22] = s.df;
     word[23] = s.padding;
     word[24] = s.checksum_present;
@@ -524,12 +567,14 @@ package pmap_model_fields_pkg;
     word[224+:32] = s.ts_high_previous;
     word[256+:32] = {s.did, s.dts};
     word[288+:32] = {s.ttl, s.tos, s.residue_or_sn};
+    word[320+:32] = {12'(s.unacknowledged), s.incarnation, s.pending_sn};
     return word;
   endfunction
 
   function automatic compressor_state_t unpack_compressor(state_word_t word);
     compressor_state_t s;
     s.state = int'(word[1:0]);
+    s.mode = int'(word[3:2]);
     s.update_repeat = int'(word[8:4]);
     s.offset_repeat = int'(word[13:9]);
     s.block_count = int'(word[18:14]);
@@ -546,6 +591,9 @@ package pmap_model_fields_pkg;
     s.ts_high_previous = word[224+:32];
     {s.did, s.dts} = word[256+:32];
     {s.ttl, s.tos, s.residue_or_sn} = word[288+:32];
+    s.pending_sn = word[320+:16];
+    s.incarnation = word[336+:4];
+    s.unacknowledged = int'({word[21:20], word[340+:12]});
     return s;
   endfunction
 
@@ -553,7 +601,7 @@ package pmap_model_fields_pkg;
     state_word_t word;
     word = '0;
     word[1:0] = 2'(s.state);
-    word[7:4] = 4'(s.failures);
+    word[11:4] = 8'(s.failures);
     word[22] = s.df;
     word[23] = s.padding;
     word[24] = s.checksum_present;
@@ -565,13 +613,14 @@ package pmap_model_fields_pkg;
     word[160+:32] = {s.did_previous, s.dts_previous};
     word[192+:32] = s.residue;
     word[224+:32] = {s.ttl, s.tos, s.stride};
+    word[256+:16] = {8'(s.ack_count), s.incarnation_seen, 2'b0, s.mode_seen};
     return word;
   endfunction
 
   function automatic decompressor_state_t unpack_decompressor(state_word_t word);
     decompressor_state_t s;
     s.state = int'(word[1:0]);
-    s.failures = int'(word[7:4]);
+    s.failures = int'(word[11:4]);
     s.df = word[22];
     s.padding = word[23];
     s.checksum_present = word[24];
@@ -583,6 +632,9 @@ package pmap_model_fields_pkg;
     {s.did_previous, s.dts_previous} = word[160+:32];
     s.residue = word[192+:32];
     {s.ttl, s.tos, s.stride} = word[224+:32];
+    s.mode_seen = word[256+:2];
+    s.incarnation_seen = word[260+:4];
+    s.ack_count = int'(word[264+:8]);
     return s;
   endfunction
 

@@ -123,6 +123,10 @@ package pmap_model_pkg;
     bit                            state_written;
     string                         note;
 
+    // the element the decompressor offers to the output FIFO
+    bit                            feedback_valid;
+    fb_element_t                   feedback;
+
     // the egress frame is data[0 .. new_length) then source bytes from source_skip
     int                            new_length;
     int                            source_skip;
@@ -145,6 +149,8 @@ package pmap_model_pkg;
       this.learned = 1'b0;
       this.state_written = 1'b0;
       this.note = "";
+      this.feedback_valid = 1'b0;
+      this.feedback = '0;
     endfunction
 
     // last source beat an egress beat needs, -1 where it is built from header bytes alone

@@ -499,8 +499,9 @@ module tb_model;
     check(model.operation_result[1:0] == 2'b01 && model.operation_result[15:2] == '0,
           $sformatf("insert of a new key: CTX_RESULT %08h", model.operation_result));
     check(model.control_readout(ctx_id_t'(model.operation_result[30:16]), found, state) &&
-          found[SOURCE_LOW+:32] == target[SOURCE_LOW+:32] && found[KEY_VALID] && state == '0,
-          "the new key is not where CTX_RESULT says");
+          found[SOURCE_LOW+:32] == target[SOURCE_LOW+:32] && found[KEY_VALID] &&
+          state_incarnation(state) != '0 && (state & ~(state_word_t'(4'hF) << 336)) == '0,
+          "the new key is not where CTX_RESULT says, or its state is not none with a tag");
   endfunction
 
   // every way's hash against the independent vectors, and buckets of key words
@@ -914,7 +915,9 @@ module tb_model;
     element.kind = kind;
     element.mode = mode;
     element.sn = 16'(id * 7);
-    element.incarnation = 4'(id);
+    element.incarnation = 4'h8;
+    if (model.index_of(ctx_id_t'(id)) >= 0)
+      element.incarnation = model.compressor_of(ctx_id_t'(id)).incarnation ^ 4'h8;
     element.carrier = 8'(CARRIER_COMPRESS);
     return element;
   endfunction
@@ -933,8 +936,9 @@ module tb_model;
   endfunction
 
   // Feedback elements against a compression entry, a decompression entry, empty and unnamed
-  // locations and an entry around its timing-out visit. The same frames run through a second
-  // model without elements, and every outcome and the whole context table must agree.
+  // locations and an entry around its timing-out visit. Every element carries a stale tag, so the
+  // same frames run through a second model without elements, and every outcome and the whole
+  // context table must agree.
   function automatic void feedback_rules();
     pmap_context_model plain;
     pmap_frame frames[$];
@@ -1018,6 +1022,7 @@ module tb_model;
           "the reserved bits or the carrier of an element changed its decision");
     expected[GCNT_FB_IGNORE_NO_CTX] = 3;
     expected[GCNT_FB_IGNORE_NOT_COMP] = 1;
+    expected[GCNT_FB_IGNORE_STALE] = 2;
     check(counters_are(expected) && model.feedback_applied == 2,
           $sformatf("counts after the decisions:%s, applied %0d", counters_text(),
                     model.feedback_applied));
@@ -1060,11 +1065,13 @@ module tb_model;
           !model.feedback_read_ok(REG_GLOBAL_COUNTER_BASE + AXIL_ADDR_W'(4 * GCNT_FB_IGNORE_NO_CTX),
                                   32'(low + 2)), "open decision across the timing-out visit");
 
-    // nothing is ever sent, dropped or counted as stale or a mode change this round
+    // U-mode flows send nothing, and every applied element was stale
     for (int i = int'(GCNT_FB_TX_ACK); i <= int'(GCNT_MODE_CHANGES); i++)
       check(model.global_counter[i] == 0, $sformatf("global counter %0d moved", i));
-    check(model.global_counter[GCNT_FB_IGNORE_STALE] == 0 && !model.irq_status[IRQ_FB_DROP_BIT],
-          "stale count or IRQ_FB_DROP moved");
+    check(int'(model.global_counter[GCNT_FB_IGNORE_STALE]) == model.feedback_applied &&
+          !model.irq_status[IRQ_FB_DROP_BIT] && model.feedback_output_held() == 0,
+          $sformatf("stale count %0d for %0d applied elements, or IRQ_FB_DROP moved",
+                    model.global_counter[GCNT_FB_IGNORE_STALE], model.feedback_applied));
 
     // reset forgets every count and open decision
     model.reset();
