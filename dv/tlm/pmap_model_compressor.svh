@@ -410,11 +410,14 @@
         s.ts_low = f.ts_scaled;
         s.ts_high = f.ts_scaled;
         rotate_blocks(s);
+        s.update_repeat = profile.loss_window;
         s.pending_sn = 16'(f.sn + 1);
         s.unacknowledged = 0;
       end else if (reliable && s.state == CONTEXT_STATIC &&
-                   s.unacknowledged == 2 * profile.loss_window)
+                   s.unacknowledged == 2 * profile.loss_window) begin
         s.state = CONTEXT_NONE;
+        s.update_repeat = profile.loss_window;
+      end
 
       // growth against the reservation
       splice(outcome, ip_offset, header, ip_offset + region);

@@ -114,7 +114,8 @@
     endfunction
 
     // The state after an element, in S0 order among the packets of its context. Counts stale
-    // elements and mode changes.
+    // elements and mode changes. Every move down sets the update repeat to L in R as well, so an
+    // R context in none is never taken for one that a control insert left.
     function compressor_state_t feedback_step(compressor_state_t s, fb_element_t element,
                                               int loss_window);
       bit any_tag;
@@ -156,13 +157,13 @@
         end
         FB_NACK: begin
           if (s.state == CONTEXT_FULL) s.state = CONTEXT_STATIC;
-          if (s.mode == MODE_O) s.update_repeat = loss_window;
+          s.update_repeat = loss_window;
           s.pending_sn = next_after_high(s);
           s.unacknowledged = 0;
         end
         default: begin
           s.state = CONTEXT_NONE;
-          if (s.mode == MODE_O) s.update_repeat = loss_window;
+          s.update_repeat = loss_window;
           s.pending_sn = next_after_high(s);
           s.unacknowledged = 0;
         end

@@ -1080,6 +1080,8 @@ module tb_model;
           model.global_counter[GCNT_FB_IGNORE_NO_CTX] == 0, "feedback state after reset");
   endfunction
 
+  `include "tb_model_modes.svh"
+
   initial begin
     if (!$value$plusargs("cases=%s", case_folder)) case_folder = "dv/tests/cases";
     errors = 0;
@@ -1099,6 +1101,7 @@ module tb_model;
     check_order();
     growth();
     feedback_rules();
+    modes_rules();
     if (errors == 0 && checks > 0) $display("PASS model_roundtrip: %0d checks", checks);
     else $display("FAIL model_roundtrip: %0d errors in %0d checks", errors, checks);
     $finish;
