@@ -536,6 +536,13 @@ A testbench may read these signals inside ``pmap_top`` by hierarchical name, and
 The latency invariant is that the packet admitted with tag ``T`` is released with tag ``T`` in the
 48th enabled cycle after its S0 cycle.
 
+A testbench may also read the power-up contents of the context state once the first reset has
+ended and before any packet, operation or element has entered S0. These are
+``u_ctx_engine.u_store.u_state.g_flop.memory`` (one 352-bit word for each table location) and
+``u_ctx_engine.u_store.stash_state`` (one word for each stash entry). The tag of a context learned
+or inserted at a location that has not been written since power-up follows from that word
+(`Incarnation tag`_), so a model needs it. No later reset changes the contents.
+
 Feedback channel
 ----------------
 
@@ -642,8 +649,8 @@ Output FIFO
 ~~~~~~~~~~~
 
 The decompressor decides at most one element for each packet (`Decompressor feedback`_). The element
-is offered to an output FIFO of 32 elements at one fixed stage of the packet's pipeline, in an
-enabled cycle. It enters the FIFO if the FIFO held fewer than 32 elements at the start of that cycle.
+is offered to an output FIFO of 32 elements at S26 of the packet's pipeline, in an enabled
+cycle. It enters the FIFO if the FIFO held fewer than 32 elements at the start of that cycle.
 Otherwise it is dropped, counted in ``GCNT_FB_TX_DROP`` and sets ``IRQ_FB_DROP``, even when an
 element leaves the FIFO in the same cycle. The pipeline never waits for the FIFO, so a full FIFO
 cannot stall packets.
@@ -1723,6 +1730,11 @@ A NACK never moves a none context up, and it leaves a static-only context static
 packets neither lower the update repeat nor the offset repeat, and neither moves the state. The
 state becomes full only at a confirming ACK, which also clears both repeats, so offsets are carried
 until a packet that carries them is acknowledged.
+
+Every move down in R (a NACK, a STATIC-NACK, the move to none after ``2L`` packets and the limit of
+16,384 packets) also sets the update repeat to ``L``, although R packets do not lower it. An R
+context in none is therefore never taken for one that a control insert left, and it keeps its mode
+and tag until a confirming ACK.
 
 In R a packet joins the current block and the block count rises to ``L`` at most, so the block is
 closed only by a confirming ACK. At a confirming ACK whose ``SN`` is at or after the lowest ``SN``

@@ -434,6 +434,14 @@ function automatic pmap_pkg::profile_raw_t pmap_profile_word(input pmap_profile_
   return raw;
 endfunction
 
+// decompressor mode (0 U, 1 O, 2 R) and ACK interval, in profile word 2 beside the stride
+function automatic pmap_pkg::profile_raw_t pmap_profile_feedback(
+    input pmap_pkg::profile_raw_t raw, input logic [1:0] mode, input logic [7:0] ack_interval);
+  raw[65:64] = mode;
+  raw[79:72] = ack_interval;
+  return raw;
+endfunction
+
 function automatic pmap_pkg::format_raw_t pmap_format_word(input pmap_format_t format);
   pmap_pkg::format_raw_t raw;
   raw        = '0;

@@ -141,4 +141,18 @@ module tb_top;
   `include "tb_top_machinery.svh"
   `include "tb_top_tests.svh"
 
+  // The tag of a new context follows the state its location held before, so the model starts
+  // from the power-up contents of the state memory and the stash state. They are read once,
+  // before any operation or packet can write them, and no later reset clears them.
+  bit power_up_known = 1'b0;
+
+  function automatic void read_power_up_state();
+    if (power_up_known) return;
+    for (int i = 0; i < int'(TABLE_LOCATIONS); i++)
+      model.power_up_state(i, dut.u_ctx_engine.u_store.u_state.g_flop.memory[i]);
+    for (int i = 0; i < int'(STASH_DEPTH); i++)
+      model.power_up_state(int'(TABLE_LOCATIONS) + i, dut.u_ctx_engine.u_store.stash_state[i]);
+    power_up_known = 1'b1;
+  endfunction
+
 endmodule

@@ -413,6 +413,7 @@
     ctx_packet packets[$];
     longint start;
     longint low_cycles;
+    longint taken_before;
     ctx_start("ctx_voice", frames);
     for (int p = 0; p < PORTS; p++) set_port_traffic(p, 10, 3, 80, 6);
     fb_strict = 1'b1;
@@ -450,11 +451,14 @@
     fb_loop_delay_min = 1;
     fb_loop_delay_max = 3000;
     fb_loop_drop_percent = 10;
+    taken_before = fb_out_taken;
     fb_out_tready = 1'b1;
     wait_cycles(500);
-    check(fb_loop_sent + fb_loop_dropped == 0,
-          $sformatf("the loop carried %0d and dropped %0d elements", fb_loop_sent,
-                    fb_loop_dropped));
+    check(longint'(fb_loop_sent + fb_loop_dropped) == fb_out_taken - taken_before &&
+          model.feedback_output_held() == 0,
+          $sformatf("the loop carried %0d and dropped %0d of %0d elements sent, %0d left",
+                    fb_loop_sent, fb_loop_dropped, fb_out_taken - taken_before,
+                    model.feedback_output_held()));
     void'(ctx_check_compressed(packets));
     void'(ctx_check_loopback());
     check(low_cycles >= FB_OUT_HOLD_CYCLES,

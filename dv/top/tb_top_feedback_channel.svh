@@ -63,6 +63,18 @@
     longint      due;
   } fb_loop_t;
 
+  // elements the model's decompressor offers to the output FIFO, by the enabled cycle of S26
+  localparam longint FB_OFFER_STAGE = 26;
+
+  typedef struct {
+    fb_element_t element;
+    longint      due;
+  } fb_offer_t;
+
+  fb_offer_t   fb_offers[$];
+  longint      fb_out_taken;
+  int          fb_out_mismatches;
+
   bit          fb_loop_on;
   int unsigned fb_loop_delay_min;
   int unsigned fb_loop_delay_max;
@@ -87,6 +99,7 @@
     fb_ready_low = 0;
     fb_last_accept = -1;
     fb_loop.delete();
+    fb_offers.delete();
   endfunction
 
   function automatic void feedback_init();
@@ -96,6 +109,8 @@
     fb_interval = 0;
     fb_strict = 1'b0;
     fb_out_seen = 0;
+    fb_out_taken = 0;
+    fb_out_mismatches = 0;
     fb_trace_on = 1'b0;
     fb_trace_entries = $test$plusargs("trace_feedback") != 0;
     fb_maintenance_residue = '{-1, -1};
@@ -203,15 +218,45 @@
       fb_trace.push_back('{cycle, probe_pipe_en, fb_in_tready, fb_in_tvalid && fb_in_tready,
                            reserved});
     if (!fb_in_tready) fb_ready_low++;
-    if (fb_out_tvalid === 1'b1) begin
-      fb_out_seen++;
-      if (fb_out_seen <= 3)
-        fail($sformatf("m_fb_axis_tvalid high with element %016h, the model sends none",
-                       fb_out_tdata));
-    end
+    observe_feedback_output();
     if (fb_loop_on && fb_out_tvalid === 1'b1 && fb_out_tready) loop_feedback(fb_out_tdata);
     while (fb_loop.size() != 0 && fb_loop[0].due <= enabled_cycle)
       fb_queue.push_back(fb_loop.pop_front().element);
+  endtask
+
+  function automatic void feedback_offer(pmap_expect outcome, longint admit_cycle);
+    if (outcome.feedback_valid)
+      fb_offers.push_back('{outcome.feedback, admit_cycle + FB_OFFER_STAGE});
+  endfunction
+
+  // m_fb_axis against the model's output FIFO, which fills in enabled cycles and drains in every
+  // cycle
+  task automatic observe_feedback_output();
+    fb_element_t element;
+    fb_element_t sent;
+    bit offered;
+    bit taken;
+    int held;
+    offered = 1'b0;
+    element = '0;
+    while (fb_offers.size() != 0 && fb_offers[0].due < enabled_cycle) void'(fb_offers.pop_front());
+    if (probe_pipe_en && fb_offers.size() != 0 && fb_offers[0].due == enabled_cycle) begin
+      element = fb_offers.pop_front().element;
+      offered = 1'b1;
+    end
+    held = model.feedback_output_held();
+    if ((fb_out_tvalid === 1'b1) != (held != 0) ||
+        (held != 0 && fb_out_tdata !== FB_W'(model.output_fifo[0]))) begin
+      fb_out_mismatches++;
+      if (fb_out_mismatches <= 3)
+        fail($sformatf("m_fb_axis_tvalid %b tdata %016h, the model holds %0d elements, the oldest %016h",
+                       fb_out_tvalid, fb_out_tdata, held,
+                       held != 0 ? FB_W'(model.output_fifo[0]) : FB_W'(0)));
+    end
+    taken = fb_out_tvalid === 1'b1 && fb_out_tready;
+    if (fb_out_tvalid === 1'b1) fb_out_seen++;
+    if (taken) fb_out_taken++;
+    void'(model.feedback_output_cycle(offered, element, taken && held != 0, sent));
   endtask
 
   // the loop keeps its order, so a shorter delay waits behind a longer one
@@ -273,7 +318,8 @@
     operations_unadmitted += count;
   endtask
 
-  // every accepted element counted once at acceptance and once at its lookup, and nothing sent
+  // every accepted element counted once at acceptance and once at its lookup, and the elements
+  // sent, dropped, stale or changing a mode as the model gives them
   task automatic feedback_scoreboard();
     logic [31:0] value[GLOBAL_COUNTERS];
     int received;
@@ -294,15 +340,19 @@
           received - ignored <= model.feedback_applied + model.feedback_open_low.size(),
           $sformatf("%0d received, %0d ignored, %0d applied by the model, %0d open", received,
                     ignored, model.feedback_applied, model.feedback_open_low.size()));
-    for (int i = int'(GCNT_FB_TX_ACK); i <= int'(GCNT_MODE_CHANGES); i++)
-      check(value[i] == 0, $sformatf("global counter %0d reads %0d", i, value[i]));
-    check(value[GCNT_FB_IGNORE_STALE] == 0, "GCNT_FB_IGNORE_STALE moved");
-    check(fb_out_seen == 0, $sformatf("m_fb_axis_tvalid high in %0d cycles", fb_out_seen));
+    for (int i = int'(GCNT_FB_IGNORE_STALE); i <= int'(GCNT_MODE_CHANGES); i++)
+      if (i != int'(GCNT_FB_IGNORE_RESERVED))
+        check(value[i] == model.global_counter[i],
+              $sformatf("global counter %0d reads %0d, the model gives %0d", i, value[i],
+                        model.global_counter[i]));
+    check(fb_out_mismatches == 0, $sformatf("m_fb_axis differed from the model in %0d cycles",
+                                            fb_out_mismatches));
     if (fb_strict)
       check(fb_unexplained == 0, $sformatf("%0d entries into S0 explained by no element",
                                            fb_unexplained));
-    $display("INFO feedback: %0d offered, %0d accepted (%0d reserved), %0d received, %0d applied, %0d no context, %0d not compression, %0d open, %0d cycles with s_fb_axis_tready low",
+    $display("INFO feedback: %0d offered, %0d accepted (%0d reserved), %0d received, %0d applied, %0d no context, %0d not compression, %0d stale, %0d open, %0d cycles with s_fb_axis_tready low, %0d sent",
              fb_offered, fb_accepted, fb_reserved, received, model.feedback_applied,
              value[GCNT_FB_IGNORE_NO_CTX], value[GCNT_FB_IGNORE_NOT_COMP],
-             model.feedback_open_low.size(), fb_ready_low);
+             value[GCNT_FB_IGNORE_STALE], model.feedback_open_low.size(), fb_ready_low,
+             fb_out_taken);
   endtask

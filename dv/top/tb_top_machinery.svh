@@ -331,6 +331,7 @@
       flight.candidates.push_back(model.predict(frame, model.bank_active));
     end
     model.count_admission(frame);
+    feedback_offer(flight.candidates[0], enabled_cycle);
     if (trace_keys) trace_admission(frame, flight.candidates[0]);
     frames_admitted[port]++;
     if (case_reason.exists(frame.case_name) && case_carrier_parses(frame.carrier))

@@ -566,6 +566,7 @@
       report_and_finish();
     end
     start_block();
+    read_power_up_state();
     test_selected = 1'b1;
     wait (test_ended || finished);
     if (!finished) check_counters();
