@@ -471,6 +471,66 @@
           "unacknowledged count 2ABC split over words 0 and 10");
   endfunction
 
+  // new TTL and an IP ID moved by a fixed step, with the header checksum made good again
+  function automatic void retouch(pmap_frame frame, int ttl, int id_shift);
+    byte unsigned header[$];
+    bit [15:0] checksum;
+    frame.data[8] = 8'(ttl);
+    {frame.data[4], frame.data[5]} = 16'({frame.data[4], frame.data[5]} + 16'(id_shift));
+    frame.data[10] = 8'h00;
+    frame.data[11] = 8'h00;
+    for (int i = 0; i < 20; i++) header.push_back(frame.data[i]);
+    checksum = ipv4_checksum(header);
+    {frame.data[10], frame.data[11]} = checksum;
+  endfunction
+
+  // R: a dynamic change moves the pending SN and clears the count, an offset change moves the
+  // pending SN and keeps the offsets in every packet until an ACK
+  function automatic void reliable_changes();
+    pmap_frame flow[$];
+    pmap_expect outcome;
+    compressor_state_t s;
+    ctx_id_t id;
+
+    loss_window = MODES_LOSS_WINDOW;
+    model = new();
+    program_tables();
+    udp_flow(flow);
+    if (flow.size() < 14) begin
+      check(1'b0, "model_flows holds too few UDP frames");
+      return;
+    end
+    for (int i = 5; i < flow.size(); i++) retouch(flow[i], 33, i < 8 ? 0 : 100);
+    outcome = model.predict(flow[0], model.bank_active);
+    id = outcome.meta.ctx_id;
+    for (int i = 1; i < 4; i++) void'(model.predict(flow[i], model.bank_active));
+    apply(id, FB_ACK, FB_MODE_R, 16'd3);
+    send_and_check("R IR-DYN after the mode change", flow[4], PACKET_IR_DYN, CONTEXT_STATIC, 1);
+    apply(id, FB_ACK, FB_MODE_R, 16'd4);
+
+    // dynamic change
+    send_and_check("R TTL change", flow[5], PACKET_IR_DYN, CONTEXT_STATIC, 1);
+    s = model.compressor_of(id);
+    check(s.pending_sn == 16'd5 && s.update_repeat == 4, {"after the TTL change: ", state_text(s)});
+    send_and_check("R after the TTL change", flow[6], PACKET_IR_DYN, CONTEXT_STATIC, 2);
+    apply(id, FB_ACK, FB_MODE_R, 16'd6);
+    send_and_check("R after the ACK of the change", flow[7], PACKET_COMPRESSED, CONTEXT_FULL, 1);
+
+    // offset change, carried until an ACK
+    for (int i = 8; i < 11; i++) begin
+      outcome = model.predict(flow[i], model.bank_active);
+      s = model.compressor_of(id);
+      check(outcome.data[2][7:6] == 2'(PACKET_COMPRESSED) && outcome.data[2][3:0] == 4'd5 &&
+            s.offset_repeat == 4 && s.pending_sn == 16'd8 && s.unacknowledged == i - 6,
+            $sformatf("R packet %0d after the IP ID offset change: %s, %s", i, outcome.note,
+                      state_text(s)));
+    end
+    apply(id, FB_ACK, FB_MODE_R, 16'd9);
+    check(model.compressor_of(id).offset_repeat == 0, "R ACK left the offset repeat");
+    outcome = model.predict(flow[11], model.bank_active);
+    check(outcome.data[2][3:0] == 4'd2, $sformatf("R after the ACK of the offset: %s", outcome.note));
+  endfunction
+
   // O at the far end: ACKs for IRs, NACKs at failure counts 1, 2 and 4, the failure limit,
   // STATIC-NACK for a failing IR-DYN and for a CID without a context
   function automatic void decompressor_events();
@@ -736,6 +796,7 @@
     tag_rules();
     compressor_events();
     reliable_packets();
+    reliable_changes();
     decompressor_events();
     ack_count_rules();
     reliable_loop();
