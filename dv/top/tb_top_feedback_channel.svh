@@ -301,7 +301,8 @@
     longint limit;
     longint after;
     int count;
-    while ((fb_queue.size() != 0 || fb_in_tvalid) && !finished) @(posedge clk);
+    while ((fb_queue.size() != 0 || fb_loop.size() != 0 || fb_in_tvalid) && !finished)
+      @(posedge clk);
     limit = enabled_cycle + longint'((FB_IN_DEPTH + 2) * FB_SLOT_SPACING + PIPE_DEPTH);
     while (enabled_cycle < limit && !finished) @(posedge clk);
     count = fb_waiting.size();
