@@ -14,6 +14,10 @@ module pmap_ctx_engine
     input  decomp_fields_t                                      decomp_ctx_fields_s15,
     input  pkt_ctrl_t                                           lookup_ctx_ctrl_s20,
     input  phv_t                                                lookup_ctx_phv_s20,
+    // only the element in the low key bits of a feedback operation is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  maint_t                                              lookup_ctx_maint_s20,
+    /* verilator lint_on UNUSEDSIGNAL */
     // the engine reads the context, learned bit, readout error and key
     /* verilator lint_off UNUSEDSIGNAL */
     input  pmap_lookup_pkg::lookup_result_t                     lookup_ctx_result_s20,
@@ -46,6 +50,7 @@ module pmap_ctx_engine
   localparam int unsigned KEY_IPV6_BIT = 23;
   localparam int unsigned KEY_CHECKSUM_BIT = 24;
   localparam int unsigned KEY_PROFILE_LSB = 16;
+  localparam int unsigned KEY_MODE_LSB = 19;
   localparam int unsigned LENGTH_BYTES = 2;
 
   // s20: the operation as the engine sees it
@@ -53,11 +58,12 @@ module pmap_ctx_engine
   ctx_slot_t                                     slot_s20;
 
   always_comb begin
-    slot_s20         = '0;
-    slot_s20.ctx_id  = lookup_ctx_result_s20.ctx_id;
-    slot_s20.learned = lookup_ctx_result_s20.learned;
-    slot_s20.bank    = lookup_ctx_ctrl_s20.bank;
-    slot_s20.profile = lookup_ctx_result_s20.key[KEY_PROFILE_LSB+:PROFILE_W];
+    slot_s20          = '0;
+    slot_s20.ctx_id   = lookup_ctx_result_s20.ctx_id;
+    slot_s20.learned  = lookup_ctx_result_s20.learned;
+    slot_s20.comp_key = mode_e'(lookup_ctx_result_s20.key[KEY_MODE_LSB+:2]) == MODE_COMPRESS;
+    slot_s20.bank     = lookup_ctx_ctrl_s20.bank;
+    slot_s20.profile  = lookup_ctx_result_s20.key[KEY_PROFILE_LSB+:PROFILE_W];
     if (lookup_ctx_ctrl_s20.valid) begin
       case (lookup_ctx_ctrl_s20.maint_op)
         MAINT_NONE: begin
@@ -80,15 +86,24 @@ module pmap_ctx_engine
             slot_s20.op = CTX_OP_INSERT;
           end
         end
-        MAINT_READOUT:                                  slot_s20.op = CTX_OP_READOUT;
-        MAINT_DELETE, MAINT_INVALIDATE, MAINT_FEEDBACK: slot_s20.op = CTX_OP_IDLE;
-        default:                                        slot_s20.op = CTX_OP_IDLE;
+        MAINT_READOUT:                  slot_s20.op = CTX_OP_READOUT;
+        MAINT_FEEDBACK: begin
+          if (lookup_ctx_result_s20.ctx_valid) begin
+            slot_s20.op = CTX_OP_FEEDBACK;
+          end
+        end
+        MAINT_DELETE, MAINT_INVALIDATE: slot_s20.op = CTX_OP_IDLE;
+        default:                        slot_s20.op = CTX_OP_IDLE;
       endcase
     end
+    slot_s20.learned = slot_s20.learned && (slot_s20.op == CTX_OP_COMPRESS);
     slot_s20.write = (slot_s20.op == CTX_OP_COMPRESS) || (slot_s20.op == CTX_OP_DECOMP_IR) ||
         (slot_s20.op == CTX_OP_DECOMP_DYN) || (slot_s20.op == CTX_OP_DECOMP_COMP) ||
-        (slot_s20.op == CTX_OP_INSERT);
-    slot_s20.read = ((slot_s20.op == CTX_OP_COMPRESS) && !slot_s20.learned) ||
+        (slot_s20.op == CTX_OP_INSERT) || (slot_s20.op == CTX_OP_FEEDBACK);
+
+    // A learned packet and a compression insert read the location for its tag alone.
+    slot_s20.read = (slot_s20.op == CTX_OP_COMPRESS) || (slot_s20.op == CTX_OP_FEEDBACK) ||
+        ((slot_s20.op == CTX_OP_INSERT) && slot_s20.comp_key) ||
         (slot_s20.op == CTX_OP_DECOMP_DYN) || (slot_s20.op == CTX_OP_DECOMP_COMP) ||
         ((slot_s20.op == CTX_OP_READOUT) && !lookup_ctx_result_s20.readout_error);
   end
@@ -108,6 +123,7 @@ module pmap_ctx_engine
   ctx_key_t     [ CTX_WRITE_STAGE:CTX_READ_STAGE] key_q;
   ctx_dynamic_t [CTX_LAST_STAGE-1:CTX_LOOP_STAGE] dynamic_after_stage;
   ctx_dynamic_t                                   dynamic_after_s23;
+  fb_element_t  [  CTX_DATA_STAGE:CTX_READ_STAGE] element_stage;
 
   assign slot[CTX_FIRST_STAGE] = slot_s20;
   assign slot[CTX_LAST_STAGE:CTX_READ_STAGE] = slot_q;
@@ -147,6 +163,10 @@ module pmap_ctx_engine
       for (int unsigned stage = CTX_READ_STAGE; stage <= CTX_WRITE_STAGE; stage++) begin
         phv_q[stage] <= phv_stage[stage-1];
         key_q[stage] <= key_stage[stage-1];
+      end
+      element_stage[CTX_READ_STAGE] <= lookup_ctx_maint_s20.key[FB_W-1:0];
+      for (int unsigned stage = CTX_READ_STAGE + 1; stage <= CTX_DATA_STAGE; stage++) begin
+        element_stage[stage] <= element_stage[stage-1];
       end
       dynamic_after_stage[CTX_LOOP_STAGE] <= dynamic_after_s23;
       for (int unsigned stage = CTX_LOOP_STAGE + 1; stage < CTX_LAST_STAGE; stage++) begin
@@ -236,7 +256,7 @@ module pmap_ctx_engine
       CTX_OP_DECOMP_DYN:
       dynamic_after_s23 = dyn_pass_s23 ? sent_dynamic(fields_s23.dynamic) : dynamic_before_s23;
       CTX_OP_INSERT: dynamic_after_s23 = '0;
-      CTX_OP_IDLE, CTX_OP_COMPRESS, CTX_OP_DECOMP_COMP, CTX_OP_READOUT:
+      CTX_OP_IDLE, CTX_OP_COMPRESS, CTX_OP_DECOMP_COMP, CTX_OP_READOUT, CTX_OP_FEEDBACK:
       dynamic_after_s23 = dynamic_before_s23;
       default: dynamic_after_s23 = dynamic_before_s23;
     endcase
@@ -400,18 +420,19 @@ module pmap_ctx_engine
   );
 
   pmap_ctx_engine_comp_prep u_comp_prep (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .pipe_en              (pipe_en),
-      .engine_comp_slot     (slot),
-      .ctrl_profile_table   (ctrl_profile_table),
-      .ctrl_format_table    (ctrl_format_table),
-      .compress_ctx_prep_s23(compress_ctx_prep_s23),
-      .engine_comp_time_s23 (ctrl_stage[CTX_DATA_STAGE].tod_sample[31:16]),
-      .engine_comp_word_s23 (word_s23),
-      .prep_comp_packet_s24 (prep_comp_packet_s24),
-      .prep_comp_typed_s24  (prep_comp_typed_s24),
-      .prep_comp_body_s24   (prep_comp_body_s24)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .pipe_en                (pipe_en),
+      .engine_comp_slot       (slot),
+      .ctrl_profile_table     (ctrl_profile_table),
+      .ctrl_format_table      (ctrl_format_table),
+      .compress_ctx_prep_s23  (compress_ctx_prep_s23),
+      .engine_comp_time_s23   (ctrl_stage[CTX_DATA_STAGE].tod_sample[31:16]),
+      .engine_comp_word_s23   (word_s23),
+      .engine_comp_element_s23(element_stage[CTX_DATA_STAGE]),
+      .prep_comp_packet_s24   (prep_comp_packet_s24),
+      .prep_comp_typed_s24    (prep_comp_typed_s24),
+      .prep_comp_body_s24     (prep_comp_body_s24)
   );
 
   pmap_ctx_engine_comp u_comp (
@@ -429,7 +450,8 @@ module pmap_ctx_engine
       .comp_engine_final_s25    (comp_engine_final_s25),
       .ctx_compress_result_s25  (ctx_compress_result_s25),
       .comp_engine_found_s25    (comp_engine_found_s25),
-      .comp_engine_start_s25    (comp_engine_start_s25)
+      .comp_engine_start_s25    (comp_engine_start_s25),
+      .comp_engine_fb_count     (ctx_ctrl_fb_count)
   );
 
   // s25: final state, forwarded from S26 to S28
@@ -585,6 +607,5 @@ module pmap_ctx_engine
   // feedback elements and counts
   assign ctx_feedback_valid = 1'b0;
   assign ctx_feedback_element = '0;
-  assign ctx_ctrl_fb_count = '0;
 
 endmodule

@@ -22,9 +22,13 @@ module pmap_ctx_engine_checker
     input ctx_word_t                              decomp_engine_found_s25,
     input ctx_verdict_e                           decomp_engine_verdict_s25,
     input ctx_comp_result_t                       ctx_compress_result_s25,
+    input logic                                   decomp_result_rebuild_s25,
     input logic                                   ctx_ctrl_readout_valid,
     input logic                                   memory_write_s25
 );
+
+  localparam int unsigned TAG_LSB = 336;
+  localparam int unsigned UNACK_LSB = 340;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -41,7 +45,9 @@ module pmap_ctx_engine_checker
 
   assign slot_s25 = slot[CTX_WRITE_STAGE];
   assign reader_s25 = slot_s25.read;
-  assign comp_reader_s25 = slot_s25.read && (slot_s25.op == CTX_OP_COMPRESS);
+  assign comp_reader_s25 = slot_s25.read &&
+      (((slot_s25.op == CTX_OP_COMPRESS) && !slot_s25.learned) ||
+       (slot_s25.op == CTX_OP_FEEDBACK) || (slot_s25.op == CTX_OP_INSERT));
   assign decomp_reader_s25 = slot_s25.read &&
       ((slot_s25.op == CTX_OP_DECOMP_DYN) || (slot_s25.op == CTX_OP_DECOMP_COMP));
 
@@ -93,11 +99,58 @@ module pmap_ctx_engine_checker
         resolved_word_s25
     );
 
-  // a learned packet starts afresh and reads nothing
+  // a learned packet starts afresh and takes only the tag of what its location held
   learned_starts :
   assert property (pipe_en && (slot_s25.op == CTX_OP_COMPRESS) && slot_s25.learned |->
-                   comp_engine_start_s25 && !slot_s25.read)
-  else $error("pmap_ctx_engine: learned packet of context %h used older state", slot_s25.ctx_id);
+                   comp_engine_start_s25 &&
+                   (final_s25.word[TAG_LSB+:CTX_TAG_W] == next_tag(
+      resolved_word_s25[TAG_LSB+:CTX_TAG_W]
+  )))
+  else $error("pmap_ctx_engine: learned packet of context %h took a wrong tag", slot_s25.ctx_id);
+
+  // a compressor state written by a packet or element holds a tag
+  comp_tag_set :
+  assert property (pipe_en && ((slot_s25.op == CTX_OP_COMPRESS) ||
+                               (slot_s25.op == CTX_OP_FEEDBACK)) |->
+                   final_s25.word[TAG_LSB+:CTX_TAG_W] != '0)
+  else $error("pmap_ctx_engine: context %h written with tag zero", slot_s25.ctx_id);
+
+  // an element keeps the tag, and a packet counts up by one to the limit or restarts
+  element_tag_kept :
+  assert property (pipe_en && (slot_s25.op == CTX_OP_FEEDBACK) |->
+                   final_s25.word[TAG_LSB+:CTX_TAG_W] == resolved_word_s25[TAG_LSB+:CTX_TAG_W])
+  else $error("pmap_ctx_engine: element changed the tag of context %h", slot_s25.ctx_id);
+
+  logic [CTX_UNACK_W-1:0] unack_found_s25;
+  logic [CTX_UNACK_W-1:0] unack_final_s25;
+
+  assign unack_found_s25 = {resolved_word_s25[21:20], resolved_word_s25[UNACK_LSB+:12]};
+  assign unack_final_s25 = {final_s25.word[21:20], final_s25.word[UNACK_LSB+:12]};
+
+  unack_counts :
+  assert property (pipe_en && (slot_s25.op == CTX_OP_COMPRESS) && !slot_s25.learned |->
+                   (unack_final_s25 <= CTX_UNACK_W'(1)) ||
+                   (unack_final_s25 == unack_found_s25) ||
+                   (unack_final_s25 == unack_found_s25 + 1'b1))
+  else
+    $error(
+        "pmap_ctx_engine: unacknowledged count of context %h went from %0d to %0d",
+        slot_s25.ctx_id,
+        unack_found_s25,
+        unack_final_s25
+    );
+
+  unack_saturates :
+  assert property (pipe_en && (slot_s25.op == CTX_OP_COMPRESS) && !slot_s25.learned &&
+                   (unack_found_s25 == CTX_UNACK_W'(CTX_UNACK_LIMIT)) |->
+                   (unack_final_s25 == unack_found_s25) || (unack_final_s25 <= CTX_UNACK_W'(1)))
+  else $error("pmap_ctx_engine: unacknowledged count of context %h wrapped", slot_s25.ctx_id);
+
+  // an element never produces a packet result
+  element_no_egress :
+  assert property (pipe_en && (slot_s25.op == CTX_OP_FEEDBACK) |->
+                   !ctx_compress_result_s25.valid && !decomp_result_rebuild_s25)
+  else $error("pmap_ctx_engine: element of context %h reached the egress side", slot_s25.ctx_id);
 
   // nothing is compressed from the none or static-only state
   compressed_from_full :
@@ -117,7 +170,8 @@ module pmap_ctx_engine_checker
   // made in the clocked process so it sees the word and its recomputation together, and
   // it skips the none state with no update to repeat, whose successor always restarts
   always @(posedge clk) begin
-    if (rst_n && pipe_en && (slot_s25.op == CTX_OP_COMPRESS) &&
+    if (rst_n && pipe_en &&
+        ((slot_s25.op == CTX_OP_COMPRESS) || (slot_s25.op == CTX_OP_FEEDBACK)) &&
         (final_s25.word[CTX_REPEAT_W+3:0] != '0)) begin
       ctx_comp_body_t recomputed;
       recomputed = comp_body(final_s25.word, comp_master_s25);
@@ -170,6 +224,7 @@ bind pmap_ctx_engine pmap_ctx_engine_checker u_pmap_ctx_engine_checker (
     .decomp_engine_found_s25  (decomp_engine_found_s25),
     .decomp_engine_verdict_s25(decomp_engine_verdict_s25),
     .ctx_compress_result_s25  (ctx_compress_result_s25),
+    .decomp_result_rebuild_s25(ctx_decomp_result_s25.rebuild),
     .ctx_ctrl_readout_valid   (ctx_ctrl_readout_valid),
     .memory_write_s25         (u_store.memory_write_en[0])
 );

@@ -9,24 +9,25 @@ module pmap_ctx_engine_comp
   import pmap_compress_pkg::COMP_TYPE_IR;
   import pmap_compress_pkg::COMP_TYPE_UNUSED;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     pipe_en,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       pipe_en,
     // only the operation and learned bit of S23 and S24 are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctx_slots_t                               engine_comp_slot,
-    input  ctx_slot_t                                engine_comp_slot_next_s23,
+    input  ctx_slots_t                                 engine_comp_slot,
+    input  ctx_slot_t                                  engine_comp_slot_next_s23,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                     engine_comp_pred_same_s23,
-    input  logic             [  CTX_FORWARD_DEPTH:0] engine_comp_forward_s23,
-    input  ctx_final_t       [CTX_FORWARD_DEPTH-1:0] engine_comp_final,
-    input  ctx_comp_packet_t                         prep_comp_packet_s24,
-    input  ctx_comp_typed_t                          prep_comp_typed_s24,
-    input  ctx_comp_body_t                           prep_comp_body_s24,
-    output ctx_final_t                               comp_engine_final_s25,
-    output ctx_comp_result_t                         ctx_compress_result_s25,
-    output ctx_word_t                                comp_engine_found_s25,
-    output logic                                     comp_engine_start_s25
+    input  logic                                       engine_comp_pred_same_s23,
+    input  logic               [  CTX_FORWARD_DEPTH:0] engine_comp_forward_s23,
+    input  ctx_final_t         [CTX_FORWARD_DEPTH-1:0] engine_comp_final,
+    input  ctx_comp_packet_t                           prep_comp_packet_s24,
+    input  ctx_comp_typed_t                            prep_comp_typed_s24,
+    input  ctx_comp_body_t                             prep_comp_body_s24,
+    output ctx_final_t                                 comp_engine_final_s25,
+    output ctx_comp_result_t                           ctx_compress_result_s25,
+    output ctx_word_t                                  comp_engine_found_s25,
+    output logic                                       comp_engine_start_s25,
+    output global_count_mask_t                         comp_engine_fb_count
 );
 
   // rows: the packet ahead applied its update, left the state unchanged, or a start
@@ -66,6 +67,7 @@ module pmap_ctx_engine_comp
     logic               count_due;
     ctx_value_t         sn;
     ctx_value_t         did;
+    ctx_comp_events_t   events;
   } row_outcome_t;
 
   typedef struct packed {
@@ -120,7 +122,18 @@ module pmap_ctx_engine_comp
 
   assign op_s24      = ctx_op_e'(~operation_n.op_s24);
   assign op_s25      = ctx_op_e'(~operation_n.op_s25);
-  assign learned_s24 = !operation_n.learned_s24;
+  assign learned_s24 = !operation_n.learned_s24 && (op_s24 == CTX_OP_COMPRESS);
+
+  // elements and inserts never restart; an element or insert always writes what it decided
+  logic packet_op_s24;
+  logic element_s25;
+  logic insert_s25;
+  logic ahead_comp;
+
+  assign packet_op_s24 = op_s24 == CTX_OP_COMPRESS;
+  assign element_s25   = op_s25 == CTX_OP_FEEDBACK;
+  assign insert_s25    = op_s25 == CTX_OP_INSERT;
+  assign ahead_comp    = (op_s25 == CTX_OP_COMPRESS) || element_s25 || insert_s25;
 
   // start state of a packet, from its own fields
   /* verilator lint_off UNUSEDSIGNAL */
@@ -147,7 +160,7 @@ module pmap_ctx_engine_comp
     body.refresh_count = '0;
     body.sn.current = '{high: sn, low: sn};
     body.sn.previous = '{high: sn, low: sn};
-    body.sn.gaps = '{sn_gap, sn_gap, sn_gap, sn_gap, sn_gap, sn_gap, '0};
+    body.sn.gaps = '{sn_gap, sn_gap, sn_gap, sn_gap, sn_gap, sn_gap, '0, sn};
     body.ts.current = '{high: packet.ts, low: packet.ts};
     body.ts.previous = '{high: packet.ts, low: packet.ts};
     body.ts.gaps = '{
@@ -157,7 +170,8 @@ module pmap_ctx_engine_comp
         packet.ts_negated,
         packet.ts_negated,
         packet.ts_negated,
-        '0
+        '0,
+        packet.ts
     };
     body.dts = packet.dts;
     body.did = packet.master ? packet.ip_id : packet.did;
@@ -165,6 +179,10 @@ module pmap_ctx_engine_comp
     body.tos = packet.tos;
     body.ttl = packet.ttl;
     body.ip_id_next = packet.ip_id;
+    body.mode = FB_MODE_U;
+    body.tag = '0;
+    body.pending = sn;
+    body.unack = '0;
     return body;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -201,11 +219,9 @@ module pmap_ctx_engine_comp
       };
 
   always_comb begin
-    other_select_s24 = '0;
-    if (op_s24 != CTX_OP_INSERT) begin
-      other_select_s24[OTHER_START]     = learned_s24;
-      other_select_s24[OTHER_UNCHANGED] = !learned_s24;
-    end
+    other_select_s24                  = '0;
+    other_select_s24[OTHER_START]     = learned_s24;
+    other_select_s24[OTHER_UNCHANGED] = !learned_s24;
   end
 
   pmap_ctx_engine_comp_pick #(
@@ -275,12 +291,26 @@ module pmap_ctx_engine_comp
     candidate_body_s24[CANDIDATE_FORWARD] = forward_body;
   end
 
+  // full state of each candidate before the packet ahead, for the R limit
+  ctx_comp_typed_t [CTX_COMP_ROWS-1:0] typed_ways_s25;
+  logic            [   CANDIDATES-1:0] candidate_full_s24;
+
+  always_comb begin
+    for (int unsigned row = 0; row < CTX_COMP_ROWS; row++) begin
+      candidate_full_s24[row] = typed_ways_s25[row].state == MACHINE_FULL;
+    end
+    candidate_full_s24[CANDIDATE_FOUND]   = typed_ways_s25[ROW_APPLIED].state == MACHINE_FULL;
+    candidate_full_s24[CANDIDATE_OTHER]   = other_state_s24.typed.state == MACHINE_FULL;
+    candidate_full_s24[CANDIDATE_FORWARD] = forward_typed.state == MACHINE_FULL;
+  end
+
   for (genvar candidate = 0; candidate < CANDIDATES; candidate++) begin : g_candidate
     pmap_ctx_engine_comp_row #(
         .FIT(1'b1)
     ) u_row (
         .packet             (packet_s24),
         .row_body           (candidate_body_s24[candidate]),
+        .row_full           (candidate_full_s24[candidate]),
         .row_next_body      (candidate_next_s24[candidate]),
         .row_fit            (candidate_outcome_s24[candidate].fit),
         .row_dynamic_change (candidate_outcome_s24[candidate].dynamic_change),
@@ -288,7 +318,8 @@ module pmap_ctx_engine_comp
         .row_offset_change  (candidate_outcome_s24[candidate].offset_change),
         .row_count_due      (candidate_outcome_s24[candidate].count_due),
         .row_sn             (candidate_outcome_s24[candidate].sn),
-        .row_did            (candidate_outcome_s24[candidate].did)
+        .row_did            (candidate_outcome_s24[candidate].did),
+        .row_events         (candidate_outcome_s24[candidate].events)
     );
   end
 
@@ -297,6 +328,7 @@ module pmap_ctx_engine_comp
   ) u_start_row (
       .packet             (packet_s24),
       .row_body           (start_body_s24),
+      .row_full           (1'b0),
       .row_next_body      (start_next_s24),
       .row_fit            (start_outcome_s24.fit),
       .row_dynamic_change (start_outcome_s24.dynamic_change),
@@ -304,7 +336,8 @@ module pmap_ctx_engine_comp
       .row_offset_change  (start_outcome_s24.offset_change),
       .row_count_due      (start_outcome_s24.count_due),
       .row_sn             (start_outcome_s24.sn),
-      .row_did            (start_outcome_s24.did)
+      .row_did            (start_outcome_s24.did),
+      .row_events         (start_outcome_s24.events)
   );
 
   // s24: typed fields, time test and restart test of the found-state candidates
@@ -407,20 +440,34 @@ module pmap_ctx_engine_comp
 
   // s24: rows the packet takes at s25, registered from the outcome of the packet ahead; the
   // unchanged-row select of the packet behind takes its same-context bit from S23
-  logic        pred_same_s24;
-  logic        ahead_applied;
-  logic        ahead_restart;
-  logic        found_applied_s24;
-  logic        found_unchanged_s24;
-  row_select_t found_select_s24;
-  row_select_t effective_select_s24;
+  logic                        pred_same_s24;
+  logic                        ahead_applied;
+  logic                        ahead_restart;
+  logic                        prior_applied_s24;
+  logic                        prior_zero_s24;
+  logic        [CTX_TAG_W-1:0] start_tag_s24;
+  logic                        found_applied_s24;
+  logic                        found_unchanged_s24;
+  row_select_t                 found_select_s24;
+  row_select_t                 effective_select_s24;
 
   always_comb begin
-    ahead_applied = (op_s25 == CTX_OP_INSERT) || applied;
-    ahead_restart = (op_s25 == CTX_OP_INSERT) ||
-        ((applied_typed.state == MACHINE_NONE) && (applied_typed.update_repeat == '0));
-    found_applied_s24 = !learned_s24 && pred_same_s24 && ahead_applied;
+    ahead_applied = ahead_comp && applied;
+    ahead_restart = (applied_typed.state == MACHINE_NONE) && (applied_typed.update_repeat == '0);
+    prior_applied_s24 = pred_same_s24 && ahead_applied;
+    prior_zero_s24 = pred_same_s24 && !ahead_comp;
+    found_applied_s24 = !learned_s24 && prior_applied_s24;
     found_unchanged_s24 = !learned_s24 && !found_applied_s24;
+
+    // a start takes the tag after the one its location last held; a decompressor state
+    // ahead holds tag zero
+    if (prior_zero_s24) begin
+      start_tag_s24 = next_tag('0);
+    end else if (prior_applied_s24) begin
+      start_tag_s24 = applied_work_s24.outcome.events.tag_next;
+    end else begin
+      start_tag_s24 = unchanged_work_s24.work.outcome.events.tag_next;
+    end
 
     found_select_s24 = '0;
     found_select_s24[ROW_APPLIED] = found_applied_s24;
@@ -428,25 +475,32 @@ module pmap_ctx_engine_comp
     found_select_s24[ROW_START] = learned_s24;
 
     effective_select_s24 = '0;
-    effective_select_s24[ROW_APPLIED] = found_applied_s24 && !ahead_restart;
-    effective_select_s24[ROW_UNCHANGED] = found_unchanged_s24 && !unchanged_work_s24.restart;
-    effective_select_s24[ROW_START] = learned_s24 || (found_applied_s24 && ahead_restart) ||
-        (found_unchanged_s24 && unchanged_work_s24.restart);
+    effective_select_s24[ROW_APPLIED] = found_applied_s24 && !(packet_op_s24 && ahead_restart);
+    effective_select_s24[ROW_UNCHANGED] = found_unchanged_s24 &&
+        !(packet_op_s24 && unchanged_work_s24.restart);
+    effective_select_s24[ROW_START] = learned_s24 ||
+        (packet_op_s24 && found_applied_s24 && ahead_restart) ||
+        (packet_op_s24 && found_unchanged_s24 && unchanged_work_s24.restart);
 
-    // the packet behind sees zeros after an insert
     applied_select_s24 = {1'b0, effective_select_s24};
     unchanged_select_s24 = '0;
     if (!engine_comp_pred_same_s23) begin
       unchanged_select_s24[UNCHANGED_FORWARD] = 1'b1;
-    end else if (found_applied_s24 && (op_s24 != CTX_OP_INSERT)) begin
+    end else if (found_applied_s24) begin
       unchanged_select_s24[UNCHANGED_FOUND] = 1'b1;
     end else begin
       unchanged_select_s24[UNCHANGED_OTHER] = 1'b1;
     end
-    if (op_s24 == CTX_OP_INSERT) begin
-      applied_select_s24 = '0;
-      applied_select_s24[CTX_COMP_ROWS] = 1'b1;
-    end
+  end
+
+  ctx_comp_body_t start_found_s24;
+  ctx_comp_body_t start_after_s24;
+
+  always_comb begin
+    start_found_s24     = start_body_s24;
+    start_found_s24.tag = start_tag_s24;
+    start_after_s24     = start_next_s24;
+    start_after_s24.tag = start_tag_s24;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -462,10 +516,10 @@ module pmap_ctx_engine_comp
       packet_s25                   <= packet_s24;
       row_body_s25[ROW_APPLIED]    <= applied_work_s24.body;
       row_body_s25[ROW_UNCHANGED]  <= unchanged_work_s24.work.body;
-      row_body_s25[ROW_START]      <= start_body_s24;
+      row_body_s25[ROW_START]      <= start_found_s24;
       next_body_s25[ROW_APPLIED]   <= applied_work_s24.next_body;
       next_body_s25[ROW_UNCHANGED] <= unchanged_work_s24.work.next_body;
-      next_body_s25[ROW_START]     <= start_next_s24;
+      next_body_s25[ROW_START]     <= start_after_s24;
       outcome_s25[ROW_APPLIED]     <= applied_work_s24.outcome;
       outcome_s25[ROW_UNCHANGED]   <= unchanged_work_s24.work.outcome;
       outcome_s25[ROW_START]       <= start_outcome_s24;
@@ -475,7 +529,6 @@ module pmap_ctx_engine_comp
   end
 
   // s25: rows picked by the registered selects
-  ctx_comp_typed_t [CTX_COMP_ROWS-1:0] typed_ways_s25;
   effective_t      [CTX_COMP_ROWS-1:0] effective_ways_s25;
   ctx_comp_typed_t                     found_typed_s25;
   ctx_comp_typed_t                     effective_typed_s25;
@@ -599,14 +652,22 @@ module pmap_ctx_engine_comp
   assign carries_any       = packet_s25.carries_offsets[first_fit_any];
 
   // s25: the sequential steps on the chosen row, selects and small counters only
-  ctx_comp_typed_t                step_typed;
-  logic                           refresh_due;
-  logic                           offsets_free;
-  logic                           any_fit;
-  logic            [FORMAT_W-1:0] first_fit;
-  comp_type_e                     packet_type;
-  logic                           carries_offsets;
-  logic                           growth_ok;
+  ctx_comp_typed_t                 step_typed;
+  ctx_comp_typed_t                 packet_typed;
+  ctx_comp_typed_t                 element_typed;
+  // the tag of the row after the effective one is the start row's concern
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_comp_events_t                events;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            refresh_due;
+  logic                            offsets_free;
+  logic                            any_fit;
+  logic             [FORMAT_W-1:0] first_fit;
+  comp_type_e                      packet_type;
+  logic                            carries_offsets;
+  logic                            growth_ok;
+
+  assign events = effective_s25.outcome.events;
 
   always_comb begin
     step_typed = effective_typed_s25;
@@ -663,20 +724,63 @@ module pmap_ctx_engine_comp
         growth_ok       = 1'b0;
       end
     endcase
-    applied = growth_ok;
+    applied = growth_ok || element_s25 || insert_s25;
 
-    applied_typed = step_typed;
-    if ((packet_type != COMP_TYPE_COMPRESSED) && (step_typed.update_repeat != '0)) begin
-      applied_typed.update_repeat = step_typed.update_repeat - 1'b1;
+    // in R only a confirming ACK clears the repeats and makes the state full
+    packet_typed = step_typed;
+    if (!events.reliable && (packet_type != COMP_TYPE_COMPRESSED) &&
+        (step_typed.update_repeat != '0)) begin
+      packet_typed.update_repeat = step_typed.update_repeat - 1'b1;
       if (step_typed.update_repeat == ctx_repeat_t'(1)) begin
-        applied_typed.state = MACHINE_FULL;
+        packet_typed.state = MACHINE_FULL;
       end
     end
-    if (carries_offsets && (step_typed.offset_repeat != '0)) begin
-      applied_typed.offset_repeat = step_typed.offset_repeat - 1'b1;
+    if (!events.reliable && carries_offsets && (step_typed.offset_repeat != '0)) begin
+      packet_typed.offset_repeat = step_typed.offset_repeat - 1'b1;
     end
     if (packet_type == COMP_TYPE_IR) begin
-      applied_typed.refresh_time = packet_s25.now;
+      packet_typed.refresh_time = packet_s25.now;
+    end
+    if (events.limit) begin
+      packet_typed.state = MACHINE_STATIC;
+      packet_typed.update_repeat = packet_s25.loss_window;
+    end
+    if (events.reliable && events.unconfirmed && (step_typed.state == MACHINE_STATIC)) begin
+      packet_typed.state = MACHINE_NONE;
+    end
+
+    // a mode change first, then the element's kind under the new mode
+    element_typed = effective_typed_s25;
+    if (events.mode_change) begin
+      if (element_typed.state == MACHINE_FULL) begin
+        element_typed.state = MACHINE_STATIC;
+      end
+      element_typed.update_repeat = packet_s25.loss_window;
+    end
+    if (events.confirm) begin
+      element_typed.state = MACHINE_FULL;
+      element_typed.update_repeat = '0;
+      if (events.reliable) begin
+        element_typed.offset_repeat = '0;
+      end
+    end
+    if (events.nack) begin
+      if (element_typed.state == MACHINE_FULL) begin
+        element_typed.state = MACHINE_STATIC;
+      end
+      element_typed.update_repeat = packet_s25.loss_window;
+    end
+    if (events.static_nack) begin
+      element_typed.state = MACHINE_NONE;
+      element_typed.update_repeat = packet_s25.loss_window;
+    end
+
+    if (insert_s25) begin
+      applied_typed = '0;
+    end else if (element_s25) begin
+      applied_typed = element_typed;
+    end else begin
+      applied_typed = packet_typed;
     end
   end
 
@@ -704,7 +808,7 @@ module pmap_ctx_engine_comp
       typed_s26 <= '0;
     end else if (pipe_en) begin
       ir_s26    <= (op_s25 == CTX_OP_COMPRESS) && (packet_type == COMP_TYPE_IR);
-      typed_s26 <= (op_s25 == CTX_OP_INSERT) ? '0 : applied_typed;
+      typed_s26 <= applied_typed;
     end
   end
 
@@ -721,8 +825,23 @@ module pmap_ctx_engine_comp
       COMP_TYPE_UNUSED:     ctx_compress_result_s25.format = first_fit;
       default:              ctx_compress_result_s25.format = first_fit;
     endcase
-    ctx_compress_result_s25.sn  = effective_s25.outcome.sn;
+    ctx_compress_result_s25.sn = effective_s25.outcome.sn;
     ctx_compress_result_s25.did = effective_s25.outcome.did;
+    ctx_compress_result_s25.mode = final_body.mode;
+    ctx_compress_result_s25.incarnation = final_body.tag;
+  end
+
+  // element counts, one registered pulse per enabled element
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp_engine_fb_count <= '0;
+    end else begin
+      comp_engine_fb_count <= '0;
+      if (pipe_en && element_s25) begin
+        comp_engine_fb_count[GCNT_FB_IGNORE_STALE] <= events.stale;
+        comp_engine_fb_count[GCNT_MODE_CHANGES]    <= events.mode_change;
+      end
+    end
   end
 
   // observation for the checker

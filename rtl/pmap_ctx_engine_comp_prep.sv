@@ -17,6 +17,10 @@ module pmap_ctx_engine_comp_prep
     input  ctx_comp_prep_t                       compress_ctx_prep_s23,
     input  ctx_value_t                           engine_comp_time_s23,
     input  ctx_word_t                            engine_comp_word_s23,
+    // the carrier and reserved bits of an element are not the loop's
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fb_element_t                          engine_comp_element_s23,
+    /* verilator lint_on UNUSEDSIGNAL */
     output ctx_comp_packet_t                     prep_comp_packet_s24,
     output ctx_comp_typed_t                      prep_comp_typed_s24,
     output ctx_comp_body_t                       prep_comp_body_s24
@@ -148,13 +152,19 @@ module pmap_ctx_engine_comp_prep
   logic             master_s23;
 
   assign prep = compress_ctx_prep_s23;
-  assign master_s23 = prep.kind != COMP_KIND_RTP;
+
+  // an element or insert has no preparation record, so its kind is the profile's
+  ctx_op_e op_s23;
+
+  assign op_s23 = engine_comp_slot[CTX_DATA_STAGE].op;
+  assign master_s23 = (op_s23 == CTX_OP_COMPRESS) ? (prep.kind != COMP_KIND_RTP) :
+      (profile_s23.kind != 2'(COMP_KIND_RTP));
 
   always_comb begin
     ctx_value_t sn_delta;
     packet_s23                 = '0;
     packet_s23.master          = master_s23;
-    packet_s23.ipv6            = prep.ipv6;
+    packet_s23.ipv6            = (op_s23 == CTX_OP_COMPRESS) ? prep.ipv6 : profile_s23.ipv6;
     packet_s23.loss_window     = profile_s23.loss_window;
     packet_s23.refresh_packets = profile_s23.refresh_packets;
     packet_s23.refresh_last    = profile_s23.refresh_packets - 1'b1;
@@ -205,6 +215,16 @@ module pmap_ctx_engine_comp_prep
     // refresh time if it turns out to be an IR of this context
     packet_s23.due_after_ahead = packet_s23.refresh_timed &&
         period_due(packet_s23.now_less_period, engine_comp_time_s23, time_s24);
+
+    packet_s23.feedback = op_s23 == CTX_OP_FEEDBACK;
+    packet_s23.insert = op_s23 == CTX_OP_INSERT;
+    packet_s23.insert_comp = engine_comp_slot[CTX_DATA_STAGE].comp_key;
+    packet_s23.element_kind = engine_comp_element_s23.kind;
+    packet_s23.element_mode = engine_comp_element_s23.mode;
+    packet_s23.element_tag = engine_comp_element_s23.incarnation;
+    packet_s23.element_sn = engine_comp_element_s23.sn;
+    packet_s23.loss_zero = profile_s23.loss_window == '0;
+    packet_s23.unconfirmed_last = {profile_s23.loss_window, 1'b0} - 1'b1;
   end
 
   // s23: the word read from the state memory, with its gaps

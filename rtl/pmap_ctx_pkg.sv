@@ -21,6 +21,8 @@ package pmap_ctx_pkg;
   localparam int unsigned CTX_FAILURE_W = 8;
   localparam int unsigned CTX_UNACK_W = 14;
   localparam int unsigned CTX_ACK_COUNT_W = 8;
+  localparam int unsigned CTX_TAG_W = FB_INCARNATION_W;
+  localparam int unsigned CTX_UNACK_LIMIT = (1 << CTX_UNACK_W) - 1;
   localparam int unsigned CTX_STASH_FLAG_BIT = CTX_ID_W - 1;
 
   // Widths at which the decompressor loop decodes SN and TS_scaled and holds its references.
@@ -94,6 +96,7 @@ package pmap_ctx_pkg;
     ctx_id_t              ctx_id;
     logic                 bank;
     logic [PROFILE_W-1:0] profile;
+    logic                 comp_key;
   } ctx_slot_t;
 
   typedef ctx_slot_t [CTX_LAST_STAGE:CTX_FIRST_STAGE] ctx_slots_t;
@@ -106,7 +109,7 @@ package pmap_ctx_pkg;
 
   function automatic ctx_final_select_t final_select(input ctx_op_e op);
     ctx_final_select_t select;
-    select.comp = op == CTX_OP_COMPRESS;
+    select.comp = (op == CTX_OP_COMPRESS) || (op == CTX_OP_FEEDBACK) || (op == CTX_OP_INSERT);
     select.decomp = (op == CTX_OP_DECOMP_IR) || (op == CTX_OP_DECOMP_DYN) ||
         (op == CTX_OP_DECOMP_COMP);
     return select;
@@ -152,6 +155,7 @@ package pmap_ctx_pkg;
     ctx_value_t low;
     ctx_value_t high;
     ctx_value_t span;
+    ctx_value_t top;
   } ctx_gaps_t;
 
   typedef struct packed {
@@ -174,6 +178,7 @@ package pmap_ctx_pkg;
     ctx_ts_t low;
     ctx_ts_t high;
     ctx_ts_t span;
+    ctx_ts_t top;
   } ctx_ts_gaps_t;
 
   typedef struct packed {
@@ -198,6 +203,10 @@ package pmap_ctx_pkg;
     logic [7:0]    tos;
     logic [7:0]    ttl;
     ctx_value_t    ip_id_next;
+    fb_mode_e      mode;
+    logic [CTX_TAG_W-1:0] tag;
+    ctx_value_t    pending;
+    logic [CTX_UNACK_W-1:0] unack;
   } ctx_comp_body_t;
 
   // decompressor state word
@@ -242,6 +251,19 @@ package pmap_ctx_pkg;
   } ctx_final_t;
 
 
+  // what an operation of the compressor loop did besides its next body
+  typedef struct packed {
+    logic                 reliable;
+    logic                 limit;
+    logic                 unconfirmed;
+    logic                 stale;
+    logic                 mode_change;
+    logic                 confirm;
+    logic                 nack;
+    logic                 static_nack;
+    logic [CTX_TAG_W-1:0] tag_next;
+  } ctx_comp_events_t;
+
   // compressor packet record from S24 on, prepared at S23
   typedef struct packed {
     logic                     master;
@@ -280,6 +302,15 @@ package pmap_ctx_pkg;
     ctx_value_t               now;
     logic [CTX_VALUE_W:0]     now_less_period;
     logic                     due_after_ahead;
+    logic                     feedback;
+    logic                     insert;
+    logic                     insert_comp;
+    fb_kind_e                 element_kind;
+    fb_mode_e                 element_mode;
+    logic [CTX_TAG_W-1:0]     element_tag;
+    ctx_value_t               element_sn;
+    logic                     loss_zero;
+    logic [CTX_REPEAT_W:0]    unconfirmed_last;
   } ctx_comp_packet_t;
 
   // (now - last) mod 2^16 >= period, given now - period as a signed 17-bit value
@@ -313,6 +344,11 @@ package pmap_ctx_pkg;
     return profile;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // incarnation tags skip zero, which marks a decompressor word or no context
+  function automatic logic [CTX_TAG_W-1:0] next_tag(input logic [CTX_TAG_W-1:0] tag);
+    return ((tag == '0) || (tag == '1)) ? CTX_TAG_W'(1) : tag + 1'b1;
+  endfunction
 
   // serial order: b is above a when (b - a) mod 2^16 is below 2^15
   function automatic logic above(input ctx_value_t difference);
@@ -349,6 +385,11 @@ package pmap_ctx_pkg;
     word[288+:16] = body.residue;
     word[304+:8]  = body.tos;
     word[312+:8]  = body.ttl;
+    word[3:2]     = body.mode;
+    word[21:20]   = body.unack[CTX_UNACK_W-1-:2];
+    word[320+:16] = body.pending;
+    word[336+:4]  = body.tag;
+    word[340+:12] = body.unack[CTX_UNACK_W-3:0];
     return word;
   endfunction
 
@@ -383,6 +424,7 @@ package pmap_ctx_pkg;
     span_current       = current.high - current.low;
     gaps.low           = low_current ? gaps.current_low : gaps.previous_low;
     gaps.high          = high_current ? gaps.current_high : gaps.previous_high;
+    gaps.top           = high_current ? current.high : previous.high;
     if (high_current) begin
       gaps.span = low_current ? span_current : span_low_previous;
     end else begin
@@ -413,6 +455,7 @@ package pmap_ctx_pkg;
     span_current       = current.high - current.low;
     gaps.low           = low_current ? gaps.current_low : gaps.previous_low;
     gaps.high          = high_current ? gaps.current_high : gaps.previous_high;
+    gaps.top           = high_current ? current.high : previous.high;
     if (high_current) begin
       gaps.span = low_current ? span_current : span_low_previous;
     end else begin
@@ -441,6 +484,10 @@ package pmap_ctx_pkg;
     body.residue = word[288+:16];
     body.tos = word[304+:8];
     body.ttl = word[312+:8];
+    body.mode = fb_mode_e'(word[3:2]);
+    body.unack = {word[21:20], word[340+:12]};
+    body.pending = word[320+:16];
+    body.tag = word[336+:4];
     body.sn.gaps = window_gaps(body.sn.current, body.sn.previous, master ? body.residue : '0,
                                body.block_count != '0);
     body.ts.gaps = ts_window_gaps(body.ts.current, body.ts.previous, body.block_count != '0);

@@ -554,6 +554,7 @@ module pmap_top
       .decomp_ctx_fields_s15         (decomp_ctx_fields_s15),
       .lookup_ctx_ctrl_s20           (lookup_ctx_ctrl_s20),
       .lookup_ctx_phv_s20            (lookup_ctx_phv_s20),
+      .lookup_ctx_maint_s20          (lookup_ctx_maint_s20),
       .lookup_ctx_result_s20         (lookup_ctx_result_s20),
       .compress_ctx_prep_s23         (compress_ctx_prep_s23),
       .crc_decompress_base_result_s23(crc_decompress_base_result_s23),

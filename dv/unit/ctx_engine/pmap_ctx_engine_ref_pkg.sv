@@ -15,6 +15,16 @@ package pmap_ctx_engine_ref_pkg;
   localparam int PROFILE_RTP = 2;
   localparam int MASK16 = 32'h0000_FFFF;
 
+  localparam int MODE_U = 0;
+  localparam int MODE_O = 1;
+  localparam int MODE_R = 2;
+
+  localparam int ELEMENT_ACK = 0;
+  localparam int ELEMENT_NACK = 1;
+  localparam int ELEMENT_STATIC_NACK = 2;
+
+  localparam int UNACK_MAX = 16383;
+
   localparam int OUTCOME_NOT_CHECKED = 0;
   localparam int OUTCOME_PASS = 1;
   localparam int OUTCOME_WRAP = 2;
@@ -33,7 +43,7 @@ package pmap_ctx_engine_ref_pkg;
   localparam int END_BYTES = 12;
   localparam int PREFIX_MAX = 48;
 
-  typedef logic [319:0] word_t;
+  typedef logic [351:0] word_t;
   typedef byte unsigned byte_q[$];
 
   // ---------------------------------------------------------------- tables
@@ -203,6 +213,10 @@ package pmap_ctx_engine_ref_pkg;
     int residue;
     int tos;
     int ttl;
+    int mode;
+    int tag;
+    int pending;
+    int unack;
   } comp_state_t;
 
   function automatic word_t comp_pack(comp_state_t state);
@@ -231,6 +245,11 @@ package pmap_ctx_engine_ref_pkg;
     word[303:288] = 16'(state.residue);
     word[311:304] = 8'(state.tos);
     word[319:312] = 8'(state.ttl);
+    word[3:2] = 2'(state.mode);
+    word[21:20] = 2'(state.unack >> 12);
+    word[335:320] = 16'(state.pending);
+    word[339:336] = 4'(state.tag);
+    word[351:340] = 12'(state.unack);
     return word;
   endfunction
 
@@ -261,6 +280,10 @@ package pmap_ctx_engine_ref_pkg;
     state.residue = int'(word[303:288]);
     state.tos = int'(word[311:304]);
     state.ttl = int'(word[319:312]);
+    state.mode = int'(word[3:2]);
+    state.unack = int'({word[21:20], word[351:340]});
+    state.pending = int'(word[335:320]);
+    state.tag = int'(word[339:336]);
     return state;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -296,6 +319,7 @@ package pmap_ctx_engine_ref_pkg;
     bit late_refresh;
     bit implied_miss;
     bit high_half_miss;
+    bit limit;
   } comp_outcome_t;
 
   // serial order over 16 bits, or over 32 bits for TS_scaled
@@ -362,6 +386,108 @@ package pmap_ctx_engine_ref_pkg;
     end
   endfunction
 
+  // a tag never takes the value zero, which marks no context
+  function automatic int tag_after(int tag);
+    return ((tag == 0) || (tag == 15)) ? 1 : tag + 1;
+  endfunction
+
+  function automatic bit below_half(int difference);
+    return (difference & MASK16) < 32768;
+  endfunction
+
+  // the state a control insert writes: zero, with the next tag for a compression key
+  function automatic word_t comp_insert(word_t found_word, bit compression);
+    comp_state_t state;
+    state = comp_unpack('0);
+    if (compression) state.tag = tag_after(comp_unpack(found_word).tag);
+    return comp_pack(state);
+  endfunction
+
+  typedef struct {
+    int kind;
+    int mode;
+    int tag;
+    int sn;
+  } element_t;
+
+  typedef struct {
+    bit stale;
+    bit mode_change;
+    bit confirm;
+    bit rotate;
+  } element_outcome_t;
+
+  // one feedback element applied to a compressor context
+  function automatic word_t comp_element(word_t found_word, profile_t profile, element_t element,
+                                         output element_outcome_t outcome);
+    comp_state_t state;
+    // only the high end of the range is the element's
+    /* verilator lint_off UNUSEDSIGNAL */
+    bit [31:0]   sn_low;
+    /* verilator lint_on UNUSEDSIGNAL */
+    bit [31:0]   sn_high;
+    bit          zero_nack;
+    int          asked;
+    bit          acting;
+    state = comp_unpack(found_word);
+    outcome = '{default: 0};
+    zero_nack = (element.kind == ELEMENT_STATIC_NACK) && (element.tag == 0);
+    if ((element.tag != state.tag) && !zero_nack) begin
+      outcome.stale = 1;
+      return found_word;
+    end
+    comp_range(state, 0, sn_low, sn_high);
+    asked = zero_nack ? state.mode : element.mode;
+    if (asked != state.mode) begin
+      outcome.mode_change = 1;
+      state.mode = asked;
+      if (state.state == STATE_FULL) state.state = STATE_STATIC;
+      state.update_repeat = profile.loss_window;
+      state.pending = (sn_high + 1) & MASK16;
+      state.unack = 0;
+    end
+    acting = (state.mode == MODE_O) || (state.mode == MODE_R);
+    if (!acting) return comp_pack(state);
+    case (element.kind)
+      ELEMENT_ACK: begin
+        outcome.confirm = below_half(element.sn - state.pending) &&
+            below_half(int'(sn_high) - element.sn);
+        if (outcome.confirm) begin
+          state.state = STATE_FULL;
+          state.update_repeat = 0;
+          state.pending = element.sn;
+          state.unack = 0;
+          if (state.mode == MODE_R) begin
+            state.offset_repeat = 0;
+            if ((state.block_count != 0) && below_half(element.sn - state.sn_current_low)) begin
+              outcome.rotate = 1;
+              state.sn_previous_low = state.sn_current_low;
+              state.sn_previous_high = state.sn_current_high;
+              state.ts_previous_low = state.ts_current_low;
+              state.ts_previous_high = state.ts_current_high;
+              state.block_count = 0;
+            end
+          end
+        end else if (!outcome.mode_change) begin
+          outcome.stale = 1;
+        end
+      end
+      ELEMENT_NACK: begin
+        if (state.state == STATE_FULL) state.state = STATE_STATIC;
+        state.update_repeat = profile.loss_window;
+        state.pending = (sn_high + 1) & MASK16;
+        state.unack = 0;
+      end
+      default: begin
+        state.state = STATE_NONE;
+        state.update_repeat = profile.loss_window;
+        state.pending = (sn_high + 1) & MASK16;
+        state.unack = 0;
+      end
+    endcase
+    return comp_pack(state);
+  endfunction
+
   // one packet of a compressor context, returning the state it leaves
   function automatic word_t comp_step(word_t found_word, bit learned, profile_t profile,
                                       format_t formats[FORMAT_COUNT], comp_packet_t packet,
@@ -384,6 +510,9 @@ package pmap_ctx_engine_ref_pkg;
     bit          [31:0] ts_high;
     bit                 carries_offsets;
     bit                 growth_ok;
+    bit                 reliable;
+    bit                 limit;
+    int                 sent_state;
 
     rtp = profile.kind == PROFILE_RTP;
     ipv4 = !profile.ipv6;
@@ -423,7 +552,12 @@ package pmap_ctx_engine_ref_pkg;
       state.dts = dts;
       state.did = did;
       state.residue = rtp ? packet.residue : MASK16;
+      state.mode = MODE_U;
+      state.tag = tag_after(found.tag);
+      state.pending = sn;
+      state.unack = 0;
     end
+    reliable = state.mode == MODE_R;
 
     // a learned packet that is passed still leaves its start state
     if (learned) found = state;
@@ -435,11 +569,13 @@ package pmap_ctx_engine_ref_pkg;
     if (dynamic_change) begin
       state.update_repeat = profile.loss_window;
       if (state.state == STATE_FULL) state.state = STATE_STATIC;
+      state.unack = 0;
     end
     // the far end learns the checksum flag from an IR only
     if (packet.checksum_present != state.checksum_present) state.state = STATE_NONE;
     offset_change = (dts != state.dts) || (did != state.did);
     if (offset_change) state.offset_repeat = profile.loss_window;
+    if (dynamic_change || offset_change) state.pending = sn;
 
     // a count at or past N is left by a commit that lowered N
     outcome.late_refresh = (profile.refresh_packets != 0) &&
@@ -511,6 +647,8 @@ package pmap_ctx_engine_ref_pkg;
       end
     end
     outcome.state = state.state;
+    sent_state = state.state;
+    limit = reliable && (state.state == STATE_FULL) && (state.unack == UNACK_MAX);
 
     case (outcome.packet_type)
       TYPE_IR: begin
@@ -535,7 +673,7 @@ package pmap_ctx_engine_ref_pkg;
     outcome.growth = !growth_ok;
     if (!growth_ok) return comp_pack(found);
 
-    // the update
+    // the update; in R the current block grows to L and only a confirming ACK closes it
     if (state.block_count == 0) begin
       state.sn_current_low  = sn;
       state.sn_current_high = sn;
@@ -547,8 +685,12 @@ package pmap_ctx_engine_ref_pkg;
       state.ts_current_low  = serial_lowest(state.ts_current_low, ts, 1);
       state.ts_current_high = serial_highest(state.ts_current_high, ts, 1);
     end
-    state.block_count = (state.block_count + 1) & 31;
-    if (state.block_count == profile.loss_window) begin
+    if (reliable) begin
+      if (state.block_count < profile.loss_window) state.block_count++;
+    end else begin
+      state.block_count = (state.block_count + 1) & 31;
+    end
+    if (!reliable && (state.block_count == profile.loss_window)) begin
       state.sn_previous_low = state.sn_current_low;
       state.sn_previous_high = state.sn_current_high;
       state.ts_previous_low = state.ts_current_low;
@@ -571,11 +713,31 @@ package pmap_ctx_engine_ref_pkg;
       if (state.refresh_count >= profile.refresh_packets) state.refresh_count = 0;
     end
     if (outcome.packet_type == TYPE_IR) state.refresh_time = packet.now;
-    if ((outcome.packet_type != TYPE_COMPRESSED) && (state.update_repeat != 0)) begin
+    if (!reliable && (outcome.packet_type != TYPE_COMPRESSED) && (state.update_repeat != 0)) begin
       state.update_repeat--;
       if (state.update_repeat == 0) state.state = STATE_FULL;
     end
-    if (carries_offsets && (state.offset_repeat != 0)) state.offset_repeat--;
+    if (!reliable && carries_offsets && (state.offset_repeat != 0)) state.offset_repeat--;
+    if (state.unack < UNACK_MAX) state.unack++;
+    if (limit) begin
+      state.state = STATE_STATIC;
+      state.update_repeat = profile.loss_window;
+      state.sn_current_low = sn;
+      state.sn_current_high = sn;
+      state.sn_previous_low = sn;
+      state.sn_previous_high = sn;
+      state.ts_current_low = ts;
+      state.ts_current_high = ts;
+      state.ts_previous_low = ts;
+      state.ts_previous_high = ts;
+      state.block_count = 0;
+      state.pending = (sn + 1) & MASK16;
+      state.unack = 0;
+    end
+    if (reliable && (sent_state == STATE_STATIC) && (state.unack >= 2 * profile.loss_window)) begin
+      state.state = STATE_NONE;
+    end
+    outcome.limit = limit;
     return comp_pack(state);
   endfunction
 

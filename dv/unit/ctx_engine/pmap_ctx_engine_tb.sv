@@ -27,6 +27,7 @@ module pmap_ctx_engine_tb;
   localparam int COVER_OUTCOMES = 8;
   localparam int OUTCOME_KEEP_INDEX = 6;
   localparam int OUTCOME_SENT_INDEX = 7;
+  localparam int LIMIT_PACKETS = 16400;
 
   typedef logic [POOL_W-1:0] pool_t;
 
@@ -48,6 +49,8 @@ module pmap_ctx_engine_tb;
   decomp_fields_t                                      decomp_ctx_fields_s15;
   pkt_ctrl_t                                           lookup_ctx_ctrl_s20;
   phv_t                                                lookup_ctx_phv_s20;
+  maint_t                                              lookup_ctx_maint_s20;
+  global_count_mask_t                                  ctx_ctrl_fb_count;
   pmap_lookup_pkg::lookup_result_t                     lookup_ctx_result_s20;
   prep_t                                               compress_ctx_prep_s23;
   crc_result_t                                         crc_decompress_base_result_s23;
@@ -78,6 +81,7 @@ module pmap_ctx_engine_tb;
       .decomp_ctx_fields_s15         (decomp_ctx_fields_s15),
       .lookup_ctx_ctrl_s20           (lookup_ctx_ctrl_s20),
       .lookup_ctx_phv_s20            (lookup_ctx_phv_s20),
+      .lookup_ctx_maint_s20          (lookup_ctx_maint_s20),
       .lookup_ctx_result_s20         (lookup_ctx_result_s20),
       .compress_ctx_prep_s23         (compress_ctx_prep_s23),
       .crc_decompress_base_result_s23(crc_decompress_base_result_s23),
@@ -94,7 +98,8 @@ module pmap_ctx_engine_tb;
       .ctx_ctrl_readout_valid        (ctx_ctrl_readout_valid),
       .ctx_ctrl_readout_key          (ctx_ctrl_readout_key),
       .ctx_ctrl_readout_state        (ctx_ctrl_readout_state),
-      .ctx_ctrl_readout_error        (ctx_ctrl_readout_error)
+      .ctx_ctrl_readout_error        (ctx_ctrl_readout_error),
+      .ctx_ctrl_fb_count             (ctx_ctrl_fb_count)
   );
 
   initial clk = 1'b0;
@@ -286,6 +291,8 @@ module pmap_ctx_engine_tb;
     pkt_ctrl_t                       ctrl;
     phv_t                            phv;
     pmap_lookup_pkg::lookup_result_t result;
+    maint_t                          maint;
+    global_count_mask_t              expect_fb_count;
     decomp_fields_t                  fields;
     prep_t                           prep;
     crc_value_t                      base;
@@ -353,6 +360,18 @@ module pmap_ctx_engine_tb;
   int       cover_insert;
   int       cover_repair_then_next;
   int       cover_stash;
+  int       cover_elements;
+  int       cover_confirm;
+  int       cover_rotate;
+  int       cover_mode_change;
+  int       cover_stale;
+  int       cover_zero_nack;
+  int       cover_limit;
+  int       cover_reliable;
+  int       cover_element_behind;
+  int       cover_packet_behind;
+  int       cover_ignored;
+  bit       last_was_element     [          POOL];
   int       last_write_slot        [          POOL];
   int       last_outcome           [          POOL];
   int       checked_slots;
@@ -390,6 +409,8 @@ module pmap_ctx_engine_tb;
     slot.phv.ip.src_addr = {$urandom(), $urandom(), $urandom(), $urandom()};
     slot.phv.rtp.timestamp = $urandom();
     slot.result = '0;
+    slot.maint = maint_t'({16{$urandom()}});
+    slot.expect_fb_count = '0;
     slot.fields = '0;
     slot.fields.ts_scaled = $urandom();
     slot.prep = prep_noise();
@@ -420,11 +441,23 @@ module pmap_ctx_engine_tb;
     last_outcome[pool] = outcome_index;
   endfunction
 
+  // an element and a packet of one context on consecutive slots, in either order
+  function automatic void note_order(pool_t pool, bit element);
+    if (slots.size() - last_write_slot[pool] == 1) begin
+      if (element) cover_element_behind++;
+      else if (last_was_element[pool]) cover_packet_behind++;
+    end
+    last_was_element[pool] = element;
+  endfunction
+
   // ---------------------------------------------------------------- compressor slots
+
+  bit steady_phase;
+  int forced_profile;
 
   function automatic void start_comp_flow(pool_t pool);
     int profile;
-    profile = pick(0, PROFILES - 1);
+    profile = (forced_profile >= 0) ? forced_profile : pick(0, PROFILES - 1);
     contexts[pool].mode = MODE_COMP;
     contexts[pool].profile = profile;
     contexts[pool].kind = profile % 3;
@@ -516,6 +549,10 @@ module pmap_ctx_engine_tb;
     if (learned) begin
       if (contexts[pool].known) cover_learn_reuse++;
       start_comp_flow(pool);
+    end else if (steady_phase) begin
+      contexts[pool].sn = (contexts[pool].sn + 1) & MASK16;
+      contexts[pool].ts += 32'd1;
+      contexts[pool].ip_id = (contexts[pool].ip_id + 1) & MASK16;
     end else if (wide_phase) begin
       advance_wide_flow(pool);
     end else begin
@@ -537,7 +574,9 @@ module pmap_ctx_engine_tb;
     packet.marker = rtp && chance(5);
     packet.lengths_inferable = chance(70);
     packet.now = contexts[pool].now;
-    for (int index = 0; index < FORMATS + 2; index++) packet.growth_ok[index] = !chance(3);
+    for (int index = 0; index < FORMATS + 2; index++) begin
+      packet.growth_ok[index] = steady_phase || !chance(3);
+    end
 
     // the preparation's record; fields it defines only for some kinds carry noise otherwise
     slot.prep.valid = 1'b1;
@@ -607,6 +646,9 @@ module pmap_ctx_engine_tb;
     if (slot.comp.implied_miss) cover_implied_miss++;
     if (slot.comp.high_half_miss) cover_high_half_miss++;
     cover_types[slot.comp.packet_type]++;
+    if (slot.comp.limit) cover_limit++;
+    if (comp_unpack(found).mode == MODE_R) cover_reliable++;
+    note_order(pool, 0);
     contexts[pool].word  = slot.expect_word;
     contexts[pool].known = 1;
     note_writer(pool, MODE_COMP, 0);
@@ -888,9 +930,11 @@ module pmap_ctx_engine_tb;
 
   // ---------------------------------------------------------------- maintenance slots
 
-  function automatic void insert_slot(slot_c slot, pool_t pool);
+  function automatic void insert_slot(slot_c slot, pool_t pool, bit decomp_only = 0);
     slot.op = CTX_OP_INSERT;
-    if (contexts[pool].mode == MODE_FREE) begin
+    if (decomp_only) begin
+      start_decomp_flow(pool);
+    end else if (contexts[pool].mode == MODE_FREE) begin
       if (chance(50)) start_comp_flow(pool);
       else start_decomp_flow(pool);
     end
@@ -902,8 +946,8 @@ module pmap_ctx_engine_tb;
     slot.result.ctx_id = ID_POOL[pool];
     slot.result.key = key_word(pool, 2'(contexts[pool].mode));
     slot.expect_write = 1;
-    slot.expect_word = '0;
-    contexts[pool].word = '0;
+    slot.expect_word = comp_insert(contexts[pool].word, contexts[pool].mode == MODE_COMP);
+    contexts[pool].word = slot.expect_word;
     contexts[pool].known = 1;
     cover_insert++;
     note_writer(pool, contexts[pool].mode, OUTCOME_KEEP_INDEX);
@@ -921,6 +965,66 @@ module pmap_ctx_engine_tb;
     slot.expect_readout_error = slot.result.readout_error;
     slot.expect_readout_state = slot.result.readout_error ? '0 : contexts[pool].word;
     cover_readout++;
+  endfunction
+
+  // The lookup applies an element only on a compression entry. Most elements carry the
+  // context's own tag and a sequence number near the last one sent.
+  function automatic void feedback_slot(slot_c slot, pool_t pool, int kind = -1, int mode = -1,
+                                        int sn = -1, bit exact = 0);
+    comp_state_t      held;
+    element_t         element;
+    element_outcome_t outcome;
+    fb_element_t      sent;
+    int               last_sn;
+    slot.ctrl.valid = 1'b1;
+    slot.ctrl.maint_op = MAINT_FEEDBACK;
+    slot.result.valid = 1'b1;
+    slot.result.ctx_id = ID_POOL[pool];
+    held = comp_unpack(contexts[pool].word);
+    element.kind = (kind >= 0) ? kind : (chance(50) ? ELEMENT_ACK : (chance(50) ? ELEMENT_NACK :
+                                                                      ELEMENT_STATIC_NACK));
+    element.tag = (exact || chance(85)) ? held.tag : (chance(50) ? 0 : pick(1, 15));
+    element.mode = (mode >= 0) ? mode : (chance(85) ? held.mode : pick(MODE_U, MODE_R));
+    last_sn = (contexts[pool].kind == PROFILE_RTP) ? contexts[pool].sn : held.residue;
+    if (sn >= 0) element.sn = sn;
+    else if (chance(75)) element.sn = (last_sn - pick(0, 4)) & MASK16;
+    else element.sn = pick(0, 65535);
+    sent = '0;
+    sent.cid = ID_POOL[pool];
+    sent.incarnation = 4'(element.tag);
+    sent.kind = fb_kind_e'(element.kind);
+    sent.mode = fb_mode_e'(element.mode);
+    sent.sn = 16'(element.sn);
+    sent.carrier = 8'($urandom());
+    slot.maint.op = MAINT_FEEDBACK;
+    slot.maint.ctx_id = ID_POOL[pool];
+    slot.maint.key[FB_W-1:0] = sent;
+    cover_elements++;
+    if ((contexts[pool].mode != MODE_COMP) || (!exact && chance(3))) begin
+      slot.op = CTX_OP_IDLE;
+      slot.result.ctx_valid = 1'b0;
+      cover_ignored++;
+      return;
+    end
+    slot.op = CTX_OP_FEEDBACK;
+    slot.result.ctx_valid = 1'b1;
+    slot.result.key = key_word(pool, MODE_COMPRESS);
+    slot.expect_write = 1;
+    slot.expect_word = comp_element(contexts[pool].word, profiles[slot.ctrl.bank][contexts[pool].profile],
+                                    element, outcome);
+    slot.expect_fb_count[GCNT_FB_IGNORE_STALE] = outcome.stale;
+    slot.expect_fb_count[GCNT_MODE_CHANGES] = outcome.mode_change;
+    if (outcome.confirm) cover_confirm++;
+    if (outcome.rotate) cover_rotate++;
+    if (outcome.mode_change) cover_mode_change++;
+    if (outcome.stale) cover_stale++;
+    if ((element.kind == ELEMENT_STATIC_NACK) && (element.tag == 0) && !outcome.stale &&
+        (held.mode != MODE_U)) begin
+      cover_zero_nack++;
+    end
+    note_order(pool, 1);
+    contexts[pool].word = slot.expect_word;
+    note_writer(pool, MODE_COMP, 0);
   endfunction
 
   // a delete, invalidate, dropped packet or pass-through never touches the state
@@ -966,6 +1070,8 @@ module pmap_ctx_engine_tb;
         insert_slot(slot, pool);
       end else if (chance(4)) begin
         readout_slot(slot, pool);
+      end else if (chance(10)) begin
+        feedback_slot(slot, pool);
       end else if ((contexts[pool].mode == MODE_FREE) || chance(2)) begin
         if (chance(50)) comp_slot(slot, pool, 1);
         else decomp_slot(slot, pool, TYPE_IR, 1);
@@ -982,6 +1088,55 @@ module pmap_ctx_engine_tb;
       slot.id   = ID_POOL[pool];
       slots.push_back(slot);
     end
+  endfunction
+
+  // Every location starts with a decompression insert, whose zero state gives the first
+  // compression context of the location tag 1 whatever the memory held.
+  function automatic void generate_clearing_slots();
+    for (int index = 0; index < POOL; index++) begin
+      slot_c slot;
+      slot = new_slot();
+      insert_slot(slot, pool_t'(index), 1);
+      slot.id = ID_POOL[index];
+      slots.push_back(slot);
+    end
+  endfunction
+
+  function automatic slot_c steady_slot(pool_t pool, bit learned);
+    slot_c slot;
+    slot = new_slot();
+    slot.ctrl.bank = 1'b0;
+    comp_slot(slot, pool, learned);
+    slot.id = ID_POOL[pool];
+    return slot;
+  endfunction
+
+  // One UDP-RTP context is moved to R, confirmed, and then sends past 16,384 packets with no
+  // confirming ACK. Its flow has no dynamic change, so only the limit restarts its count.
+  function automatic void generate_limit_slots();
+    pool_t       pool;
+    comp_state_t held;
+    slot_c       slot;
+    pool = 0;
+    steady_phase = 1;
+    forced_profile = PROFILE_RTP;
+    slots.push_back(steady_slot(pool, 1));
+    forced_profile = -1;
+    for (int index = 0; index < 2 * 31 + 4; index++) slots.push_back(steady_slot(pool, 0));
+    slot = new_slot();
+    slot.ctrl.bank = 1'b0;
+    feedback_slot(slot, pool, ELEMENT_NACK, MODE_R, 0, 1);
+    slot.id = ID_POOL[pool];
+    slots.push_back(slot);
+    slots.push_back(steady_slot(pool, 0));
+    held = comp_unpack(contexts[pool].word);
+    slot = new_slot();
+    slot.ctrl.bank = 1'b0;
+    feedback_slot(slot, pool, ELEMENT_ACK, MODE_R, held.sn_current_high, 1);
+    slot.id = ID_POOL[pool];
+    slots.push_back(slot);
+    for (int index = 0; index < LIMIT_PACKETS; index++) slots.push_back(steady_slot(pool, 0));
+    steady_phase = 0;
   endfunction
 
   // Bubbles first, so that no random operation reads the tables after they change. Every
@@ -1041,6 +1196,7 @@ module pmap_ctx_engine_tb;
       decomp_ctx_fields_s15 <= decomp_fields_t'({32{$urandom()}});
       lookup_ctx_ctrl_s20 <= pkt_ctrl_t'({16{$urandom()}});
       lookup_ctx_result_s20 <= pmap_lookup_pkg::lookup_result_t'({32{$urandom()}});
+      lookup_ctx_maint_s20 <= maint_t'({16{$urandom()}});
       compress_ctx_prep_s23 <= prep_noise();
       crc_decompress_base_result_s23 <= crc_result_t'({$urandom(), $urandom()});
       return;
@@ -1049,6 +1205,7 @@ module pmap_ctx_engine_tb;
     lookup_ctx_ctrl_s20 <= (at_s20 != null) ? at_s20.ctrl : '0;
     lookup_ctx_phv_s20 <= (at_s20 != null) ? at_s20.phv : '0;
     lookup_ctx_result_s20 <= (at_s20 != null) ? at_s20.result : '0;
+    lookup_ctx_maint_s20 <= (at_s20 != null) ? at_s20.maint : maint_t'({16{$urandom()}});
     compress_ctx_prep_s23 <= (at_s23 != null) ? at_s23.prep : '0;
     crc_decompress_base_result_s23.valid <= at_s23 != null;
     crc_decompress_base_result_s23.value <= (at_s23 != null) ? at_s23.base : '0;
@@ -1057,6 +1214,21 @@ module pmap_ctx_engine_tb;
   function automatic bit decomp_op(ctx_op_e op);
     return (op == CTX_OP_DECOMP_IR) || (op == CTX_OP_DECOMP_DYN) || (op == CTX_OP_DECOMP_COMP);
   endfunction
+
+  // the element counts of the slot at S25 are seen one cycle later, enabled or not
+  global_count_mask_t count_next;
+
+  task automatic check_counts();
+    if (ctx_ctrl_fb_count !== count_next) begin
+      report_error($sformatf(
+                   "slot %0d: element counts %b, expected %b",
+                   enabled - LOOP_DEPTH - 1,
+                   ctx_ctrl_fb_count,
+                   count_next
+                   ));
+    end
+    count_next = '0;
+  endtask
 
   task automatic check_s25();
     slot_c     slot;
@@ -1068,12 +1240,14 @@ module pmap_ctx_engine_tb;
     none.op = CTX_OP_IDLE;
     none.expect_write = 0;
     none.expect_readout = 0;
+    none.expect_fb_count = '0;
     slot = slot_at(enabled - LOOP_DEPTH);
     if (slot == null) begin
       if (enabled < LOOP_DEPTH) return;
       slot = none;
     end
     checked_slots++;
+    count_next = slot.expect_fb_count;
     write = u_dut.slot[CTX_WRITE_STAGE].write;
     write_id = u_dut.slot[CTX_WRITE_STAGE].ctx_id;
     write_word = u_dut.final_word_s25;
@@ -1116,6 +1290,8 @@ module pmap_ctx_engine_tb;
       expected.format = 4'(slot.comp.format);
       expected.sn = 16'(slot.comp.sn);
       expected.did = 16'(slot.comp.did);
+      expected.mode = fb_mode_e'(comp_unpack(slot.expect_word).mode);
+      expected.incarnation = 4'(comp_unpack(slot.expect_word).tag);
       if (ctx_compress_result_s25 !== expected) begin
         report_error($sformatf(
                      "slot %0d id %h: compression result %p, expected %p",
@@ -1233,6 +1409,7 @@ module pmap_ctx_engine_tb;
 
   int slot_count;
   int wide_count;
+  bit limit_run;
   int enable_percent;
 
   initial begin
@@ -1240,12 +1417,16 @@ module pmap_ctx_engine_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("slots=%d", slot_count)) slot_count = SLOTS_DEFAULT;
     if (!$value$plusargs("wide=%d", wide_count)) wide_count = WIDE_SLOTS_DEFAULT;
+    limit_run = !$test$plusargs("nolimit");
     void'($urandom(seed));
     enable_percent = 60 + (seed % 3) * 15;
     errors = 0;
+    count_next = '0;
     last_pool = 0;
     wide_phase = 0;
     wide_start = 0;
+    steady_phase = 0;
+    forced_profile = -1;
     for (int index = 0; index < POOL; index++) begin
       contexts[index].mode = MODE_FREE;
       contexts[index].known = 0;
@@ -1254,7 +1435,9 @@ module pmap_ctx_engine_tb;
       last_outcome[index] = 0;
     end
     make_tables();
+    generate_clearing_slots();
     generate_slots(slot_count);
+    if (limit_run) generate_limit_slots();
     if (wide_count > 0) generate_wide_slots(wide_count);
 
     rst_n   = 1'b0;
@@ -1270,6 +1453,7 @@ module pmap_ctx_engine_tb;
       enable = chance(enable_percent) || chance(30);
       #1 drive(enable);
       @(negedge clk);
+      if (rst_n) check_counts();
       if (pipe_en) check_s25();
       @(posedge clk);
       if (pipe_en) enabled++;
@@ -1291,6 +1475,17 @@ module pmap_ctx_engine_tb;
       coverage_ok = 0;
     end
     if ((wide_count > 0) && (cover_whole_inverted < WIDE_GOAL)) coverage_ok = 0;
+    if ((cover_confirm == 0) || (cover_rotate == 0) || (cover_mode_change == 0) ||
+        (cover_stale == 0) || (cover_zero_nack == 0) || (cover_reliable == 0) ||
+        (cover_element_behind == 0) || (cover_packet_behind == 0) || (cover_ignored == 0) ||
+        (limit_run && (cover_limit == 0))) begin
+      coverage_ok = 0;
+    end
+    $display(
+        "elements %0d ignored %0d confirm %0d rotate %0d mode-change %0d stale %0d zero-tag-nack %0d; packets in R %0d limit %0d; element behind packet %0d packet behind element %0d",
+        cover_elements, cover_ignored, cover_confirm, cover_rotate, cover_mode_change,
+        cover_stale, cover_zero_nack, cover_reliable, cover_limit, cover_element_behind,
+        cover_packet_behind);
 
     $display(
         "slots %0d writes %0d; comp distance 1-4: %0d %0d %0d %0d; decomp distance 1-4: %0d %0d %0d %0d",
