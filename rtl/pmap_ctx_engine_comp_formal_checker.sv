@@ -18,15 +18,19 @@ module pmap_ctx_engine_comp_formal_checker
     input format_raw_t                     [1:0][ FORMATS-1:0] ctrl_format_table,
     input pkt_ctrl_t                                           lookup_ctx_ctrl_s20,
     input pmap_lookup_pkg::lookup_result_t                     lookup_ctx_result_s20,
+    input maint_t                                              lookup_ctx_maint_s20,
     input ctx_comp_prep_t                                      compress_ctx_prep_s23,
     input ctx_comp_result_t                                    ctx_compress_result_s25,
     input logic                                                ctx_ctrl_readout_valid,
     input ctx_word_t                                           ctx_ctrl_readout_state,
-    input logic                                                ctx_ctrl_readout_error
+    input logic                                                ctx_ctrl_readout_error,
+    input global_count_mask_t                                  ctx_ctrl_fb_count
 );
 
   localparam int unsigned INDEX_W = $clog2(CONTEXTS);
   localparam int unsigned KEY_PROFILE_LSB = 16;
+  localparam int unsigned KEY_MODE_LSB = 19;
+  localparam logic [13:0] UNACK_MAX = 14'h3fff;
   localparam int unsigned SN_WHOLE = 16;
   localparam int unsigned TS_WHOLE = 32;
   localparam int unsigned TS_IMPLIED_WIDTH = 16;
@@ -49,6 +53,9 @@ module pmap_ctx_engine_comp_formal_checker
     logic                 compress;
     logic                 learned;
     logic                 insert;
+    logic                 insert_comp;
+    logic                 feedback;
+    fb_element_t          element;
     logic                 decompress;
     logic                 readout;
     logic                 readout_error;
@@ -84,6 +91,10 @@ module pmap_ctx_engine_comp_formal_checker
     logic [15:0] residue;
     logic [7:0]  tos;
     logic [7:0]  ttl;
+    logic [1:0]  mode;
+    logic [3:0]  tag;
+    logic [15:0] pending;
+    logic [13:0] unack;
   } held_t;
 
   typedef struct packed {
@@ -93,6 +104,8 @@ module pmap_ctx_engine_comp_formal_checker
     logic [15:0]         sn;
     logic [15:0]         did;
     held_t               next;
+    logic                stale;
+    logic                mode_change;
   } step_t;
 
   function automatic logic [31:0] field_mask(input int unsigned width);
@@ -136,7 +149,8 @@ module pmap_ctx_engine_comp_formal_checker
 
   // a value joins the current block, which becomes the previous one after L values
   function automatic held_t join_block(input held_t held, input logic [31:0] sn,
-                                       input logic [31:0] ts, input logic [4:0] loss_window);
+                                       input logic [31:0] ts, input logic [4:0] loss_window,
+                                       input logic reliable);
     held_t next;
     next = held;
     if (held.block_count == '0) begin
@@ -157,7 +171,12 @@ module pmap_ctx_engine_comp_formal_checker
       end
     end
     next.block_count = held.block_count + 1'b1;
-    if (next.block_count == loss_window) begin
+    if (reliable) begin
+      // in R the block grows to L and only a confirming ACK closes it
+      if (held.block_count >= loss_window) begin
+        next.block_count = held.block_count;
+      end
+    end else if (next.block_count == loss_window) begin
       next.sn_previous = next.sn_current;
       next.ts_previous = next.ts_current;
       next.block_count = '0;
@@ -191,6 +210,8 @@ module pmap_ctx_engine_comp_formal_checker
     window_t                sn_range;
     window_t                ts_range;
     logic    [ FORMATS-1:0] fit;
+    logic                   reliable;
+    logic                   limit;
 
     rtp                    = prep.kind == COMP_KIND_RTP;
     loss_window            = profile[PROFILE_LOSS_LSB+:5];
@@ -215,6 +236,9 @@ module pmap_ctx_engine_comp_formal_checker
     start.payload_type     = prep.dynamic.payload_type;
     start.tos              = prep.dynamic.tos;
     start.ttl              = prep.dynamic.ttl;
+    start.mode             = FB_MODE_U;
+    start.tag              = next_tag(found.tag);
+    start.pending          = rtp ? prep.sn : '0;
 
     held                   = found;
     if (learned || ((found.machine == MACHINE_NONE) && (found.update_repeat == '0))) begin
@@ -238,13 +262,18 @@ module pmap_ctx_engine_comp_formal_checker
       if (held.machine == MACHINE_FULL) begin
         held.machine = MACHINE_STATIC;
       end
+      held.unack   = '0;
+      held.pending = sn;
     end
     if (prep.dynamic.checksum_present != held.checksum_present) begin
       held.machine = MACHINE_NONE;
     end
     if ((dts != held.dts) || (did != held.did)) begin
       held.offset_repeat = loss_window;
+      held.pending = sn;
     end
+    reliable = held.mode == FB_MODE_R;
+    limit = reliable && (held.machine == MACHINE_FULL) && (held.unack == UNACK_MAX);
     due = ((packets != '0) && ((held.refresh_count == '0) || (held.refresh_count >= packets))) ||
         ((period != '0) && ((now - held.refresh_time) >= period));
 
@@ -301,7 +330,7 @@ module pmap_ctx_engine_comp_formal_checker
     end
 
     // the update
-    after = join_block(held, {16'd0, sn}, ts, loss_window);
+    after = join_block(held, {16'd0, sn}, ts, loss_window, reliable);
     after.df = prep.dynamic.df;
     after.padding = prep.dynamic.padding;
     after.checksum_present = prep.dynamic.checksum_present;
@@ -319,14 +348,32 @@ module pmap_ctx_engine_comp_formal_checker
     if (step.packet_type == COMP_TYPE_IR) begin
       after.refresh_time = now;
     end
-    if ((step.packet_type != COMP_TYPE_COMPRESSED) && (held.update_repeat != '0)) begin
+    if (!reliable && (step.packet_type != COMP_TYPE_COMPRESSED) && (held.update_repeat != '0)) begin
       after.update_repeat = held.update_repeat - 1'b1;
       if (after.update_repeat == '0) begin
         after.machine = MACHINE_FULL;
       end
     end
-    if (carries_offsets && (held.offset_repeat != '0)) begin
+    if (!reliable && carries_offsets && (held.offset_repeat != '0)) begin
       after.offset_repeat = held.offset_repeat - 1'b1;
+    end
+    if (held.unack != UNACK_MAX) begin
+      after.unack = held.unack + 1'b1;
+    end
+    if (limit) begin
+      after.machine       = MACHINE_STATIC;
+      after.update_repeat = loss_window;
+      after.sn_current    = '{high: {16'd0, sn}, low: {16'd0, sn}};
+      after.sn_previous   = after.sn_current;
+      after.ts_current    = '{high: ts, low: ts};
+      after.ts_previous   = after.ts_current;
+      after.block_count   = '0;
+      after.pending       = sn + 1'b1;
+      after.unack         = '0;
+    end
+    if (reliable && (held.machine == MACHINE_STATIC) &&
+        (after.unack >= {8'd0, loss_window, 1'b0})) begin
+      after.machine = MACHINE_NONE;
     end
 
     // a packet passed for growth leaves the state as it found it
@@ -335,6 +382,81 @@ module pmap_ctx_engine_comp_formal_checker
     end else begin
       step.next = learned ? start : found;
     end
+    step.stale = 1'b0;
+    step.mode_change = 1'b0;
+    return step;
+  endfunction
+
+  // one feedback element
+  function automatic step_t element_step(input held_t found, input fb_element_t element,
+                                         input profile_raw_t profile);
+    step_t          step;
+    held_t          held;
+    logic    [ 4:0] loss_window;
+    logic           zero_nack;
+    logic    [ 1:0] asked;
+    logic           acting;
+    logic           confirm;
+    window_t        sn_range;
+    logic    [15:0] high;
+    step = '0;
+    held = found;
+    loss_window = profile[PROFILE_LOSS_LSB+:5];
+    sn_range = range_of(held.sn_current, held.sn_previous, held.block_count != '0, SN_WHOLE);
+    high = sn_range.high[15:0];
+    zero_nack = (element.kind == FB_STATIC_NACK) && (element.incarnation == '0);
+    if ((element.incarnation != held.tag) && !zero_nack) begin
+      step.stale = 1'b1;
+    end else begin
+      asked = zero_nack ? held.mode : element.mode;
+      if (asked != held.mode) begin
+        step.mode_change = 1'b1;
+        held.mode = asked;
+        if (held.machine == MACHINE_FULL) begin
+          held.machine = MACHINE_STATIC;
+        end
+        held.update_repeat = loss_window;
+        held.pending = high + 1'b1;
+        held.unack = '0;
+      end
+      acting = (held.mode == FB_MODE_O) || (held.mode == FB_MODE_R);
+      confirm = acting && (element.kind == FB_ACK) &&
+          above({16'd0, element.sn}, {16'd0, held.pending}, SN_WHOLE) &&
+          above({16'd0, high}, {16'd0, element.sn}, SN_WHOLE);
+      if (confirm) begin
+        held.machine = MACHINE_FULL;
+        held.update_repeat = '0;
+        held.pending = element.sn;
+        held.unack = '0;
+        if (held.mode == FB_MODE_R) begin
+          held.offset_repeat = '0;
+          if ((held.block_count != '0) && above(
+                  {16'd0, element.sn}, held.sn_current.low, SN_WHOLE
+              )) begin
+            held.sn_previous = held.sn_current;
+            held.ts_previous = held.ts_current;
+            held.block_count = '0;
+          end
+        end
+      end else if (acting && (element.kind == FB_ACK) && !step.mode_change) begin
+        step.stale = 1'b1;
+      end
+      if (acting && (element.kind == FB_NACK)) begin
+        if (held.machine == MACHINE_FULL) begin
+          held.machine = MACHINE_STATIC;
+        end
+        held.update_repeat = loss_window;
+        held.pending = high + 1'b1;
+        held.unack = '0;
+      end
+      if (acting && (element.kind == FB_STATIC_NACK)) begin
+        held.machine = MACHINE_NONE;
+        held.update_repeat = loss_window;
+        held.pending = high + 1'b1;
+        held.unack = '0;
+      end
+    end
+    step.next = held;
     return step;
   endfunction
 
@@ -365,13 +487,21 @@ module pmap_ctx_engine_comp_formal_checker
     word[303:288] = held.residue;
     word[311:304] = held.tos;
     word[319:312] = held.ttl;
+    word[3:2]     = held.mode;
+    word[21:20]   = held.unack[13:12];
+    word[335:320] = held.pending;
+    word[339:336] = held.tag;
+    word[351:340] = held.unack[11:0];
     return word;
   endfunction
 
   // An empty current block is never read, so its ends are left out of the readout check.
-  function automatic ctx_word_t readout_mask(input held_t held);
+  function automatic ctx_word_t readout_mask(input held_t held, input logic tag_known);
     ctx_word_t mask;
     mask = '1;
+    if (!tag_known) begin
+      mask[339:336] = '0;
+    end
     if (held.block_count == '0) begin
       mask[95:64]   = '0;
       mask[191:128] = '0;
@@ -398,6 +528,10 @@ module pmap_ctx_engine_comp_formal_checker
     op_s20.decompress = packet_s20 && (lookup_ctx_ctrl_s20.mode == MODE_DECOMPRESS);
     op_s20.insert = lookup_ctx_ctrl_s20.valid && (lookup_ctx_ctrl_s20.maint_op == MAINT_INSERT) &&
         lookup_ctx_result_s20.ctx_valid;
+    op_s20.insert_comp = mode_e'(lookup_ctx_result_s20.key[KEY_MODE_LSB+:2]) == MODE_COMPRESS;
+    op_s20.feedback = lookup_ctx_ctrl_s20.valid &&
+        (lookup_ctx_ctrl_s20.maint_op == MAINT_FEEDBACK) && lookup_ctx_result_s20.ctx_valid;
+    op_s20.element = lookup_ctx_maint_s20.key[FB_W-1:0];
     op_s20.readout = lookup_ctx_ctrl_s20.valid && (lookup_ctx_ctrl_s20.maint_op == MAINT_READOUT);
     op_s20.readout_error = lookup_ctx_result_s20.readout_error;
     op_s20.bank = lookup_ctx_ctrl_s20.bank;
@@ -438,16 +572,24 @@ module pmap_ctx_engine_comp_formal_checker
   assign comp_op_s25 = op_s25.compress && prep_s25.valid;
 
   // sequential compressor reference, one operation at a time at S25
+  // A tag is known once a decompression insert has zeroed its location; an element on a
+  // context whose tag is not known leaves its state unknown.
   logic [CONTEXTS-1:0] known_q;
+  logic [CONTEXTS-1:0] tag_known_q;
   held_t [CONTEXTS-1:0] held_q;
 
   held_t found;
   logic found_known;
+  logic found_tag_known;
   step_t step;
+  step_t element;
+  held_t inserted;
   logic expect_known;
+  logic expect_tag_known;
 
   assign found = held_q[op_s25.index];
   assign found_known = known_q[op_s25.index];
+  assign found_tag_known = tag_known_q[op_s25.index];
   assign step = compress_step(
       found,
       op_s25.learned,
@@ -456,33 +598,71 @@ module pmap_ctx_engine_comp_formal_checker
       ctrl_format_table[op_s25.bank],
       op_s25.now
   );
+  assign element = element_step(
+      found, op_s25.element, ctrl_profile_table[op_s25.bank][op_s25.profile]
+  );
 
   always_comb begin
+    inserted = '0;
+    inserted.tag = op_s25.insert_comp ? next_tag(found.tag) : '0;
     expect_known = found_known;
-    if (op_s25.insert || (comp_op_s25 && op_s25.learned)) begin
+    expect_tag_known = found_tag_known;
+    if (op_s25.insert) begin
       expect_known = 1'b1;
+      expect_tag_known = !op_s25.insert_comp || found_tag_known;
+    end else if (comp_op_s25 && op_s25.learned) begin
+      expect_known = 1'b1;
+    end else if (op_s25.feedback) begin
+      expect_known = found_known && found_tag_known;
     end else if (op_s25.decompress) begin
       expect_known = 1'b0;
+      expect_tag_known = 1'b0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      known_q <= '0;
+      known_q     <= '0;
+      tag_known_q <= '0;
     end else if (pipe_en) begin
-      known_q[op_s25.index] <= expect_known;
+      known_q[op_s25.index]     <= expect_known;
+      tag_known_q[op_s25.index] <= expect_tag_known;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
       if (op_s25.insert) begin
-        held_q[op_s25.index] <= '0;
+        held_q[op_s25.index] <= inserted;
       end else if (comp_op_s25) begin
         held_q[op_s25.index] <= step.next;
+      end else if (op_s25.feedback) begin
+        held_q[op_s25.index] <= element.next;
       end
     end
   end
+
+  // element counts, seen the cycle after an enabled element
+  logic               counts_checked_q;
+  global_count_mask_t counts_expected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counts_checked_q  <= 1'b0;
+      counts_expected_q <= '0;
+    end else begin
+      counts_checked_q  <= !pipe_en || !op_s25.feedback || (found_known && found_tag_known);
+      counts_expected_q <= '0;
+      if (pipe_en && op_s25.feedback) begin
+        counts_expected_q[GCNT_FB_IGNORE_STALE] <= element.stale;
+        counts_expected_q[GCNT_MODE_CHANGES]    <= element.mode_change;
+      end
+    end
+  end
+
+  logic counts_agree;
+
+  assign counts_agree = !counts_checked_q || (ctx_ctrl_fb_count == counts_expected_q);
 
   // results the engine gives at S25
   logic result_agrees;
@@ -497,12 +677,15 @@ module pmap_ctx_engine_comp_formal_checker
       result_agrees &= (ctx_compress_result_s25.state == step.machine) &&
           (ctx_compress_result_s25.packet_type == step.packet_type) &&
           (ctx_compress_result_s25.format == step.format) &&
-          (ctx_compress_result_s25.sn == step.sn) && (ctx_compress_result_s25.did == step.did);
+          (ctx_compress_result_s25.sn == step.sn) && (ctx_compress_result_s25.did == step.did) &&
+          (ctx_compress_result_s25.mode == fb_mode_e'(step.next.mode)) &&
+          (!found_tag_known || (ctx_compress_result_s25.incarnation == step.next.tag));
     end
 
     readout_agrees = 1'b1;
     if (op_s25.readout && !op_s25.readout_error && found_known) begin
-      readout_agrees = ((ctx_ctrl_readout_state ^ pack_held(found)) & readout_mask(found)) == '0;
+      readout_agrees = ((ctx_ctrl_readout_state ^ pack_held(found)) &
+                        readout_mask(found, found_tag_known)) == '0;
     end
   end
 
@@ -526,6 +709,11 @@ module pmap_ctx_engine_comp_formal_checker
         "pmap_ctx_engine: readout of compressor context %0d differs from sequential processing",
         op_s25.index
     );
+
+  element_counts_sequential :
+  assert property (@(posedge clk) !rst_n || counts_agree)
+  else
+    $error("pmap_ctx_engine: element counts %b, expected %b", ctx_ctrl_fb_count, counts_expected_q);
 
   // reach: same-context packets back to back, compressed and after a refresh or a restart
   operation_t op_s26_q;
@@ -558,9 +746,11 @@ bind pmap_ctx_engine pmap_ctx_engine_comp_formal_checker u_pmap_ctx_engine_comp_
     .ctrl_format_table      (ctrl_format_table),
     .lookup_ctx_ctrl_s20    (lookup_ctx_ctrl_s20),
     .lookup_ctx_result_s20  (lookup_ctx_result_s20),
+    .lookup_ctx_maint_s20   (lookup_ctx_maint_s20),
     .compress_ctx_prep_s23  (compress_ctx_prep_s23),
     .ctx_compress_result_s25(ctx_compress_result_s25),
     .ctx_ctrl_readout_valid (ctx_ctrl_readout_valid),
     .ctx_ctrl_readout_state (ctx_ctrl_readout_state),
-    .ctx_ctrl_readout_error (ctx_ctrl_readout_error)
+    .ctx_ctrl_readout_error (ctx_ctrl_readout_error),
+    .ctx_ctrl_fb_count      (ctx_ctrl_fb_count)
 );

@@ -157,14 +157,17 @@ module pmap_ctx_engine_comp_prep
   ctx_op_e op_s23;
 
   assign op_s23 = engine_comp_slot[CTX_DATA_STAGE].op;
-  assign master_s23 = (op_s23 == CTX_OP_COMPRESS) ? (prep.kind != COMP_KIND_RTP) :
-      (profile_s23.kind != 2'(COMP_KIND_RTP));
+  logic no_prep_s23;
+
+  assign no_prep_s23 = (op_s23 == CTX_OP_FEEDBACK) || (op_s23 == CTX_OP_INSERT);
+  assign master_s23 = no_prep_s23 ? (profile_s23.kind != 2'(COMP_KIND_RTP)) :
+      (prep.kind != COMP_KIND_RTP);
 
   always_comb begin
     ctx_value_t sn_delta;
     packet_s23                 = '0;
     packet_s23.master          = master_s23;
-    packet_s23.ipv6            = (op_s23 == CTX_OP_COMPRESS) ? prep.ipv6 : profile_s23.ipv6;
+    packet_s23.ipv6            = no_prep_s23 ? profile_s23.ipv6 : prep.ipv6;
     packet_s23.loss_window     = profile_s23.loss_window;
     packet_s23.refresh_packets = profile_s23.refresh_packets;
     packet_s23.refresh_last    = profile_s23.refresh_packets - 1'b1;

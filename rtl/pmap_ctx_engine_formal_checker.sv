@@ -38,6 +38,7 @@ module pmap_ctx_engine_formal_checker
   localparam int unsigned KEY_KIND_LSB = 21;
   localparam int unsigned KEY_IPV6_BIT = 23;
   localparam int unsigned KEY_CHECKSUM_BIT = 24;
+  localparam int unsigned KEY_MODE_LSB = 19;
   localparam int unsigned PROFILE_FAILURE_LSB = 16;
 
   typedef logic [INDEX_W-1:0] index_t;
@@ -47,6 +48,7 @@ module pmap_ctx_engine_formal_checker
     logic                 compress;
     logic                 learned;
     logic                 insert;
+    logic                 comp_state;
     logic                 decompress;
     logic                 readout;
     logic                 readout_error;
@@ -318,6 +320,11 @@ module pmap_ctx_engine_formal_checker
     op_s20.decompress = packet_s20 && (lookup_ctx_ctrl_s20.mode == MODE_DECOMPRESS);
     op_s20.insert        = lookup_ctx_ctrl_s20.valid &&
         (lookup_ctx_ctrl_s20.maint_op == MAINT_INSERT) && lookup_ctx_result_s20.ctx_valid;
+    // a compression insert or an applied element writes a compressor state
+    op_s20.comp_state = lookup_ctx_ctrl_s20.valid && lookup_ctx_result_s20.ctx_valid &&
+        (((lookup_ctx_ctrl_s20.maint_op == MAINT_INSERT) &&
+          (mode_e'(lookup_ctx_result_s20.key[KEY_MODE_LSB+:2]) == MODE_COMPRESS)) ||
+         (lookup_ctx_ctrl_s20.maint_op == MAINT_FEEDBACK));
     op_s20.readout = lookup_ctx_ctrl_s20.valid && (lookup_ctx_ctrl_s20.maint_op == MAINT_READOUT);
     op_s20.readout_error = lookup_ctx_result_s20.readout_error;
     op_s20.bank = lookup_ctx_ctrl_s20.bank;
@@ -468,7 +475,9 @@ module pmap_ctx_engine_formal_checker
     expect_winner   = '0;
     mismatch        = 1'b0;
 
-    if (op_s25.insert) begin
+    if (op_s25.comp_state) begin
+      expect_known = 1'b0;
+    end else if (op_s25.insert) begin
       expect_write = 1'b1;
       expect_known = 1'b1;
       expect_held  = unpack_held('0);

@@ -208,18 +208,19 @@ module pmap_lsb_roundtrip_checker
   end
 
   pmap_ctx_engine_comp_prep u_prep (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .pipe_en              (1'b1),
-      .engine_comp_slot     (slots),
-      .ctrl_profile_table   (profile_table),
-      .ctrl_format_table    (format_table),
-      .compress_ctx_prep_s23(prep),
-      .engine_comp_time_s23 ('0),
-      .engine_comp_word_s23 (word),
-      .prep_comp_packet_s24 (packet_s24),
-      .prep_comp_typed_s24  (typed_s24),
-      .prep_comp_body_s24   (body_s24)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .pipe_en                (1'b1),
+      .engine_comp_slot       (slots),
+      .ctrl_profile_table     (profile_table),
+      .ctrl_format_table      (format_table),
+      .compress_ctx_prep_s23  (prep),
+      .engine_comp_time_s23   ('0),
+      .engine_comp_word_s23   (word),
+      .engine_comp_element_s23('0),
+      .prep_comp_packet_s24   (packet_s24),
+      .prep_comp_typed_s24    (typed_s24),
+      .prep_comp_body_s24     (body_s24)
   );
 
   pmap_ctx_engine_fit u_fit (

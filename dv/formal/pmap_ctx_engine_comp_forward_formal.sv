@@ -17,6 +17,7 @@ module pmap_ctx_engine_comp_forward_formal
     input pkt_ctrl_t                                           lookup_ctx_ctrl_s19,
     input phv_t                                                lookup_ctx_phv_s19,
     input pmap_lookup_pkg::lookup_result_t                     lookup_ctx_result_s19,
+    input maint_t                                              lookup_ctx_maint_s19,
     input ctx_comp_prep_t                                      compress_ctx_prep_s23,
     input crc_result_t                                         crc_decompress_base_result_s23,
     input crc_columns_result_t                                 crc_ctx_columns_result_s24
@@ -51,11 +52,13 @@ module pmap_ctx_engine_comp_forward_formal
   ctx_key_t                        ctx_ctrl_readout_key;
   ctx_word_t                       ctx_ctrl_readout_state;
   logic                            ctx_ctrl_readout_error;
+  global_count_mask_t              ctx_ctrl_fb_count;
 
   // the lookup's S20 output registers
   pkt_ctrl_t                       lookup_ctx_ctrl_s20;
   phv_t                            lookup_ctx_phv_s20;
   pmap_lookup_pkg::lookup_result_t lookup_ctx_result_s20;
+  maint_t                          lookup_ctx_maint_s20;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,6 +67,12 @@ module pmap_ctx_engine_comp_forward_formal
     end else if (pipe_en) begin
       lookup_ctx_ctrl_s20   <= lookup_ctx_ctrl_s19;
       lookup_ctx_result_s20 <= lookup_ctx_result_s19;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      lookup_ctx_maint_s20 <= lookup_ctx_maint_s19;
     end
   end
 
@@ -82,6 +91,7 @@ module pmap_ctx_engine_comp_forward_formal
       .decomp_ctx_fields_s15         (decomp_ctx_fields_s15),
       .lookup_ctx_ctrl_s20           (lookup_ctx_ctrl_s20),
       .lookup_ctx_phv_s20            (lookup_ctx_phv_s20),
+      .lookup_ctx_maint_s20          (lookup_ctx_maint_s20),
       .lookup_ctx_result_s20         (lookup_ctx_result_s20),
       .compress_ctx_prep_s23         (compress_ctx_prep_s23),
       .crc_decompress_base_result_s23(crc_decompress_base_result_s23),
@@ -98,7 +108,8 @@ module pmap_ctx_engine_comp_forward_formal
       .ctx_ctrl_readout_valid        (ctx_ctrl_readout_valid),
       .ctx_ctrl_readout_key          (ctx_ctrl_readout_key),
       .ctx_ctrl_readout_state        (ctx_ctrl_readout_state),
-      .ctx_ctrl_readout_error        (ctx_ctrl_readout_error)
+      .ctx_ctrl_readout_error        (ctx_ctrl_readout_error),
+      .ctx_ctrl_fb_count             (ctx_ctrl_fb_count)
   );
 
   // start in reset

@@ -221,6 +221,7 @@ module pmap_formal_sva_tb;
 
   // context engine on four table locations and one stash entry
   localparam int unsigned ENGINE_CONTEXTS = 5;
+  localparam int unsigned ENGINE_CONTEXTS_W = ENGINE_CONTEXTS;
   localparam int unsigned PREP_DELAY = pmap_ctx_pkg::CTX_DATA_STAGE - pmap_ctx_pkg::CTX_FIRST_STAGE + 1;
 
   pmap_pkg::profile_raw_t [1:0][PROFILES-1:0] ctx_profile_table;
@@ -231,6 +232,11 @@ module pmap_formal_sva_tb;
   pmap_lookup_pkg::lookup_result_t ctx_lookup_s19;
   pkt_ctrl_t ctx_ctrl_s20;
   phv_t ctx_phv_s20;
+  maint_t ctx_maint_s19;
+  maint_t ctx_maint_s20;
+  global_count_mask_t ctx_fb_count;
+  logic [ENGINE_CONTEXTS_W-1:0] ctx_comp_known;
+  int unsigned ctx_elements;
   pmap_lookup_pkg::lookup_result_t ctx_lookup_s20;
   pmap_compress_pkg::ctx_comp_prep_t ctx_prep_s23;
   pmap_crc_pkg::crc_result_t ctx_base_s23;
@@ -262,9 +268,11 @@ module pmap_formal_sva_tb;
     if (!rst_n) begin
       ctx_ctrl_s20   <= '0;
       ctx_lookup_s20 <= '0;
+      ctx_maint_s20  <= '0;
     end else if (pipe_en) begin
       ctx_ctrl_s20   <= ctx_ctrl_s19;
       ctx_lookup_s20 <= ctx_lookup_s19;
+      ctx_maint_s20  <= ctx_maint_s19;
     end
   end
 
@@ -283,6 +291,7 @@ module pmap_formal_sva_tb;
       .decomp_ctx_fields_s15         (ctx_fields_s15),
       .lookup_ctx_ctrl_s20           (ctx_ctrl_s20),
       .lookup_ctx_phv_s20            (ctx_phv_s20),
+      .lookup_ctx_maint_s20          (ctx_maint_s20),
       .lookup_ctx_result_s20         (ctx_lookup_s20),
       .compress_ctx_prep_s23         (ctx_prep_s23),
       .crc_decompress_base_result_s23(ctx_base_s23),
@@ -299,7 +308,8 @@ module pmap_formal_sva_tb;
       .ctx_ctrl_readout_valid        (ctx_readout_valid),
       .ctx_ctrl_readout_key          (ctx_readout_key),
       .ctx_ctrl_readout_state        (ctx_readout_state),
-      .ctx_ctrl_readout_error        (ctx_readout_error)
+      .ctx_ctrl_readout_error        (ctx_readout_error),
+      .ctx_ctrl_fb_count             (ctx_fb_count)
   );
 
   function automatic ctx_id_t engine_ctx_id(input int unsigned index);
@@ -327,8 +337,18 @@ module pmap_formal_sva_tb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_known      <= '0;
+      ctx_comp_known <= '0;
       ctx_learning_q <= '0;
     end else if (pipe_en) begin
+      if ((ctx_packet && (ctx_ctrl_s19.mode == MODE_COMPRESS) && ctx_lookup_s19.learned) ||
+          (ctx_ctrl_s19.valid && (ctx_ctrl_s19.maint_op == MAINT_INSERT) &&
+           ctx_lookup_s19.ctx_valid && (ctx_lookup_s19.key[20:19] == 2'(MODE_COMPRESS)))) begin
+        ctx_comp_known[ctx_index] <= 1'b1;
+      end else if ((ctx_packet && (ctx_ctrl_s19.mode == MODE_DECOMPRESS)) ||
+                   (ctx_ctrl_s19.valid && (ctx_ctrl_s19.maint_op == MAINT_INSERT) &&
+                    ctx_lookup_s19.ctx_valid)) begin
+        ctx_comp_known[ctx_index] <= 1'b0;
+      end
       if ((ctx_packet && (ctx_ctrl_s19.mode == MODE_COMPRESS) && ctx_lookup_s19.learned) ||
           (ctx_ctrl_s19.valid && (ctx_ctrl_s19.maint_op == MAINT_INSERT) &&
            ctx_lookup_s19.ctx_valid)) begin
@@ -354,7 +374,7 @@ module pmap_formal_sva_tb;
     ctx_ctrl_s19 = pkt_ctrl_t'({8{next_random()}});
     ctx_ctrl_s19.valid = rst_n && chance(busy_percent);
     ctx_ctrl_s19.drop = chance(5);
-    ctx_ctrl_s19.maint_op = chance(80) ? MAINT_NONE : maint_op_e'(1 + random_below(4));
+    ctx_ctrl_s19.maint_op = chance(80) ? MAINT_NONE : maint_op_e'(1 + random_below(5));
     ctx_ctrl_s19.mode = chance(50) ? MODE_COMPRESS : chance(90) ? MODE_DECOMPRESS : MODE_PASS;
     ctx_phv_s19 = phv_t'({16{next_random()}});
     ctx_lookup_s19 = pmap_lookup_pkg::lookup_result_t'({16{next_random()}});
@@ -363,6 +383,23 @@ module pmap_formal_sva_tb;
     ctx_lookup_s19.readout_error = chance(10);
     ctx_lookup_s19.key[22:21] = 2'(random_below(3));
     ctx_lookup_s19.learned = !ctx_known[index] || chance(10);
+
+    // The lookup applies an element only to a compression entry. Small tags often match,
+    // and a sequence number near the pending one can confirm.
+    ctx_maint_s19 = maint_t'({16{next_random()}});
+    if (ctx_ctrl_s19.maint_op == MAINT_FEEDBACK) begin
+      fb_element_t element;
+      element = fb_element_t'(ctx_maint_s19.key[FB_W-1:0]);
+      element.incarnation = 4'(random_below(4));
+      element.kind = fb_kind_e'(random_below(3));
+      element.mode = fb_mode_e'(random_below(3));
+      if (chance(70)) begin
+        element.sn = u_ctx_engine.u_pmap_ctx_engine_comp_formal_checker.held_q[index].pending +
+            16'(random_below(3));
+      end
+      ctx_maint_s19.key[FB_W-1:0] = element;
+      ctx_lookup_s19.ctx_valid = ctx_lookup_s19.ctx_valid && ctx_comp_known[index];
+    end
 
     ctx_fields_s15 = pmap_decompress_pkg::decomp_fields_t'({16{next_random()}});
     ctx_fields_s15.packet_type = chance(25) ? pmap_decompress_pkg::PACKET_IR :
@@ -613,6 +650,10 @@ module pmap_formal_sva_tb;
     ctx_rebuilds <= ctx_rebuilds + 32'(pipe_en && ctx_decomp_result_s25.rebuild &&
                                        (ctx_decomp_ctrl_s25.crc_outcome != CRC_PASS));
     ctx_readouts <= ctx_readouts + 32'(ctx_readout_valid && !ctx_readout_error);
+    ctx_elements <= ctx_elements + 32'(pipe_en &&
+        u_ctx_engine.u_pmap_ctx_engine_comp_formal_checker.op_s25.feedback &&
+        u_ctx_engine.u_pmap_ctx_engine_comp_formal_checker.found_known &&
+        u_ctx_engine.u_pmap_ctx_engine_comp_formal_checker.found_tag_known);
     ctx_comp_readouts <= ctx_comp_readouts + 32'(ctx_readout_valid && !ctx_readout_error &&
         u_ctx_engine.u_pmap_ctx_engine_comp_formal_checker.found_known);
     lsb_checked <= lsb_checked + 32'(u_lsb.checked);
@@ -734,6 +775,7 @@ module pmap_formal_sva_tb;
     ctx_rebuilds = 0;
     ctx_readouts = 0;
     ctx_comp_readouts = 0;
+    ctx_elements = 0;
     lsb_checked = 0;
     lsb_wide_jumps = 0;
     lsb_long_moves = 0;
@@ -818,7 +860,8 @@ module pmap_formal_sva_tb;
         (ingress_admissions == 0) || (ingress_maint_entries == 0) || (ingress_feedback_entries == 0) ||
         (timebase_passes == 0) ||
         (invalidates_taken == 0) || (ctx_compressed == 0) || (ctx_rebuilds == 0) ||
-        (ctx_readouts == 0) || (ctx_comp_readouts == 0) || (lsb_checked == 0) ||
+        (ctx_readouts == 0) || (ctx_comp_readouts == 0) || (ctx_elements == 0) ||
+        (lsb_checked == 0) ||
         (lsb_wide_jumps == 0) || (ts_jumps && (lsb_long_moves == 0)) || (resets == 0)) begin
       $display(
           "FAIL formal-sva stash=%0d seed=%0d ts_jumps=%0d stimulus did not reach every property: releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d elements=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d comp_readouts=%0d lsb=%0d lsb_jumps=%0d lsb_long=%0d resets=%0d",
@@ -834,11 +877,11 @@ module pmap_formal_sva_tb;
       $fatal(1, "formal-sva stimulus out of range");
     end
     $display(
-        "PASS formal-sva stash=%0d seed=%0d ts_jumps=%0d cycles=%0d releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d elements=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d comp_readouts=%0d lsb=%0d lsb_jumps=%0d lsb_long=%0d resets=%0d",
+        "PASS formal-sva stash=%0d seed=%0d ts_jumps=%0d cycles=%0d releases=%0d handshakes=%0d frozen=%0d admissions=%0d maint=%0d elements=%0d passes=%0d invalidates=%0d compressed=%0d repairs=%0d readouts=%0d comp_readouts=%0d lsb=%0d lsb_jumps=%0d lsb_long=%0d resets=%0d engine_elements=%0d",
         STASH_DEPTH, seed_value, ts_jumps, CYCLES, delay_releases, egress_handshakes,
         egress_frozen, ingress_admissions, ingress_maint_entries, ingress_feedback_entries,
         timebase_passes, invalidates_taken, ctx_compressed, ctx_rebuilds, ctx_readouts,
-        ctx_comp_readouts, lsb_checked, lsb_wide_jumps, lsb_long_moves, resets);
+        ctx_comp_readouts, lsb_checked, lsb_wide_jumps, lsb_long_moves, resets, ctx_elements);
     $finish;
   end
 
