@@ -1603,8 +1603,8 @@ header that passes its CRC equals the original whenever the context was intact.
 Bidirectional modes
 ~~~~~~~~~~~~~~~~~~~
 
-The compressor and decompressor do not yet act on elements or send them, so until they do every
-context behaves as in U, an applied element changes no state, and the output FIFO receives nothing.
+The compressor acts on elements as described below. The decompressor does not yet send them, so
+until it does the output FIFO receives nothing and a flow looped through one block stays in U.
 
 Every compressor context runs in one of the modes U, O and R (the codes of the element's ``mode``)
 and starts in U. A decompressor context takes its mode from its profile (`Layouts for the
@@ -1628,7 +1628,9 @@ written by a control insert, takes the tag of its location's previous state plus
 followed by 1, so the tag of a compressor context is never zero. The previous state is whatever the
 location last held, a write still in flight included, also when that was a decompression state
 (whose tag counts as zero) or a state left from before a reset. A context therefore never shares its
-tag with the compressor context it replaced.
+tag with the compressor context it replaced. A packet that finds the none state with an update
+repeat of zero after a control insert also starts from the start state, so it takes the tag after
+the insert's. A control insert of a decompression context writes a state of all zeros.
 
 IR and IR-DYN carry the compressor's mode and tag inside their CRC image (`Layouts for the modes`_).
 A decompressor context stores both from every IR or IR-DYN that passes its CRC, and every element it
@@ -1719,13 +1721,14 @@ context the number sent since the context moved down.
      - As configured
      - As configured
 
-A NACK never moves a none context up, and it leaves a static-only context static-only. In R the
-packets neither lower the update repeat nor the offset repeat, and neither moves the state. The
-state becomes full only at a confirming ACK, which also clears both repeats, so offsets are carried
-until a packet that carries them is acknowledged.
+A NACK never moves a none context up, and it leaves a static-only context static-only. It sets the
+update repeat to ``L`` in every state. In R the packets neither lower the update repeat nor the
+offset repeat, and neither moves the state. The state becomes full only at a confirming ACK, which
+also clears both repeats, so offsets are carried until a packet that carries them is acknowledged.
 
-In R a packet joins the current block and the block count rises to ``L`` at most, so the block is
-closed only by a confirming ACK. At a confirming ACK whose ``SN`` is at or after the lowest ``SN``
+In R a packet joins the current block and the block count rises by one while it is below ``L``, so
+the block is closed only by a confirming ACK. A count at or above ``L`` (after a commit that lowered
+``L``) stays as it is. At a confirming ACK whose ``SN`` is at or after the lowest ``SN``
 of the current block (with a block count above zero), the current block of both ``SN`` and
 ``TS_scaled`` becomes the previous block and the block count returns to zero. The conservative range
 then covers every packet from the newest one acknowledged. Without ACKs it widens until only whole
@@ -1735,17 +1738,24 @@ interval that its own conservative range allows.
 The range of an R context must not span half the ``SN`` space. A full R context whose unacknowledged
 count is 16,383 when it sends a packet, which is then the 16,384th since the newest confirming ACK,
 moves to static-only after that packet. Both blocks of both fields are replaced by that packet's own
-values with the block count at zero, the pending ``SN`` becomes one more than its ``SN``, and the
-count returns to zero. The packets that follow are IR-DYNs, and only an ACK for one of them
-confirms. A static-only R context moves to none after the packet that brings its unacknowledged
-count to ``2L`` (IR refreshes among them), and sends IRs from then on until a confirming ACK.
+values with the block count at zero, the update repeat becomes ``L``, the pending ``SN`` becomes one
+more than its ``SN``, and the count returns to zero. The packets that follow are IR-DYNs, and only
+an ACK for one of them confirms. A static-only R context moves to none after the packet that brings
+its unacknowledged count to ``2L`` or more (IR refreshes among them), and sends IRs from then on
+until a confirming ACK. Its update repeat is not zero then, so such a packet does not restart the
+context.
 
 An applied element whose mode differs from the context's switches the context to that mode and
 counts in ``GCNT_MODE_CHANGES``. A full context moves to static-only, the update repeat becomes
 ``L``, the pending ``SN`` one more than ``high`` and the unacknowledged count zero, so the change is
-announced in ``L`` IR-DYNs in U and O and until a confirming ACK in R. The element's kind then acts
+announced in ``L`` IR-DYNs in U and O and until a confirming ACK in R. The update repeat, pending
+``SN`` and count are set in this way in every state, a none or static-only context included. The element's kind then acts
 under the new mode, where an ACK cannot confirm. An element with the context's own mode changes
 nothing by its mode.
+
+Each applied element that is ignored as stale adds one to ``GCNT_FB_IGNORE_STALE``, and each that
+changes the mode adds one to ``GCNT_MODE_CHANGES``. Both are counted in the cycle after the element
+leaves S25 in an enabled cycle. An element writes the state it leaves and reaches no egress port.
 
 R needs a round trip, from a packet leaving this block to its ACK being applied to the compressor
 context, of fewer than 16,384 packets of that flow. With a longer round trip an R flow falls back
