@@ -731,6 +731,10 @@ module pmap_ctx_engine_comp_formal_checker
                   (op_s26_q.index == op_s25.index) &&
                   (step.packet_type == COMP_TYPE_COMPRESSED));
 
+  element_applied :
+  cover property (@(posedge clk) check_s25 && op_s25.feedback && found_known && found_tag_known &&
+                  !element.stale);
+
   compress_readout :
   cover property (@(posedge clk) check_s25 && op_s25.readout && !op_s25.readout_error &&
                   found_known && (found.machine == MACHINE_FULL));
