@@ -221,6 +221,7 @@ module pmap_ctx_engine
   ctx_dynamic_t   dynamic_before_s23;
   logic           format_drop_s23;
   logic           prep_missing_s23;
+  logic           refused_s23;
 
   assign fields_s23 = fields_stage[CTX_DATA_STAGE];
 
@@ -234,9 +235,10 @@ module pmap_ctx_engine
     case (slot_s23.op)
       CTX_OP_DECOMP_IR: dynamic_after_s23 = sent_dynamic(fields_s23.dynamic);
       CTX_OP_DECOMP_DYN:
-      dynamic_after_s23 = dyn_pass_s23 ? sent_dynamic(fields_s23.dynamic) : dynamic_before_s23;
+      dynamic_after_s23 = (dyn_pass_s23 && !mismatch_stage[CTX_DATA_STAGE]) ?
+          sent_dynamic(fields_s23.dynamic) : dynamic_before_s23;
       CTX_OP_INSERT: dynamic_after_s23 = '0;
-      CTX_OP_IDLE, CTX_OP_COMPRESS, CTX_OP_DECOMP_COMP, CTX_OP_READOUT:
+      CTX_OP_IDLE, CTX_OP_COMPRESS, CTX_OP_DECOMP_COMP, CTX_OP_READOUT, CTX_OP_FEEDBACK:
       dynamic_after_s23 = dynamic_before_s23;
       default: dynamic_after_s23 = dynamic_before_s23;
     endcase
@@ -251,13 +253,17 @@ module pmap_ctx_engine
       slot_s24_next.read  = 1'b0;
       slot_s24_next.write = 1'b0;
     end
-    if (format_drop_s23 || mismatch_stage[CTX_DATA_STAGE]) begin
+    if (format_drop_s23) begin
       slot_s24_next.op     = CTX_OP_IDLE;
       slot_s24_next.read   = 1'b0;
       slot_s24_next.write  = 1'b0;
       ctrl_s24_next.drop   = 1'b1;
-      ctrl_s24_next.reason = format_drop_s23 ? REASON_DROP_FORMAT : REASON_DROP_CTX_STATE;
+      ctrl_s24_next.reason = REASON_DROP_FORMAT;
+    end else if (mismatch_stage[CTX_DATA_STAGE]) begin
+      ctrl_s24_next.drop   = 1'b1;
+      ctrl_s24_next.reason = REASON_DROP_CTX_STATE;
     end
+    refused_s23 = mismatch_stage[CTX_DATA_STAGE] && !format_drop_s23;
   end
 
   // s23: crc columns of the fields a compressed packet's candidates change
@@ -364,17 +370,18 @@ module pmap_ctx_engine
   end
 
   // loops; the found states and start flags are observed by the bound checker only
-  ctx_final_t       comp_engine_final_s25;
+  ctx_final_t           comp_engine_final_s25;
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_word_t        comp_engine_found_s25;
-  logic             comp_engine_start_s25;
-  ctx_word_t        decomp_engine_found_s25;
+  ctx_word_t            comp_engine_found_s25;
+  logic                 comp_engine_start_s25;
+  ctx_word_t            decomp_engine_found_s25;
   /* verilator lint_on UNUSEDSIGNAL */
-  ctx_word_t        decomp_engine_final_s25;
-  ctx_verdict_e     decomp_engine_verdict_s25;
-  ctx_comp_packet_t prep_comp_packet_s24;
-  ctx_comp_typed_t  prep_comp_typed_s24;
-  ctx_comp_body_t   prep_comp_body_s24;
+  ctx_word_t            decomp_engine_final_s25;
+  ctx_verdict_e         decomp_engine_verdict_s25;
+  ctx_comp_packet_t     prep_comp_packet_s24;
+  ctx_comp_typed_t      prep_comp_typed_s24;
+  ctx_comp_body_t       prep_comp_body_s24;
+  ctx_decomp_feedback_t decomp_engine_feedback_s25;
 
   pmap_ctx_engine_decomp u_decomp (
       .clk                           (clk),
@@ -384,6 +391,7 @@ module pmap_ctx_engine
       .engine_decomp_slot_next_s23   (slot_s24_next),
       .engine_decomp_pred_same_s23   (match_s23[0]),
       .engine_decomp_pred_same_s24   (pred_same_s24),
+      .engine_decomp_refused_s23     (refused_s23),
       .ctrl_profile_table            (ctrl_profile_table),
       .engine_decomp_fields_s23      (fields_s23),
       .engine_decomp_fields_s24      (fields_stage[CTX_LOOP_STAGE]),
@@ -396,7 +404,8 @@ module pmap_ctx_engine
       .decomp_engine_final_s25       (decomp_engine_final_s25),
       .decomp_engine_verdict_s25     (decomp_engine_verdict_s25),
       .ctx_decomp_result_s25         (ctx_decomp_result_s25),
-      .decomp_engine_found_s25       (decomp_engine_found_s25)
+      .decomp_engine_found_s25       (decomp_engine_found_s25),
+      .decomp_engine_feedback_s25    (decomp_engine_feedback_s25)
   );
 
   pmap_ctx_engine_comp_prep u_comp_prep (
@@ -582,9 +591,67 @@ module pmap_ctx_engine
   assign ctx_decomp_fields_s25 = fields_stage[CTX_WRITE_STAGE];
   assign ctx_decomp_key_s25    = key_stage[CTX_WRITE_STAGE];
 
-  // feedback elements and counts
-  assign ctx_feedback_valid = 1'b0;
-  assign ctx_feedback_element = '0;
+  // s24: profile the classifier chose, for a packet that found no context
+  profile_raw_t classified_profile_s24;
+  fb_mode_e     classified_mode_s25;
+
+  assign classified_profile_s24 =
+      ctrl_profile_table[ctrl_stage[CTX_LOOP_STAGE].bank][ctrl_stage[CTX_LOOP_STAGE].profile];
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      classified_mode_s25 <= profile_fields(classified_profile_s24).mode;
+    end
+  end
+
+  // s25: the element of a decompression packet, registered and offered at S26
+  logic        no_context_s25;
+  logic        element_valid_s25;
+  fb_element_t element_s25;
+  logic        element_valid_s26;
+  fb_element_t element_s26;
+
+  assign no_context_s25 = ctrl_stage[CTX_WRITE_STAGE].valid &&
+      (ctrl_stage[CTX_WRITE_STAGE].maint_op == MAINT_NONE) &&
+      (ctrl_stage[CTX_WRITE_STAGE].mode == MODE_DECOMPRESS) && ctrl_stage[CTX_WRITE_STAGE].drop &&
+      (ctrl_stage[CTX_WRITE_STAGE].reason == REASON_DROP_NO_CTX) &&
+      ((fields_stage[CTX_WRITE_STAGE].packet_type == PACKET_IR_DYN) ||
+       (fields_stage[CTX_WRITE_STAGE].packet_type == PACKET_COMPRESSED));
+
+  always_comb begin
+    element_s25             = '0;
+    element_s25.cid         = fields_stage[CTX_WRITE_STAGE].cid;
+    element_s25.carrier     = ctrl_stage[CTX_WRITE_STAGE].user.carrier;
+    element_valid_s25       = decomp_engine_feedback_s25.valid;
+    element_s25.kind        = decomp_engine_feedback_s25.kind;
+    element_s25.mode        = decomp_engine_feedback_s25.mode;
+    element_s25.incarnation = decomp_engine_feedback_s25.incarnation;
+    element_s25.sn          = decomp_engine_feedback_s25.sn;
+    if (no_context_s25) begin
+      element_valid_s25 = classified_mode_s25 != FB_MODE_U;
+      element_s25.kind  = FB_STATIC_NACK;
+      element_s25.mode  = classified_mode_s25;
+      element_s25.incarnation = '0;
+      element_s25.sn    = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      element_valid_s26 <= 1'b0;
+    end else if (pipe_en) begin
+      element_valid_s26 <= element_valid_s25;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      element_s26 <= element_s25;
+    end
+  end
+
+  assign ctx_feedback_valid = pipe_en && element_valid_s26;
+  assign ctx_feedback_element = element_s26;
   assign ctx_ctrl_fb_count = '0;
 
 endmodule

@@ -4,35 +4,37 @@ module pmap_ctx_engine_decomp
   import pmap_decompress_pkg::*;
   import pmap_ctx_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    pipe_en,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     pipe_en,
     // only the operation of S24 and the next operation of S23 are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctx_slots_t                              engine_decomp_slot,
-    input  ctx_slot_t                               engine_decomp_slot_next_s23,
+    input  ctx_slots_t                               engine_decomp_slot,
+    input  ctx_slot_t                                engine_decomp_slot_next_s23,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                    engine_decomp_pred_same_s23,
-    input  logic                                    engine_decomp_pred_same_s24,
-    input  profile_raw_t        [1:0][PROFILES-1:0] ctrl_profile_table,
-    input  decomp_fields_t                          engine_decomp_fields_s23,
-    input  decomp_fields_t                          engine_decomp_fields_s24,
+    input  logic                                     engine_decomp_pred_same_s23,
+    input  logic                                     engine_decomp_pred_same_s24,
+    input  logic                                     engine_decomp_refused_s23,
+    input  profile_raw_t         [1:0][PROFILES-1:0] ctrl_profile_table,
+    input  decomp_fields_t                           engine_decomp_fields_s23,
+    input  decomp_fields_t                           engine_decomp_fields_s24,
     // the rebuild reads the rest of the record at S25
     /* verilator lint_off UNUSEDSIGNAL */
-    input  decomp_fields_t                          engine_decomp_fields_s25,
-    input  crc_columns_result_t                     crc_ctx_columns_result_s24,
+    input  decomp_fields_t                           engine_decomp_fields_s25,
+    input  crc_columns_result_t                      crc_ctx_columns_result_s24,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ctx_word_t                               engine_decomp_base_s24,
-    input  ctx_image_end_t                          engine_decomp_image_end_s24,
+    input  ctx_word_t                                engine_decomp_base_s24,
+    input  ctx_image_end_t                           engine_decomp_image_end_s24,
     // the base term arrives with every slot
     /* verilator lint_off UNUSEDSIGNAL */
-    input  crc_result_t                             crc_decompress_base_result_s23,
+    input  crc_result_t                              crc_decompress_base_result_s23,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                    decomp_engine_dyn_pass_s23,
-    output ctx_word_t                               decomp_engine_final_s25,
-    output ctx_verdict_e                            decomp_engine_verdict_s25,
-    output decomp_result_t                          ctx_decomp_result_s25,
-    output ctx_word_t                               decomp_engine_found_s25
+    output logic                                     decomp_engine_dyn_pass_s23,
+    output ctx_word_t                                decomp_engine_final_s25,
+    output ctx_verdict_e                             decomp_engine_verdict_s25,
+    output decomp_result_t                           ctx_decomp_result_s25,
+    output ctx_word_t                                decomp_engine_found_s25,
+    output ctx_decomp_feedback_t                     decomp_engine_feedback_s25
 );
 
   typedef decomp_candidate_t [CANDIDATES-1:0] candidate_set_t;
@@ -72,7 +74,6 @@ module pmap_ctx_engine_decomp
   typedef ctx_decomp_row_t [PASS_ROWS-1:0] pass_rows_t;
   typedef decoded_t [PASS_ROWS-1:0] pass_decoded_t;
 
-  localparam ctx_decomp_ctrl_t FULL_CTRL = '{state: MACHINE_FULL, failures: '0};
   localparam select_t KEEP_SELECT = '{failed: 1'b0, row: CTX_DECOMP_ROWS'(1) << CTX_ROW_KEEP};
   localparam choice_t BASE_CHOICE = PICK_OPTIONS'(1) << PICK_BASE;
   localparam choice_t SENT_CHOICE = PICK_OPTIONS'(1) << PICK_SENT;
@@ -136,6 +137,20 @@ module pmap_ctx_engine_decomp
   assign op_s24 = ctx_op_e'(~operation_n.op_s24);
   assign op_s25 = ctx_op_e'(~operation_n.op_s25);
 
+  // a packet refused before the loop keeps its state, or counts a failure outside U
+  logic refused_s24;
+  logic refused_s25;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_s24 <= 1'b0;
+      refused_s25 <= 1'b0;
+    end else if (pipe_en) begin
+      refused_s24 <= engine_decomp_refused_s23;
+      refused_s25 <= refused_s24;
+    end
+  end
+
   function automatic crc_value_t width_mask(input decomp_crc_index_e index);
     return crc_value_t'((64'(1) << crc_bits(index)) - 64'(1));
   endfunction
@@ -183,6 +198,10 @@ module pmap_ctx_engine_decomp
   decoded_set_t                               decoded_s25;
   ctx_decomp_ctrl_t                           keep_ctrl_s25;
   ctx_decomp_ctrl_t                           fail_ctrl_s25;
+  ctx_decomp_ctrl_t                           pass_ctrl_s25;
+  fb_mode_e                                   mode_s25;
+  logic               [  CTX_ACK_COUNT_W-1:0] interval_s25;
+  logic                                       counting_s25;
   ctx_decomp_row_t                            sent_s25;
   logic               [                  3:0] failure_limit_s25;
   crc_field_columns_t [CRC_COLUMN_FIELDS-1:0] columns_s25;
@@ -200,8 +219,9 @@ module pmap_ctx_engine_decomp
   always_comb begin
     select_next = KEEP_SELECT;
     if (engine_decomp_pred_same_s24) begin
-      select_next.row    = CTX_DECOMP_ROWS'(1'b1) << verdict_row(verdict_s25);
-      select_next.failed = verdict_s25 == VERDICT_FAIL;
+      select_next.row = CTX_DECOMP_ROWS'(1'b1) << verdict_row(verdict_s25);
+      select_next.failed = (verdict_s25 == VERDICT_FAIL) ||
+          ((verdict_s25 == VERDICT_KEEP) && counting_s25);
     end
   end
 
@@ -245,36 +265,66 @@ module pmap_ctx_engine_decomp
     end
   end
 
-  // s25: control the packet there found, and its control after a failure, for each select
-  ctx_decomp_ctrl_t failed_full_s25;
-  ctx_decomp_ctrl_t failed_fail_s25;
-  ctx_decomp_ctrl_t failed_keep_s25;
+  // s25: every outcome of the control the packet there found, for each select
+  ctx_decomp_next_t next_pass_s25;
+  ctx_decomp_next_t next_fail_s25;
+  ctx_decomp_next_t next_keep_s25;
   logic             full_fail_s25;
   logic             full_keep_s25;
+  ctx_decomp_next_t next_s25;
   ctx_decomp_ctrl_t found_ctrl_s25;
   ctx_decomp_ctrl_t failed_ctrl_s25;
   logic             found_full_s25;
+  logic             sent_ir_s25;
 
-  assign failed_full_s25 = failed(FULL_CTRL, failure_limit_s25);
-  assign failed_fail_s25 = failed(fail_ctrl_s25, failure_limit_s25);
-  assign failed_keep_s25 = failed(keep_ctrl_s25, failure_limit_s25);
-  assign full_fail_s25   = fail_ctrl_s25.state == MACHINE_FULL;
-  assign full_keep_s25   = keep_ctrl_s25.state == MACHINE_FULL;
+  assign sent_ir_s25 = op_s25 == CTX_OP_DECOMP_IR;
+  assign next_pass_s25 = decomp_next(
+      pass_ctrl_s25,
+      sent_op_s25,
+      sent_ir_s25,
+      engine_decomp_fields_s25.dynamic.mode,
+      engine_decomp_fields_s25.dynamic.incarnation,
+      mode_s25,
+      interval_s25,
+      failure_limit_s25
+  );
+  assign next_fail_s25 = decomp_next(
+      fail_ctrl_s25,
+      sent_op_s25,
+      sent_ir_s25,
+      engine_decomp_fields_s25.dynamic.mode,
+      engine_decomp_fields_s25.dynamic.incarnation,
+      mode_s25,
+      interval_s25,
+      failure_limit_s25
+  );
+  assign next_keep_s25 = decomp_next(
+      keep_ctrl_s25,
+      sent_op_s25,
+      sent_ir_s25,
+      engine_decomp_fields_s25.dynamic.mode,
+      engine_decomp_fields_s25.dynamic.incarnation,
+      mode_s25,
+      interval_s25,
+      failure_limit_s25
+  );
+  assign full_fail_s25 = fail_ctrl_s25.state == MACHINE_FULL;
+  assign full_keep_s25 = keep_ctrl_s25.state == MACHINE_FULL;
 
   always_comb begin
     select_t control;
     control = select_s25[COPY_CONTROL];
     if (!control.row[CTX_ROW_KEEP]) begin
-      found_ctrl_s25  = FULL_CTRL;
-      failed_ctrl_s25 = failed_full_s25;
+      next_s25 = next_pass_s25;
     end else if (control.failed) begin
-      found_ctrl_s25  = fail_ctrl_s25;
-      failed_ctrl_s25 = failed_fail_s25;
+      next_s25 = next_fail_s25;
     end else begin
-      found_ctrl_s25  = keep_ctrl_s25;
-      failed_ctrl_s25 = failed_keep_s25;
+      next_s25 = next_keep_s25;
     end
   end
+
+  assign found_ctrl_s25  = next_s25.found;
+  assign failed_ctrl_s25 = next_s25.failed;
 
   always_comb begin
     select_t verdict_select;
@@ -377,6 +427,7 @@ module pmap_ctx_engine_decomp
   decoded_set_t decoded_s24;
   ctx_decomp_ctrl_t keep_ctrl_s24;
   ctx_decomp_ctrl_t fail_ctrl_s24;
+  ctx_decomp_ctrl_t pass_ctrl_s24;
 
   always_comb begin
     for (int unsigned choice = 0; choice < PICK_OPTIONS; choice++) begin
@@ -457,12 +508,15 @@ module pmap_ctx_engine_decomp
     if (pick_s24[PICK_CONTROL].keep[PICK_BASE]) begin
       keep_ctrl_s24 = decomp_ctrl(engine_decomp_base_s24);
       fail_ctrl_s24 = keep_ctrl_s24;
+      pass_ctrl_s24 = keep_ctrl_s24;
     end else if (op_s25 == CTX_OP_INSERT) begin
       keep_ctrl_s24 = '0;
       fail_ctrl_s24 = '0;
+      pass_ctrl_s24 = '0;
     end else begin
       keep_ctrl_s24 = found_ctrl_s25;
       fail_ctrl_s24 = failed_ctrl_s25;
+      pass_ctrl_s24 = next_s25.passed;
     end
   end
 
@@ -480,24 +534,34 @@ module pmap_ctx_engine_decomp
     end
   end
 
-  // profile of the packet's context
-  logic [3:0] failure_limit_s24;
+  // profile of the packet's context; the loop reads its mode, ACK interval and failure limit
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_profile_t profile_s24;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         counting_s24;
 
-  assign failure_limit_s24 = profile_fields(
+  assign profile_s24 = profile_fields(
       ctrl_profile_table[!operation_n.bank_s24][~operation_n.profile_s24]
-  ).failure_limit;
+  );
+  assign counting_s24 = (profile_s24.mode != FB_MODE_U) &&
+      ((op_s24 == CTX_OP_DECOMP_DYN) || (op_s24 == CTX_OP_DECOMP_COMP));
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      row_s25           <= row_s24;
-      decoded_s25       <= decoded_s24;
-      keep_ctrl_s25     <= keep_ctrl_s24;
-      fail_ctrl_s25     <= fail_ctrl_s24;
-      sent_s25          <= sent_row(engine_decomp_fields_s24);
-      failure_limit_s25 <= failure_limit_s24;
-      columns_s25       <= crc_ctx_columns_result_s24.columns;
-      base_s25          <= base_s24 ^ context_term_s24;
-      dyn_pass_s25      <= dyn_pass_s24;
+      row_s25 <= row_s24;
+      decoded_s25 <= decoded_s24;
+      keep_ctrl_s25 <= keep_ctrl_s24;
+      fail_ctrl_s25 <= fail_ctrl_s24;
+      pass_ctrl_s25 <= pass_ctrl_s24;
+      mode_s25 <= profile_s24.mode;
+      interval_s25      <= (profile_s24.ack_interval == '0) ? CTX_ACK_COUNT_W'(1) :
+          profile_s24.ack_interval;
+      counting_s25 <= counting_s24;
+      sent_s25 <= sent_row(engine_decomp_fields_s24);
+      failure_limit_s25 <= profile_s24.failure_limit;
+      columns_s25 <= crc_ctx_columns_result_s24.columns;
+      base_s25 <= base_s24 ^ context_term_s24;
+      dyn_pass_s25 <= dyn_pass_s24;
     end
   end
 
@@ -553,9 +617,15 @@ module pmap_ctx_engine_decomp
     verdict_s25 = VERDICT_KEEP;
     case (op_s25)
       CTX_OP_DECOMP_IR: verdict_s25 = VERDICT_PASS_PRIMARY;
-      CTX_OP_DECOMP_DYN: verdict_s25 = dyn_pass_s25 ? VERDICT_PASS_PRIMARY : VERDICT_FAIL;
+      CTX_OP_DECOMP_DYN: begin
+        if (refused_s25) begin
+          verdict_s25 = VERDICT_KEEP;
+        end else begin
+          verdict_s25 = dyn_pass_s25 ? VERDICT_PASS_PRIMARY : VERDICT_FAIL;
+        end
+      end
       CTX_OP_DECOMP_COMP: begin
-        if (!found_full_s25) begin
+        if (!found_full_s25 || refused_s25) begin
           verdict_s25 = VERDICT_KEEP;
         end else if (row_pass_s25[CANDIDATE_PRIMARY]) begin
           verdict_s25 = VERDICT_PASS_PRIMARY;
@@ -569,7 +639,8 @@ module pmap_ctx_engine_decomp
           verdict_s25 = VERDICT_FAIL;
         end
       end
-      CTX_OP_IDLE, CTX_OP_COMPRESS, CTX_OP_INSERT, CTX_OP_READOUT: verdict_s25 = VERDICT_KEEP;
+      CTX_OP_IDLE, CTX_OP_COMPRESS, CTX_OP_INSERT, CTX_OP_READOUT, CTX_OP_FEEDBACK:
+      verdict_s25 = VERDICT_KEEP;
       default: verdict_s25 = VERDICT_KEEP;
     endcase
   end
@@ -629,13 +700,13 @@ module pmap_ctx_engine_decomp
     final_row_s25  = found_row_s25;
     final_ctrl_s25 = found_ctrl_s25;
     if (verdict_pass(verdict_s25)) begin
-      final_ctrl_s25 = FULL_CTRL;
+      final_ctrl_s25 = next_s25.passed;
       if (sent_op_s25) begin
         final_row_s25 = sent_s25;
       end else begin
         final_row_s25 = passed(found_row_s25, winner_s25, winner_row_s25.moved[verdict_s25[1:0]]);
       end
-    end else if (verdict_s25 == VERDICT_FAIL) begin
+    end else if ((verdict_s25 == VERDICT_FAIL) || counting_s25) begin
       final_ctrl_s25 = failed_ctrl_s25;
     end
   end
@@ -643,6 +714,27 @@ module pmap_ctx_engine_decomp
   assign decomp_engine_final_s25   = decomp_word(final_ctrl_s25, final_row_s25);
   assign decomp_engine_verdict_s25 = verdict_s25;
   assign decomp_engine_found_s25   = decomp_word(found_ctrl_s25, found_row_s25);
+
+  // s25: feedback element, whose kind and fields the verdict selects
+  logic decomp_op_s25;
+
+  assign decomp_op_s25 = sent_op_s25 || (op_s25 == CTX_OP_DECOMP_COMP);
+
+  always_comb begin
+    decomp_engine_feedback_s25      = '0;
+    decomp_engine_feedback_s25.mode = mode_s25;
+    if (verdict_pass(verdict_s25)) begin
+      decomp_engine_feedback_s25.valid       = decomp_op_s25 && next_s25.ack;
+      decomp_engine_feedback_s25.kind        = FB_ACK;
+      decomp_engine_feedback_s25.incarnation = next_s25.passed.seen_tag;
+      decomp_engine_feedback_s25.sn          = winner_s25.sn;
+    end else begin
+      decomp_engine_feedback_s25.valid = decomp_op_s25 && counting_s25 && next_s25.repeat_due;
+      decomp_engine_feedback_s25.kind = (op_s25 == CTX_OP_DECOMP_DYN) ? FB_STATIC_NACK : FB_NACK;
+      decomp_engine_feedback_s25.incarnation = found_ctrl_s25.seen_tag;
+      decomp_engine_feedback_s25.sn = found_row_s25.refs.sn_ref;
+    end
+  end
 
   // s25: fields the rebuild takes
   always_comb begin

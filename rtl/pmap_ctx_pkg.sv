@@ -201,10 +201,35 @@ package pmap_ctx_pkg;
   } ctx_comp_body_t;
 
   // decompressor state word
+  localparam int unsigned CTX_FEEDBACK_WORD = 8;
+  localparam int unsigned CTX_ACK_MISMATCH_COUNT = 16;
+  localparam logic [CTX_FAILURE_W-1:0] CTX_FAILURE_WRAP = CTX_FAILURE_W'(240);
+
   typedef struct packed {
-    ctx_machine_e             state;
-    logic [CTX_FAILURE_W-1:0] failures;
+    ctx_machine_e                state;
+    logic [CTX_FAILURE_W-1:0]    failures;
+    fb_mode_e                    seen_mode;
+    logic [FB_INCARNATION_W-1:0] seen_tag;
+    logic [CTX_ACK_COUNT_W-1:0]  ack_count;
   } ctx_decomp_ctrl_t;
+
+  // the control a packet leaves on each outcome, made before its verdict is known
+  typedef struct packed {
+    ctx_decomp_ctrl_t found;
+    ctx_decomp_ctrl_t failed;
+    ctx_decomp_ctrl_t passed;
+    logic             ack;
+    logic             repeat_due;
+  } ctx_decomp_next_t;
+
+  // the element a decompressor context decides at S25, without its CID and carrier
+  typedef struct packed {
+    logic                        valid;
+    fb_kind_e                    kind;
+    fb_mode_e                    mode;
+    logic [FB_INCARNATION_W-1:0] incarnation;
+    logic [FB_SN_W-1:0]          sn;
+  } ctx_decomp_feedback_t;
 
   typedef struct packed {
     decomp_refs_t refs;
@@ -471,14 +496,21 @@ package pmap_ctx_pkg;
     word[224+:16] = row.stride;
     word[240+:8]  = row.tos;
     word[248+:8]  = row.ttl;
+
+    word[CTX_FEEDBACK_WORD*32+:16] = {
+      control.ack_count, control.seen_tag, 2'b00, control.seen_mode
+    };
     return word;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ctx_decomp_ctrl_t decomp_ctrl(input ctx_word_t word);
     ctx_decomp_ctrl_t control;
-    control.state    = ctx_machine_e'(word[1:0]);
-    control.failures = word[11:4];
+    control.state     = ctx_machine_e'(word[1:0]);
+    control.failures  = word[11:4];
+    control.seen_mode = fb_mode_e'(word[CTX_FEEDBACK_WORD*32+:2]);
+    control.seen_tag  = word[CTX_FEEDBACK_WORD*32+4+:FB_INCARNATION_W];
+    control.ack_count = word[CTX_FEEDBACK_WORD*32+8+:CTX_ACK_COUNT_W];
     return control;
   endfunction
 
@@ -556,10 +588,42 @@ package pmap_ctx_pkg;
                                               input logic [3:0] failure_limit);
     ctx_decomp_ctrl_t next;
     next          = control;
-    next.failures = (control.failures == '1) ? control.failures : control.failures + 1'b1;
+    next.failures = (control.failures == '1) ? CTX_FAILURE_WRAP : control.failures + 1'b1;
     if ((failure_limit != '0) && (next.failures >= CTX_FAILURE_W'(failure_limit))) begin
       next.state = MACHINE_STATIC;
     end
+    return next;
+  endfunction
+
+  // failure counts that send a NACK or STATIC-NACK: 1, 2, 4, 8 and every multiple of 16
+  function automatic logic repeat_due(input logic [7:0] failures);
+    return (failures == 8'd1) || (failures == 8'd2) || (failures == 8'd4) || (failures == 8'd8) ||
+        ((failures[3:0] == '0) && (failures != '0));
+  endfunction
+
+  // Every outcome of one found control, so that the verdict only selects. An IR starts its
+  // ACK count afresh, and an IR or IR-DYN that passes takes the mode and tag it carried.
+  function automatic ctx_decomp_next_t decomp_next(
+      input ctx_decomp_ctrl_t found, input logic sent, input logic ir, input fb_mode_e sent_mode,
+      input logic [FB_INCARNATION_W-1:0] sent_tag, input fb_mode_e mode,
+      input logic [CTX_ACK_COUNT_W-1:0] interval, input logic [3:0] failure_limit);
+    ctx_decomp_next_t           next;
+    logic [CTX_ACK_COUNT_W-1:0] count;
+    logic [CTX_ACK_COUNT_W-1:0] passes;
+    logic                       mismatch;
+    next.found = found;
+    next.failed = failed(found, failure_limit);
+    next.repeat_due = repeat_due(next.failed.failures);
+    next.passed.state = MACHINE_FULL;
+    next.passed.failures = '0;
+    next.passed.seen_mode = sent ? sent_mode : found.seen_mode;
+    next.passed.seen_tag = sent ? sent_tag : found.seen_tag;
+    count = ir ? '0 : found.ack_count;
+    passes = (count == '1) ? count : count + 1'b1;
+    mismatch = next.passed.seen_mode != mode;
+    next.ack = (mismatch && (sent || (passes >= CTX_ACK_COUNT_W'(CTX_ACK_MISMATCH_COUNT)))) ||
+        (sent && (mode != FB_MODE_U)) || (!sent && (mode == FB_MODE_R) && (passes >= interval));
+    next.passed.ack_count = next.ack ? '0 : passes;
     return next;
   endfunction
 

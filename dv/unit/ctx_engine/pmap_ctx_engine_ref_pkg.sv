@@ -27,6 +27,12 @@ package pmap_ctx_engine_ref_pkg;
   localparam int REASON_CTX_STATE = 9;
   localparam int REASON_CRC = 11;
 
+  localparam int FEEDBACK_ACK = 0;
+  localparam int FEEDBACK_NACK = 1;
+  localparam int FEEDBACK_STATIC_NACK = 2;
+  localparam int FEEDBACK_MODE_U = 0;
+  localparam int FEEDBACK_MODE_R = 2;
+
   localparam int FORMAT_COUNT = 16;
   localparam int IMAGE_BYTES = 72;
   localparam int COLUMN_REACH = 32;
@@ -50,6 +56,8 @@ package pmap_ctx_engine_ref_pkg;
     int format_mask;
     int sn_width_min;
     int ts_width_min;
+    int mode;
+    int ack_interval;
   } profile_t;
 
   typedef struct {
@@ -87,6 +95,8 @@ package pmap_ctx_engine_ref_pkg;
     raw[159:144] = 16'(profile.format_mask);
     raw[164:160] = 5'(profile.sn_width_min);
     raw[172:168] = 5'(profile.ts_width_min);
+    raw[65:64] = 2'(profile.mode);
+    raw[79:72] = 8'(profile.ack_interval);
     return raw;
   endfunction
 
@@ -600,13 +610,16 @@ package pmap_ctx_engine_ref_pkg;
     int          stride;
     int          tos;
     int          ttl;
+    int          seen_mode;
+    int          seen_tag;
+    int          ack_count;
   } decomp_state_t;
 
   function automatic word_t decomp_pack(decomp_state_t state);
     word_t word;
     word = '0;
     word[1:0] = 2'(state.state);
-    word[7:4] = 4'(state.failures);
+    word[11:4] = 8'(state.failures);
     word[22] = state.df;
     word[23] = state.padding;
     word[24] = state.checksum_present;
@@ -623,6 +636,9 @@ package pmap_ctx_engine_ref_pkg;
     word[239:224] = 16'(state.stride);
     word[247:240] = 8'(state.tos);
     word[255:248] = 8'(state.ttl);
+    word[257:256] = 2'(state.seen_mode);
+    word[263:260] = 4'(state.seen_tag);
+    word[271:264] = 8'(state.ack_count);
     return word;
   endfunction
 
@@ -630,7 +646,7 @@ package pmap_ctx_engine_ref_pkg;
   function automatic decomp_state_t decomp_unpack(word_t word);
     decomp_state_t state;
     state.state = int'(word[1:0]);
-    state.failures = int'(word[7:4]);
+    state.failures = int'(word[11:4]);
     state.df = word[22];
     state.padding = word[23];
     state.checksum_present = word[24];
@@ -647,6 +663,9 @@ package pmap_ctx_engine_ref_pkg;
     state.stride = int'(word[239:224]);
     state.tos = int'(word[247:240]);
     state.ttl = int'(word[255:248]);
+    state.seen_mode = int'(word[257:256]);
+    state.seen_tag = int'(word[263:260]);
+    state.ack_count = int'(word[271:264]);
     return state;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -680,6 +699,8 @@ package pmap_ctx_engine_ref_pkg;
     int           ttl;
     int           dts;
     int           did;
+    int           mode;
+    int           incarnation;
     // image bytes before SN
     byte unsigned prefix[PREFIX_MAX];
     int           prefix_length;
@@ -692,12 +713,22 @@ package pmap_ctx_engine_ref_pkg;
     int          did;
   } candidate_t;
 
+  // the element a packet draws, without its CID and carrier
+  typedef struct {
+    bit valid;
+    int kind;
+    int mode;
+    int incarnation;
+    int sn;
+  } feedback_t;
+
   typedef struct {
     bit         dropped;
     int         reason;
     int         outcome;
     bit         rebuild;
     candidate_t winner;
+    feedback_t  feedback;
   } decomp_outcome_t;
 
   // dynamic fields at the end of every image
@@ -904,19 +935,76 @@ package pmap_ctx_engine_ref_pkg;
     state.stride = packet.stride;
     state.tos = packet.tos;
     state.ttl = packet.ttl;
+    state.seen_mode = packet.mode;
+    state.seen_tag = packet.incarnation;
+    state.ack_count = 0;
     return state;
   endfunction
 
   function automatic decomp_state_t failed(decomp_state_t state, int failure_limit);
-    if (state.failures < 15) state.failures++;
+    state.failures = (state.failures == 255) ? 240 : state.failures + 1;
     if ((failure_limit != 0) && (state.failures >= failure_limit)) state.state = STATE_STATIC;
     return state;
   endfunction
 
+  // mode a profile asks for, with the reserved code taken as U
+  function automatic int profile_mode(profile_t profile);
+    return (profile.mode == 3) ? FEEDBACK_MODE_U : profile.mode;
+  endfunction
+
+  // ACK of a passing packet, which also leaves its ACK count
+  function automatic feedback_t pass_feedback(ref decomp_state_t state, input profile_t profile,
+                                              input bit sent, input int sn);
+    feedback_t feedback;
+    int        mode;
+    int        interval;
+    int        passes;
+    bit        ack;
+    mode = profile_mode(profile);
+    interval = (profile.ack_interval == 0) ? 1 : profile.ack_interval;
+    passes = (state.ack_count >= 255) ? 255 : state.ack_count + 1;
+    ack = 0;
+    if (state.seen_mode != mode) ack = sent || (passes >= 16);
+    if (sent && (mode != FEEDBACK_MODE_U)) ack = 1;
+    if (!sent && (mode == FEEDBACK_MODE_R) && (passes >= interval)) ack = 1;
+    state.ack_count = ack ? 0 : passes;
+    feedback = '{ack, FEEDBACK_ACK, mode, state.seen_tag, sn};
+    return feedback;
+  endfunction
+
+  // NACK or STATIC-NACK of a failure already counted in state
+  function automatic feedback_t failure_feedback(decomp_state_t state, profile_t profile, int kind);
+    feedback_t feedback;
+    int        count;
+    bit        due;
+    count = state.failures;
+    due = (count == 1) || (count == 2) || (count == 4) || (count == 8) ||
+        ((count != 0) && (count % 16 == 0));
+    feedback = '{
+        due && (profile_mode(profile) != FEEDBACK_MODE_U),
+        kind,
+        profile_mode(profile),
+        state.seen_tag,
+        state.sn_ref
+    };
+    return feedback;
+  endfunction
+
+  // a packet dropped on the context's state is a failure outside U
+  function automatic word_t refused(word_t found_word, profile_t profile, int kind,
+                                    ref decomp_outcome_t outcome);
+    decomp_state_t held;
+    outcome.dropped = 1;
+    outcome.reason  = REASON_CTX_STATE;
+    if (profile_mode(profile) == FEEDBACK_MODE_U) return found_word;
+    held = failed(decomp_unpack(found_word), profile.failure_limit);
+    outcome.feedback = failure_feedback(held, profile, kind);
+    return decomp_pack(held);
+  endfunction
+
   // one packet of a decompressor context; key_kind, key_ipv6 and key_checksum are the context's
   function automatic word_t decomp_step(word_t found_word, int key_kind, bit key_ipv6,
-                                        bit key_checksum,
-                                        int failure_limit, crc_config_t setting,
+                                        bit key_checksum, profile_t profile, crc_config_t setting,
                                         decomp_packet_t packet, bit dyn_crc_ok, int ip_length,
                                         int udp_checksum, output decomp_outcome_t outcome);
     decomp_state_t held;
@@ -927,31 +1015,39 @@ package pmap_ctx_engine_ref_pkg;
     outcome.outcome = OUTCOME_NOT_CHECKED;
     outcome.rebuild = 0;
     outcome.winner = '{0, 0, 0, 0};
+    outcome.feedback = '{0, 0, 0, 0, 0};
 
     case (packet.packet_type)
       TYPE_IR: begin
+        decomp_state_t next;
         outcome.outcome = OUTCOME_PASS;
         outcome.rebuild = 1;
-        outcome.winner  = '{packet.sn, packet.ts_scaled, packet.dts, packet.did};
-        return decomp_pack(sent_state(packet));
+        outcome.winner = '{packet.sn, packet.ts_scaled, packet.dts, packet.did};
+        next = sent_state(packet);
+        outcome.feedback = pass_feedback(next, profile, 1, packet.sn);
+        return decomp_pack(next);
       end
       TYPE_IR_DYN: begin
         if ((packet.kind != key_kind) || (packet.ipv6 != key_ipv6) ||
             (packet.checksum_present != key_checksum)) begin
-          outcome.dropped = 1;
-          outcome.reason  = REASON_CTX_STATE;
-          return found_word;
+          return refused(found_word, profile, FEEDBACK_STATIC_NACK, outcome);
         end
         if (dyn_crc_ok) begin
+          decomp_state_t next;
           outcome.outcome = OUTCOME_PASS;
           outcome.rebuild = 1;
-          outcome.winner  = '{packet.sn, packet.ts_scaled, packet.dts, packet.did};
-          return decomp_pack(sent_state(packet));
+          outcome.winner = '{packet.sn, packet.ts_scaled, packet.dts, packet.did};
+          next = sent_state(packet);
+          next.ack_count = held.ack_count;
+          outcome.feedback = pass_feedback(next, profile, 1, packet.sn);
+          return decomp_pack(next);
         end
         outcome.dropped = 1;
-        outcome.reason  = REASON_CRC;
+        outcome.reason = REASON_CRC;
         outcome.outcome = OUTCOME_FAIL;
-        return decomp_pack(failed(held, failure_limit));
+        held = failed(held, profile.failure_limit);
+        outcome.feedback = failure_feedback(held, profile, FEEDBACK_STATIC_NACK);
+        return decomp_pack(held);
       end
       default: begin
         logic [31:0] mask;
@@ -962,14 +1058,10 @@ package pmap_ctx_engine_ref_pkg;
         end
         if ((((packet.k_ts != 0) || packet.carries_marker) && (key_kind != PROFILE_RTP)) ||
             (packet.carries_ip_id && key_ipv6)) begin
-          outcome.dropped = 1;
-          outcome.reason  = REASON_CTX_STATE;
-          return found_word;
+          return refused(found_word, profile, FEEDBACK_NACK, outcome);
         end
         if (held.state != STATE_FULL) begin
-          outcome.dropped = 1;
-          outcome.reason  = REASON_CTX_STATE;
-          return found_word;
+          return refused(found_word, profile, FEEDBACK_NACK, outcome);
         end
         candidates(held, packet, set);
         mask = width_mask(crc_width(packet.crc_index));
@@ -994,13 +1086,16 @@ package pmap_ctx_engine_ref_pkg;
               held.did = set[index].did;
             end
             held.failures = 0;
+            outcome.feedback = pass_feedback(held, profile, 0, set[index].sn);
             return decomp_pack(held);
           end
         end
         outcome.dropped = 1;
-        outcome.reason  = REASON_CRC;
+        outcome.reason = REASON_CRC;
         outcome.outcome = OUTCOME_FAIL;
-        return decomp_pack(failed(held, failure_limit));
+        held = failed(held, profile.failure_limit);
+        outcome.feedback = failure_feedback(held, profile, FEEDBACK_NACK);
+        return decomp_pack(held);
       end
     endcase
   endfunction

@@ -68,6 +68,12 @@ module pmap_ctx_engine_tb;
   ctx_key_t                                            ctx_ctrl_readout_key;
   ctx_word_t                                           ctx_ctrl_readout_state;
   logic                                                ctx_ctrl_readout_error;
+  logic                                                ctx_feedback_valid;
+  fb_element_t                                         ctx_feedback_element;
+  // the feedback counts belong to the compressor's elements
+  /* verilator lint_off UNUSEDSIGNAL */
+  global_count_mask_t                                  ctx_ctrl_fb_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   pmap_ctx_engine u_dut (
       .clk                           (clk),
@@ -94,7 +100,10 @@ module pmap_ctx_engine_tb;
       .ctx_ctrl_readout_valid        (ctx_ctrl_readout_valid),
       .ctx_ctrl_readout_key          (ctx_ctrl_readout_key),
       .ctx_ctrl_readout_state        (ctx_ctrl_readout_state),
-      .ctx_ctrl_readout_error        (ctx_ctrl_readout_error)
+      .ctx_ctrl_readout_error        (ctx_ctrl_readout_error),
+      .ctx_feedback_valid            (ctx_feedback_valid),
+      .ctx_feedback_element          (ctx_feedback_element),
+      .ctx_ctrl_fb_count             (ctx_ctrl_fb_count)
   );
 
   initial clk = 1'b0;
@@ -299,6 +308,8 @@ module pmap_ctx_engine_tb;
     comp_outcome_t                   comp;
     decomp_outcome_t                 decomp;
     ctx_word_t                       decomp_after;
+    bit                              expect_element;
+    fb_element_t                     element;
   endclass
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on DECLFILENAME */
@@ -397,7 +408,10 @@ module pmap_ctx_engine_tb;
     slot.op = CTX_OP_IDLE;
     slot.expect_write = 0;
     slot.expect_readout = 0;
+    slot.expect_element = 0;
+    slot.element = '0;
     slot.ctrl.bank = chance(50);
+    slot.ctrl.user.carrier = CARRIER_W'($urandom());
     slot.ctrl.port = chance(50);
     slot.ctrl.tod_sample = {$urandom(), $urandom()};
     return slot;
@@ -612,6 +626,133 @@ module pmap_ctx_engine_tb;
     note_writer(pool, MODE_COMP, 0);
   endfunction
 
+  // ---------------------------------------------------------------- decompressor feedback
+
+  localparam int FAIL_RUN = 300;
+  localparam int FORCE_NONE = 0;
+  localparam int FORCE_FAIL = 1;
+  localparam int FORCE_PASS = 2;
+  localparam int FEEDBACK_PROFILE = 0;
+
+  // the far end's compressor of each decompression context
+  int      far_mode            [          POOL];
+  int      far_tag             [          POOL];
+  ctx_id_t far_cid             [          POOL];
+  int      decomp_force;
+
+  int      cover_feedback      [             3] [3];
+  int      cover_mismatch_ack;
+  int      cover_interval_ack;
+  int      cover_no_context;
+  int      cover_repeat_high;
+  int      cover_failure_wrap;
+  int      cover_feedback_ahead[COVER_OUTCOMES];
+  int      cover_refused_count;
+
+  // Profile FEEDBACK_PROFILE is O in bank 0 and R in bank 1 with no failure limit, so a run of
+  // failures on it counts up to the wrap; the others take any mode, reserved code included.
+  function automatic void set_feedback_profiles();
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int index = 0; index < PROFILES; index++) begin
+        profiles[bank][index].mode = pick(0, 3);
+        profiles[bank][index].ack_interval = chance(20) ? 0 : pick(1, 6);
+        if (index == FEEDBACK_PROFILE) begin
+          profiles[bank][index].mode = bank + 1;
+          profiles[bank][index].failure_limit = 0;
+        end
+        ctrl_profile_table[bank][index] = profile_raw(profiles[bank][index]);
+      end
+    end
+  endfunction
+
+  function automatic void start_far_end(pool_t pool);
+    far_mode[pool] = pick(0, 2);
+    far_tag[pool]  = pick(1, 15);
+    far_cid[pool]  = ctx_id_t'($urandom());
+  endfunction
+
+  // the element a decompression slot draws, from its outcome
+  function automatic void expect_feedback(slot_c slot, pool_t pool, int packet_type);
+    feedback_t feedback;
+    feedback = slot.decomp.feedback;
+    slot.expect_element = feedback.valid;
+    if (!feedback.valid) return;
+    slot.element = '0;
+    slot.element.cid = far_cid[pool];
+    slot.element.carrier = slot.ctrl.user.carrier;
+    slot.element.kind = fb_kind_e'(feedback.kind);
+    slot.element.mode = fb_mode_e'(feedback.mode);
+    slot.element.incarnation = 4'(feedback.incarnation);
+    slot.element.sn = 16'(feedback.sn);
+    cover_feedback[feedback.kind][feedback.mode]++;
+    if ((feedback.kind == FEEDBACK_ACK) && (feedback.mode == FEEDBACK_MODE_U)) begin
+      cover_mismatch_ack++;
+    end
+    if ((feedback.kind == FEEDBACK_ACK) && (packet_type == TYPE_COMPRESSED) &&
+        (feedback.mode == FEEDBACK_MODE_R)) begin
+      cover_interval_ack++;
+    end
+    if ((feedback.kind != FEEDBACK_ACK) && (decomp_unpack(slot.decomp_after).failures >= 16)) begin
+      cover_repeat_high++;
+    end
+    if ((feedback.kind != FEEDBACK_ACK) && slot.decomp.dropped &&
+        (slot.decomp.outcome != OUTCOME_FAIL)) begin
+      cover_refused_count++;
+    end
+  endfunction
+
+  // an IR-DYN or compressed packet whose CID names no context draws a STATIC-NACK with tag zero
+  function automatic void no_context_slot(slot_c slot);
+    int       packet_type;
+    profile_t profile;
+    slot.op = CTX_OP_IDLE;
+    packet_type = pick(0, 3);
+    slot.ctrl.valid = 1'b1;
+    slot.ctrl.mode = MODE_DECOMPRESS;
+    slot.ctrl.drop = 1'b1;
+    slot.ctrl.reason = REASON_DROP_NO_CTX;
+    slot.ctrl.profile = 3'(pick(0, PROFILES - 1));
+    slot.result.valid = 1'b1;
+    slot.fields.valid = 1'b1;
+    slot.fields.packet_type = decomp_type_e'(packet_type);
+    slot.fields.cid = cid_t'($urandom());
+    slot.fields.sn = 16'($urandom());
+    profile = profiles[slot.ctrl.bank][slot.ctrl.profile];
+    slot.expect_element = ((packet_type == TYPE_IR_DYN) || (packet_type == TYPE_COMPRESSED)) &&
+        (profile_mode(profile) != FEEDBACK_MODE_U);
+    slot.element = '0;
+    if (slot.expect_element) begin
+      slot.element.cid = slot.fields.cid;
+      slot.element.carrier = slot.ctrl.user.carrier;
+      slot.element.kind = FB_STATIC_NACK;
+      slot.element.mode = fb_mode_e'(profile_mode(profile));
+      cover_no_context++;
+    end
+  endfunction
+
+  // Long runs on one context of the feedback profile: failures past the wrap from 255 to 240,
+  // then passes, each run back to back and started by an IR.
+  function automatic void generate_feedback_slots();
+    for (int run = 0; run < 2; run++) begin
+      pool_t pool;
+      pool = pool_t'(run);
+      for (int index = 0; index < FAIL_RUN + 20; index++) begin
+        slot_c slot;
+        slot = new_slot();
+        if (index == 0) begin
+          decomp_force = FORCE_PASS;
+          decomp_slot(slot, pool, TYPE_IR, 1);
+        end else begin
+          decomp_force = (index <= FAIL_RUN) ? FORCE_FAIL : FORCE_PASS;
+          decomp_slot(slot, pool, (index % 37 == 0) ? TYPE_IR_DYN : TYPE_COMPRESSED, 0);
+        end
+        decomp_force = FORCE_NONE;
+        slot.id = ID_POOL[pool];
+        slots.push_back(slot);
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------- decompressor slots
 
   function automatic void fill_prefix(ref decomp_packet_t packet);
@@ -655,6 +796,8 @@ module pmap_ctx_engine_tb;
     fields.dynamic.residue = packet.residue;
     fields.dynamic.dts = 16'(packet.dts);
     fields.dynamic.did = 16'(packet.did);
+    fields.dynamic.mode = fb_mode_e'(packet.mode);
+    fields.dynamic.incarnation = 4'(packet.incarnation);
     return fields;
   endfunction
 
@@ -690,7 +833,7 @@ module pmap_ctx_engine_tb;
 
   function automatic void start_decomp_flow(pool_t pool);
     int profile;
-    profile = pick(0, PROFILES - 1);
+    profile = (decomp_force != FORCE_NONE) ? FEEDBACK_PROFILE : pick(0, PROFILES - 1);
     contexts[pool].mode = MODE_DECOMP;
     contexts[pool].profile = profile;
     contexts[pool].kind = pick(0, 2);
@@ -728,8 +871,11 @@ module pmap_ctx_engine_tb;
     if (learned) begin
       if (contexts[pool].known) cover_learn_reuse++;
       start_decomp_flow(pool);
+      start_far_end(pool);
     end
     fill_prefix(packet);
+    packet.mode = pick(0, 3);
+    packet.incarnation = pick(0, 15);
     found = contexts[pool].known ? contexts[pool].word : '0;
     held = decomp_unpack(found);
     format_index = FORMAT_W'(pick(0, FORMATS - 1));
@@ -756,6 +902,13 @@ module pmap_ctx_engine_tb;
       packet.carries_length = chance(50);
       packet.crc_index = pick(0, 3);
       packet.checksum_end_error = chance(5);
+      if (decomp_force != FORCE_NONE) begin
+        packet.crc_index = 3;
+        packet.checksum_end_error = 0;
+        packet.carries_ip_id = packet.carries_ip_id && !contexts[pool].ipv6;
+        packet.carries_marker = packet.carries_marker && (contexts[pool].kind == PROFILE_RTP);
+        if (contexts[pool].kind != PROFILE_RTP) packet.k_ts = 0;
+      end
       carries_ts = packet.k_ts != 0;
 
       // the far end's values, chosen against the decompressor's references so that each
@@ -789,11 +942,14 @@ module pmap_ctx_engine_tb;
       setting = crc_configs[slot.ctrl.bank][packet.crc_index];
       packet.crc = crc_compute(
           setting, comp_image(packet, contexts[pool].kind, truth, held, ip_length, udp_checksum));
-      if (scenario >= 92) packet.crc ^= 32'(pick(1, 255));
+      if (((scenario >= 92) && (decomp_force == FORCE_NONE)) || (decomp_force == FORCE_FAIL)) begin
+        packet.crc ^= 32'(pick(1, 255));
+      end
       slot.base = crc_compute(setting, base_image(packet, contexts[pool].kind, ip_length));
       slot.fields = unpacked(packet, format_index);
       slot.fields.ip_length = 16'(ip_length);
       slot.fields.udp_checksum = 16'(udp_checksum);
+      slot.fields.cid = far_cid[pool];
       slot.op = CTX_OP_DECOMP_COMP;
     end else begin
       if (!learned) begin
@@ -810,6 +966,11 @@ module pmap_ctx_engine_tb;
         if (chance(10)) contexts[pool].stride = pick(0, 65535);
       end
       sent_fields(packet, pool, packet_type);
+      // the far end changes mode now and then, and a new occupant of its CID takes a new tag
+      if (chance(10)) far_mode[pool] = pick(0, 2);
+      if ((packet_type == TYPE_IR) && chance(5)) far_tag[pool] = pick(1, 15);
+      packet.mode = far_mode[pool];
+      packet.incarnation = far_tag[pool];
       // an IR-DYN must repeat the checksum flag of the key word, and a few do not
       if (packet_type == TYPE_IR_DYN) begin
         packet.checksum_present = chance(6) ? !contexts[pool].key_checksum :
@@ -824,12 +985,15 @@ module pmap_ctx_engine_tb;
       setting = crc_configs[slot.ctrl.bank][packet.crc_index];
       slot.base = crc_compute(setting, sent_image(packet, ip_length, udp_checksum));
       packet.crc = slot.base;
-      if ((packet_type == TYPE_IR_DYN) && chance(15)) packet.crc ^= 32'(pick(1, 255));
+      if ((packet_type == TYPE_IR_DYN) && (chance(15) || (decomp_force == FORCE_FAIL))) begin
+        packet.crc ^= 32'(pick(1, 255));
+      end
       dyn_crc_ok = (packet.crc & width_mask(crc_width(packet.crc_index))) ==
           (slot.base & width_mask(crc_width(packet.crc_index)));
       slot.fields = unpacked(packet, format_index);
       slot.fields.ip_length = 16'(ip_length);
       slot.fields.udp_checksum = 16'(udp_checksum);
+      slot.fields.cid = far_cid[pool];
       slot.op = (packet_type == TYPE_IR) ? CTX_OP_DECOMP_IR : CTX_OP_DECOMP_DYN;
       // an IR rewrites the key word with its own kind and version
       if (packet_type == TYPE_IR) begin
@@ -855,7 +1019,7 @@ module pmap_ctx_engine_tb;
         contexts[pool].kind,
         contexts[pool].ipv6,
         contexts[pool].key_checksum,
-        profile.failure_limit,
+        profile,
         setting,
         packet,
         dyn_crc_ok,
@@ -865,11 +1029,9 @@ module pmap_ctx_engine_tb;
     );
     cover_outcome[outcome_index(slot.decomp, packet_type)]++;
     if (slot.decomp.dropped && (slot.decomp.outcome != OUTCOME_FAIL)) begin
-      // a drop before the loop or on the context's state writes nothing new
-      slot.expect_write = (slot.decomp.reason == REASON_CTX_STATE) &&
-          (packet_type == TYPE_COMPRESSED) && !(((packet.k_ts != 0) || packet.carries_marker) &&
-                                                (contexts[pool].kind != PROFILE_RTP)) &&
-          !(packet.carries_ip_id && contexts[pool].ipv6);
+      // a drop on the context's state writes its state, counted as a failure outside U, and a
+      // format drop writes nothing
+      slot.expect_write = slot.decomp.reason == REASON_CTX_STATE;
     end else begin
       slot.expect_write = 1;
     end
@@ -877,7 +1039,14 @@ module pmap_ctx_engine_tb;
     contexts[pool].word = slot.decomp_after;
     contexts[pool].known = 1;
     if (slot.expect_write) begin
+      if ((slots.size() - last_write_slot[pool] == 1) && slot.decomp.feedback.valid) begin
+        cover_feedback_ahead[last_outcome[pool]]++;
+      end
       note_writer(pool, MODE_DECOMP, outcome_index(slot.decomp, packet_type));
+    end
+    expect_feedback(slot, pool, packet_type);
+    if ((held.failures == 255) && (decomp_unpack(slot.decomp_after).failures == 240)) begin
+      cover_failure_wrap++;
     end
 
     // the far end continues from the truth
@@ -962,6 +1131,8 @@ module pmap_ctx_engine_tb;
       if (ID_POOL[pool][CTX_STASH_FLAG_BIT]) cover_stash++;
       if (chance(8)) begin
         idle_slot(slot, pool);
+      end else if (chance(2)) begin
+        no_context_slot(slot);
       end else if (chance(4)) begin
         insert_slot(slot, pool);
       end else if (chance(4)) begin
@@ -1169,6 +1340,30 @@ module pmap_ctx_engine_tb;
     end
   endtask
 
+  // the element offered at S26 by the slot one stage ahead of S25
+  task automatic check_feedback();
+    slot_c slot;
+    bit    expect_element;
+    slot = slot_at(enabled - LOOP_DEPTH - 1);
+    expect_element = (slot != null) && slot.expect_element;
+    if (ctx_feedback_valid !== expect_element) begin
+      report_error($sformatf(
+                   "slot %0d: feedback valid %b, expected %b",
+                   enabled - LOOP_DEPTH - 1,
+                   ctx_feedback_valid,
+                   expect_element
+                   ));
+    end else if (expect_element && (ctx_feedback_element !== slot.element)) begin
+      report_error($sformatf(
+                   "slot %0d id %h: element %p, expected %p",
+                   enabled - LOOP_DEPTH - 1,
+                   slot.id,
+                   ctx_feedback_element,
+                   slot.element
+                   ));
+    end
+  endtask
+
   task automatic check_decomp(slot_c slot);
     decomp_state_t after;
     reason_e       reason;
@@ -1254,7 +1449,10 @@ module pmap_ctx_engine_tb;
       last_outcome[index] = 0;
     end
     make_tables();
+    set_feedback_profiles();
+    decomp_force = FORCE_NONE;
     generate_slots(slot_count);
+    generate_feedback_slots();
     if (wide_count > 0) generate_wide_slots(wide_count);
 
     rst_n   = 1'b0;
@@ -1270,7 +1468,10 @@ module pmap_ctx_engine_tb;
       enable = chance(enable_percent) || chance(30);
       #1 drive(enable);
       @(negedge clk);
-      if (pipe_en) check_s25();
+      if (pipe_en) begin
+        check_s25();
+        check_feedback();
+      end
       @(posedge clk);
       if (pipe_en) enabled++;
     end
@@ -1291,6 +1492,30 @@ module pmap_ctx_engine_tb;
       coverage_ok = 0;
     end
     if ((wide_count > 0) && (cover_whole_inverted < WIDE_GOAL)) coverage_ok = 0;
+    for (int kind = FEEDBACK_ACK; kind <= FEEDBACK_STATIC_NACK; kind++) begin
+      for (int mode = FEEDBACK_MODE_U; mode <= FEEDBACK_MODE_R; mode++) begin
+        if ((mode != FEEDBACK_MODE_U) && (cover_feedback[kind][mode] == 0)) coverage_ok = 0;
+      end
+    end
+    for (int outcome = OUTCOME_PASS; outcome < COVER_OUTCOMES; outcome++) begin
+      if (cover_feedback_ahead[outcome] == 0) coverage_ok = 0;
+    end
+    if ((cover_mismatch_ack == 0) || (cover_interval_ack == 0) || (cover_no_context == 0) ||
+        (cover_repeat_high == 0) || (cover_failure_wrap == 0) || (cover_refused_count == 0)) begin
+      coverage_ok = 0;
+    end
+    $display(
+        "feedback ack U/O/R: %0d %0d %0d; nack O/R: %0d %0d; static-nack O/R: %0d %0d; mismatch-ack %0d interval-ack %0d no-context %0d repeat-past-16 %0d wrap %0d refused %0d",
+        cover_feedback[FEEDBACK_ACK][0], cover_feedback[FEEDBACK_ACK][1],
+        cover_feedback[FEEDBACK_ACK][2], cover_feedback[FEEDBACK_NACK][1],
+        cover_feedback[FEEDBACK_NACK][2], cover_feedback[FEEDBACK_STATIC_NACK][1],
+        cover_feedback[FEEDBACK_STATIC_NACK][2], cover_mismatch_ack, cover_interval_ack,
+        cover_no_context, cover_repeat_high, cover_failure_wrap, cover_refused_count);
+    $display("element after the packet ahead at distance 1: %0d %0d %0d %0d %0d %0d %0d",
+             cover_feedback_ahead[OUTCOME_PASS], cover_feedback_ahead[OUTCOME_WRAP],
+             cover_feedback_ahead[OUTCOME_PREV], cover_feedback_ahead[OUTCOME_STRIDE],
+             cover_feedback_ahead[OUTCOME_FAIL], cover_feedback_ahead[OUTCOME_KEEP_INDEX],
+             cover_feedback_ahead[OUTCOME_SENT_INDEX]);
 
     $display(
         "slots %0d writes %0d; comp distance 1-4: %0d %0d %0d %0d; decomp distance 1-4: %0d %0d %0d %0d",
