@@ -641,9 +641,9 @@ accepted, one in each slot that an element may take (`Slot frame`_).
 Output FIFO
 ~~~~~~~~~~~
 
-The decompressor decides at most one element for each packet (`Decompressor feedback`_). The element
-is offered to an output FIFO of 32 elements at one fixed stage of the packet's pipeline, in an
-enabled cycle. It enters the FIFO if the FIFO held fewer than 32 elements at the start of that cycle.
+The decompressor decides at most one element for each packet at S25 (`Decompressor feedback`_). The
+element is registered and offered to an output FIFO of 32 elements in the packet's S26 cycle, which
+is an enabled cycle. It enters the FIFO if the FIFO held fewer than 32 elements at the start of that cycle.
 Otherwise it is dropped, counted in ``GCNT_FB_TX_DROP`` and sets ``IRQ_FB_DROP``, even when an
 element leaves the FIFO in the same cycle. The pipeline never waits for the FIFO, so a full FIFO
 cannot stall packets.
@@ -1587,8 +1587,9 @@ The references move only on a pass. On a pass ``SN_ref_prev`` and ``TS_ref_prev`
 references, ``SN_ref`` and ``TS_ref`` take the candidate's values, an offset that changed moves its
 old value into ``DTS_prev`` or ``DID_prev``, and the failure count returns to zero. On a failure of
 every candidate the packet is dropped with ``REASON_DROP_CRC``, the references stay, and the failure
-count rises by one (saturating at 15). When the profile's failure limit ``F`` is not zero and the
-count reaches ``F``, the context falls to static-only, and compressed packets are dropped with
+count rises by one (after 255 it goes to 240, `Decompressor feedback`_). When the profile's failure
+limit ``F`` is not zero and the count reaches ``F``, the context falls to static-only, and
+compressed packets are dropped with
 ``REASON_DROP_CTX_STATE`` until an IR-DYN or IR restores it. An IR or IR-DYN is checked only as
 sent, with no repair.
 
@@ -1835,7 +1836,19 @@ counts as a failure of its context. The profile's failure limit ``F`` applies to
 
 The stored tag is the one after the packet's own update, so an IR or IR-DYN that passes echoes the
 tag it carried. A profile mode of 3 is sent as U. A compressor context does not use the ``SN`` of a
-NACK or STATIC-NACK.
+NACK or STATIC-NACK. The CID is the one the packet carried on the wire, and the carrier is that of
+the packet's ``tuser``.
+
+A compressed packet or IR-DYN dropped with ``REASON_DROP_CTX_STATE`` because its format or its
+kind, IP version or checksum flag does not suit the context's key word is a failure of its context
+in O and R like one dropped on the context's state, so its failure count rises and it can draw a
+NACK or STATIC-NACK. In U such a packet leaves its context unchanged. A failure limit ``F`` reached
+by these failures moves the context to static-only as a CRC failure does.
+
+A packet dropped with ``REASON_DROP_NO_CTX`` has no context state, so its element depends only on
+its own type and the classifier's profile, and every such IR-DYN or compressed packet in O or R
+draws one. The ACK count of an IR-DYN that passes continues from the context's count, and only an
+IR starts it afresh.
 
 Layouts for the modes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2223,7 +2236,7 @@ The state is 320 bits, returned by a readout in ten words. Its layout depends on
      - 1:0
      - State: 0 none, 1 static-only, 2 full.
    * - 0
-     - 7:4
+     - 11:4
      - Failure count.
    * - 0
      - 22, 23, 24, 31:25
@@ -2249,8 +2262,11 @@ The state is 320 bits, returned by a readout in ten words. Its layout depends on
    * - 7
      - 15:0, 23:16, 31:24
      - Timestamp stride, TOS or traffic class, TTL or hop limit.
+   * - 8
+     - 1:0, 7:4, 15:8
+     - Compressor's mode and incarnation tag last seen, ACK count (`Decompressor feedback`_).
 
-Bits not listed read as zero, so words 8 and 9 of a decompressor state are always zero. Neither reset nor a timeout clears the state table, so the state of an
+Bits not listed read as zero, so words 9 and 10 of a decompressor state are always zero. Neither reset nor a timeout clears the state table, so the state of an
 entry whose valid bit is clear has no meaning.
 
 Timeouts and the sweep
@@ -2798,8 +2814,14 @@ Profile and format words are held in full.
      - 31:16
      - Refresh interval in time ``T``, in units of 65,536 ``tod`` counts, 0 off.
    * - 2
-     - 15:0
+     - 1:0
+     - Mode of the decompressor: 0 U, 1 O, 2 R, 3 acts as U (`Decompressor feedback`_).
+   * - 2
+     - 7:2
      - Reserved.
+   * - 2
+     - 15:8
+     - ACK interval ``I`` of the decompressor in R, in passing packets, 0 acts as 1.
    * - 2
      - 31:16
      - Timestamp stride (compressor), 0 leaves the timestamp unscaled.

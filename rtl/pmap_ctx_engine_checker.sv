@@ -20,7 +20,12 @@ module pmap_ctx_engine_checker
     input logic                                   comp_master_s25,
     input logic                                   comp_ipv6_s25,
     input ctx_word_t                              decomp_engine_found_s25,
+    input ctx_word_t                              decomp_engine_final_s25,
     input ctx_verdict_e                           decomp_engine_verdict_s25,
+    input logic                                   no_context_s25,
+    input logic                                   element_valid_s26,
+    input fb_element_t                            element_s26,
+    input logic                                   ctx_feedback_valid,
     input ctx_comp_result_t                       ctx_compress_result_s25,
     input logic                                   ctx_ctrl_readout_valid,
     input logic                                   memory_write_s25
@@ -143,6 +148,54 @@ module pmap_ctx_engine_checker
   assert property (ctx_ctrl_readout_valid |-> pipe_en && (slot_s25.op == CTX_OP_READOUT))
   else $error("pmap_ctx_engine: readout outside its slot");
 
+  // feedback elements: one per packet at most, each at S26 in an enabled cycle, from a
+  // decompression packet or a packet that found no context
+  ctx_slot_t slot_s26;
+  logic      no_context_s26;
+  logic      decomp_s25;
+  logic      decomp_s26;
+
+  assign slot_s26 = slot[CTX_WRITE_STAGE+1];
+  assign decomp_s25 = (slot_s25.op == CTX_OP_DECOMP_DYN) || (slot_s25.op == CTX_OP_DECOMP_COMP);
+  assign decomp_s26 = (slot_s26.op == CTX_OP_DECOMP_IR) || (slot_s26.op == CTX_OP_DECOMP_DYN) ||
+      (slot_s26.op == CTX_OP_DECOMP_COMP);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      no_context_s26 <= 1'b0;
+    end else if (pipe_en) begin
+      no_context_s26 <= no_context_s25;
+    end
+  end
+
+  element_enabled :
+  assert property (ctx_feedback_valid |-> pipe_en)
+  else $error("pmap_ctx_engine: feedback element offered in a stalled cycle");
+
+  element_held :
+  assert property (!pipe_en |=> $stable(element_valid_s26) && $stable(element_s26))
+  else $error("pmap_ctx_engine: feedback element changed in a stalled cycle");
+
+  element_of_packet :
+  assert property (ctx_feedback_valid |-> decomp_s26 || no_context_s26)
+  else $error("pmap_ctx_engine: feedback element at S26 without a decompression packet");
+
+  element_not_compression :
+  assert property (ctx_feedback_valid |-> slot_s26.op != CTX_OP_COMPRESS)
+  else $error("pmap_ctx_engine: feedback element for a compression packet");
+
+  // past 16 the failure count stays at 16 or more until a pass
+  failures_stay_high :
+  assert property (pipe_en && decomp_s25 && (decomp_engine_found_s25[11:4] >= 8'd16) &&
+                   !verdict_pass(
+      decomp_engine_verdict_s25
+  ) |-> (decomp_engine_final_s25[11:4] >= 8'd16))
+  else $error("pmap_ctx_engine: failure count of context %h fell below 16", slot_s25.ctx_id);
+
+  cover property (ctx_feedback_valid && no_context_s26);
+  cover property (ctx_feedback_valid && (slot_s26.op == CTX_OP_DECOMP_COMP) &&
+                  (element_s26.kind == FB_NACK));
+
   // coverage of the paths
   cover property (pipe_en && reader_s25 && pred_same_s25 && (slot_s25.op == CTX_OP_DECOMP_COMP));
   cover property (pipe_en && reader_s25 && pred_same_s25 && (slot_s25.op == CTX_OP_COMPRESS));
@@ -168,7 +221,12 @@ bind pmap_ctx_engine pmap_ctx_engine_checker u_pmap_ctx_engine_checker (
     .comp_master_s25          (u_comp.packet_s25.master),
     .comp_ipv6_s25            (u_comp.packet_s25.ipv6),
     .decomp_engine_found_s25  (decomp_engine_found_s25),
+    .decomp_engine_final_s25  (decomp_engine_final_s25),
     .decomp_engine_verdict_s25(decomp_engine_verdict_s25),
+    .no_context_s25           (no_context_s25),
+    .element_valid_s26        (element_valid_s26),
+    .element_s26              (element_s26),
+    .ctx_feedback_valid       (ctx_feedback_valid),
     .ctx_compress_result_s25  (ctx_compress_result_s25),
     .ctx_ctrl_readout_valid   (ctx_ctrl_readout_valid),
     .memory_write_s25         (u_store.memory_write_en[0])

@@ -39,6 +39,8 @@ module pmap_ctx_engine_formal_checker
   localparam int unsigned KEY_IPV6_BIT = 23;
   localparam int unsigned KEY_CHECKSUM_BIT = 24;
   localparam int unsigned PROFILE_FAILURE_LSB = 16;
+  localparam int unsigned PROFILE_MODE_LSB = 64;
+  localparam int unsigned PROFILE_INTERVAL_LSB = 72;
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -61,7 +63,7 @@ module pmap_ctx_engine_formal_checker
   // decompressor state word fields
   typedef struct packed {
     logic [1:0]  state;
-    logic [3:0]  failures;
+    logic [7:0]  failures;
     logic        df;
     logic        padding;
     logic        checksum_present;
@@ -78,13 +80,16 @@ module pmap_ctx_engine_formal_checker
     logic [15:0] stride;
     logic [7:0]  tos;
     logic [7:0]  ttl;
+    logic [1:0]  seen_mode;
+    logic [3:0]  seen_tag;
+    logic [7:0]  ack_count;
   } held_t;
 
   function automatic ctx_word_t pack_held(input held_t held);
     ctx_word_t word;
     word          = '0;
     word[1:0]     = held.state;
-    word[7:4]     = held.failures;
+    word[11:4]    = held.failures;
     word[22]      = held.df;
     word[23]      = held.padding;
     word[24]      = held.checksum_present;
@@ -101,13 +106,16 @@ module pmap_ctx_engine_formal_checker
     word[239:224] = held.stride;
     word[247:240] = held.tos;
     word[255:248] = held.ttl;
+    word[257:256] = held.seen_mode;
+    word[263:260] = held.seen_tag;
+    word[271:264] = held.ack_count;
     return word;
   endfunction
 
   function automatic held_t unpack_held(input ctx_word_t word);
     held_t held;
     held.state            = word[1:0];
-    held.failures         = word[7:4];
+    held.failures         = word[11:4];
     held.df               = word[22];
     held.padding          = word[23];
     held.checksum_present = word[24];
@@ -124,6 +132,9 @@ module pmap_ctx_engine_formal_checker
     held.stride           = word[239:224];
     held.tos              = word[247:240];
     held.ttl              = word[255:248];
+    held.seen_mode        = word[257:256];
+    held.seen_tag         = word[263:260];
+    held.ack_count        = word[271:264];
     return held;
   endfunction
 
@@ -284,18 +295,35 @@ module pmap_ctx_engine_formal_checker
     held.stride           = fields.dynamic.stride;
     held.tos              = fields.dynamic.tos;
     held.ttl              = fields.dynamic.ttl;
+    held.seen_mode        = fields.dynamic.mode;
+    held.seen_tag         = fields.dynamic.incarnation;
+    held.ack_count        = '0;
     return held;
   endfunction
 
   function automatic held_t failed_held(input held_t held, input logic [3:0] limit);
     held_t next;
     next = held;
-    if (next.failures != 4'd15) begin
-      next.failures = next.failures + 4'd1;
-    end
-    if ((limit != '0) && (next.failures >= limit)) begin
+    next.failures = (next.failures == 8'd255) ? 8'd240 : next.failures + 8'd1;
+    if ((limit != '0) && (next.failures >= 8'(limit))) begin
       next.state = MACHINE_STATIC;
     end
+    return next;
+  endfunction
+
+  // ACK count after a pass, and whether the pass draws an ACK
+  function automatic logic pass_acks(input held_t after, input logic sent, input logic [1:0] mode,
+                                     input logic [7:0] interval);
+    logic [7:0] passes;
+    passes = (after.ack_count == 8'd255) ? 8'd255 : after.ack_count + 8'd1;
+    return ((after.seen_mode != mode) && (sent || (passes >= 8'd16))) || (sent && (mode != 2'd0)) ||
+        (!sent && (mode == 2'd2) && (passes >= interval));
+  endfunction
+
+  function automatic held_t pass_counted(input held_t after, input logic ack);
+    held_t next;
+    next = after;
+    next.ack_count = ack ? 8'd0 : ((after.ack_count == 8'd255) ? 8'd255 : after.ack_count + 8'd1);
     return next;
   endfunction
 
@@ -416,6 +444,9 @@ module pmap_ctx_engine_formal_checker
   held_t                            held;
   logic                             held_known;
   logic              [         3:0] failure_limit;
+  logic              [         1:0] profile_mode;
+  logic              [         7:0] ack_interval;
+  logic                             pass_ack;
   decomp_candidate_t                candidates      [CANDIDATES];
   logic                             passes          [CANDIDATES];
   crc_value_t                       base_term;
@@ -436,8 +467,13 @@ module pmap_ctx_engine_formal_checker
 
   assign held = unpack_held(word_q[op_s25.index]);
   assign held_known = known_q[op_s25.index];
-  assign failure_limit =
-      ctrl_profile_table[op_s25.bank][op_s25.profile][PROFILE_FAILURE_LSB+:CTX_FAILURE_W];
+  assign failure_limit = ctrl_profile_table[op_s25.bank][op_s25.profile][PROFILE_FAILURE_LSB+:4];
+  assign profile_mode = (ctrl_profile_table[op_s25.bank][op_s25.profile][PROFILE_MODE_LSB+:2] ==
+                         2'd3) ? 2'd0 :
+      ctrl_profile_table[op_s25.bank][op_s25.profile][PROFILE_MODE_LSB+:2];
+  assign ack_interval =
+      (ctrl_profile_table[op_s25.bank][op_s25.profile][PROFILE_INTERVAL_LSB+:8] == '0) ? 8'd1 :
+      ctrl_profile_table[op_s25.bank][op_s25.profile][PROFILE_INTERVAL_LSB+:8];
   assign decomp_op_s25 = op_s25.decompress && (fields_s25.packet_type != PACKET_UNUSED);
 
   always_comb begin
@@ -467,6 +503,7 @@ module pmap_ctx_engine_formal_checker
     expect_rebuild  = 1'b0;
     expect_winner   = '0;
     mismatch        = 1'b0;
+    pass_ack        = 1'b0;
 
     if (op_s25.insert) begin
       expect_write = 1'b1;
@@ -480,6 +517,8 @@ module pmap_ctx_engine_formal_checker
           expect_write = 1'b1;
           expect_known = 1'b1;
           expect_held = sent_held(fields_s25);
+          pass_ack = pass_acks(expect_held, 1'b1, profile_mode, ack_interval);
+          expect_held = pass_counted(expect_held, pass_ack);
           expect_checked = 1'b1;
           outcome_checked = 1'b1;
           expect_outcome = CRC_PASS;
@@ -496,12 +535,19 @@ module pmap_ctx_engine_formal_checker
           if (mismatch) begin
             expect_drop   = 1'b1;
             expect_reason = REASON_DROP_CTX_STATE;
+            if (profile_mode != 2'd0) begin
+              expect_write = 1'b1;
+              expect_held  = failed_held(held, failure_limit);
+            end
           end else if (crc_match(
                   base_q[CTX_WRITE_STAGE], fields_s25.crc, fields_s25.crc_index
               )) begin
             expect_write = 1'b1;
-            expect_known = 1'b1;
+            expect_known = held_known;
             expect_held = sent_held(fields_s25);
+            expect_held.ack_count = held.ack_count;
+            pass_ack = pass_acks(expect_held, 1'b1, profile_mode, ack_interval);
+            expect_held = pass_counted(expect_held, pass_ack);
             outcome_checked = 1'b1;
             expect_outcome = CRC_PASS;
             expect_rebuild = 1'b1;
@@ -529,12 +575,19 @@ module pmap_ctx_engine_formal_checker
           end else if (mismatch) begin
             expect_drop   = 1'b1;
             expect_reason = REASON_DROP_CTX_STATE;
+            if (profile_mode != 2'd0) begin
+              expect_write = 1'b1;
+              expect_held  = failed_held(held, failure_limit);
+            end
           end else if (held.state != MACHINE_FULL) begin
             expect_write    = 1'b1;
             outcome_checked = 1'b1;
             expect_outcome  = CRC_NOT_CHECKED;
             expect_drop     = 1'b1;
             expect_reason   = REASON_DROP_CTX_STATE;
+            if (profile_mode != 2'd0) begin
+              expect_held = failed_held(held, failure_limit);
+            end
           end else begin
             expect_write    = 1'b1;
             outcome_checked = 1'b1;
@@ -557,6 +610,8 @@ module pmap_ctx_engine_formal_checker
                 expect_held.did      = expect_winner.did;
               end
               expect_held.failures = '0;
+              pass_ack = pass_acks(expect_held, 1'b0, profile_mode, ack_interval);
+              expect_held = pass_counted(expect_held, pass_ack);
             end else begin
               expect_held    = failed_held(held, failure_limit);
               expect_outcome = CRC_FAIL;

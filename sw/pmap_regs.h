@@ -274,6 +274,13 @@
 #define PMAP_REG_PROFILE(entry, word) \
   (PMAP_REG_PROFILE_BASE + (uint32_t)(entry) * PMAP_PROFILE_STRIDE + 4u * (uint32_t)(word))
 
+/* decompressor mode (PMAP_FB_MODE_*, 3 acts as U) and ACK interval, 0 acts as 1 */
+#define PMAP_PROFILE_WORD_FEEDBACK 2u
+#define PMAP_PROFILE_MODE_SHIFT 0u
+#define PMAP_PROFILE_MODE_MASK 0x00000003u
+#define PMAP_PROFILE_ACK_INTERVAL_SHIFT 8u
+#define PMAP_PROFILE_ACK_INTERVAL_MASK 0x0000FF00u
+
 /* profile timeout in epochs, below 128 in the proof build */
 #define PMAP_PROFILE_WORD_TIMEOUT 6u
 #define PMAP_PROFILE_TIMEOUT_SHIFT 0u

@@ -105,6 +105,31 @@ module pmap_regs_tb;
     expect_value({name, "_WIDTH"}, longint'($countones(ones)));
   endfunction
 
+  // profile word 2 fields as the context engine decodes them, one bit of the entry at a time
+  function automatic void expect_profile_feedback();
+    logic [31:0] mode_ones;
+    logic [31:0] interval_ones;
+    int          mode_word;
+    mode_ones = '0;
+    interval_ones = '0;
+    mode_word = -1;
+    for (int position = 0; position < $bits(profile_raw_t); position++) begin
+      profile_raw_t                raw;
+      pmap_ctx_pkg::ctx_profile_t decoded;
+      raw = '0;
+      raw[position] = 1'b1;
+      decoded = pmap_ctx_pkg::profile_fields(raw);
+      if (decoded.mode != FB_MODE_U) begin
+        mode_ones[position%32] = 1'b1;
+        mode_word = position / 32;
+      end
+      if (decoded.ack_interval != '0) interval_ones[position%32] = 1'b1;
+    end
+    expect_value("PMAP_PROFILE_WORD_FEEDBACK", longint'(mode_word));
+    expect_field("PMAP_PROFILE_MODE", mode_ones);
+    expect_field("PMAP_PROFILE_ACK_INTERVAL", interval_ones);
+  endfunction
+
   function automatic bit reserved_name(input string name);
     for (int start = 0; start + 8 <= name.len(); start++) begin
       if (name.substr(start, start + 7) == "RESERVED") return 1'b1;
@@ -353,6 +378,7 @@ module pmap_regs_tb;
     expect_value("PMAP_PROFILE_TIMEOUT_SHIFT", 0);
     expect_value("PMAP_PROFILE_TIMEOUT_MASK", (longint'(1) << pmap_lookup_pkg::TIMEOUT_W) - 1);
     expect_value("PMAP_REG_PROFILE(7,7)", longint'(REG_PROFILE_BASE) + 7 * PROFILE_STRIDE + 7 * 4);
+    expect_profile_feedback();
     expect_value("PMAP_REG_FORMAT_BASE", longint'(REG_FORMAT_BASE));
     expect_value("PMAP_FORMAT_STRIDE", longint'(FORMAT_STRIDE));
     expect_value("PMAP_FORMATS", longint'(FORMATS));
