@@ -30,7 +30,9 @@ module pmap_ctx_engine_formal_checker
     input decomp_fields_t                                      ctx_decomp_fields_s25,
     input logic                                                ctx_ctrl_readout_valid,
     input ctx_word_t                                           ctx_ctrl_readout_state,
-    input logic                                                ctx_ctrl_readout_error
+    input logic                                                ctx_ctrl_readout_error,
+    input logic                                                ctx_feedback_valid,
+    input fb_element_t                                         ctx_feedback_element
 );
 
   localparam int unsigned INDEX_W = $clog2(CONTEXTS);
@@ -638,6 +640,67 @@ module pmap_ctx_engine_formal_checker
     end
   end
 
+  // element the reference decides at S25, compared where the engine offers it at S26
+  logic        element_checked;
+  logic        element_failed;
+  logic        element_due;
+  fb_element_t element_expected;
+  logic        element_valid;
+  logic        element_checked_q;
+  fb_element_t element_expected_q;
+  logic        element_valid_q;
+  logic        element_match;
+  logic        element_agrees;
+
+  always_comb begin
+    element_checked = decomp_op_s25 && expect_checked &&
+        (held_known || (fields_s25.packet_type == PACKET_IR));
+    element_failed = expect_drop && ((expect_reason == REASON_DROP_CRC) ||
+                                     ((expect_reason == REASON_DROP_CTX_STATE) &&
+                                      (profile_mode != 2'd0)));
+    element_due = (expect_held.failures == 8'd1) || (expect_held.failures == 8'd2) ||
+        (expect_held.failures == 8'd4) || (expect_held.failures == 8'd8) ||
+        ((expect_held.failures[3:0] == 4'd0) && (expect_held.failures != 8'd0));
+    element_expected = '0;
+    element_expected.cid = fields_s25.cid;
+    element_expected.mode = fb_mode_e'(profile_mode);
+    element_valid = 1'b0;
+    if (expect_rebuild) begin
+      element_valid = pass_ack;
+      element_expected.kind = FB_ACK;
+      element_expected.incarnation = expect_held.seen_tag;
+      element_expected.sn = expect_winner.sn;
+    end else if (element_failed) begin
+      element_valid = (profile_mode != 2'd0) && element_due;
+      element_expected.kind = (fields_s25.packet_type == PACKET_IR_DYN) ? FB_STATIC_NACK : FB_NACK;
+      element_expected.incarnation = held.seen_tag;
+      element_expected.sn = held.sn_ref & CTX_SN_FIELD_MASK;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      element_checked_q <= 1'b0;
+    end else if (pipe_en) begin
+      element_checked_q <= element_checked;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      element_expected_q <= element_expected;
+      element_valid_q    <= element_valid;
+    end
+  end
+
+  assign element_match = (ctx_feedback_element.cid == element_expected_q.cid) &&
+      (ctx_feedback_element.kind == element_expected_q.kind) &&
+      (ctx_feedback_element.mode == element_expected_q.mode) &&
+      (ctx_feedback_element.incarnation == element_expected_q.incarnation) &&
+      (ctx_feedback_element.sn == element_expected_q.sn);
+  assign element_agrees = !element_checked_q ||
+      ((ctx_feedback_valid == element_valid_q) && (!element_valid_q || element_match));
+
   // results the engine gives at S25
   logic result_agrees;
   logic readout_agrees;
@@ -713,6 +776,10 @@ module pmap_ctx_engine_formal_checker
           "pmap_ctx_engine: readout of context %0d differs from sequential processing", op_s25.index
       );
 
+    feedback_sequential :
+    assert property (@(posedge clk) !check_s25 || element_agrees)
+    else $error("pmap_ctx_engine: feedback element differs from sequential processing");
+
     repair_cover :
     cover property (@(posedge clk) check_s25 && decomp_op_s25 && held_known &&
                     expect_rebuild && (expect_outcome != CRC_PASS) && op_s26_q.decompress &&
@@ -738,5 +805,7 @@ bind pmap_ctx_engine pmap_ctx_engine_formal_checker u_pmap_ctx_engine_formal_che
     .ctx_decomp_fields_s25         (ctx_decomp_fields_s25),
     .ctx_ctrl_readout_valid        (ctx_ctrl_readout_valid),
     .ctx_ctrl_readout_state        (ctx_ctrl_readout_state),
-    .ctx_ctrl_readout_error        (ctx_ctrl_readout_error)
+    .ctx_ctrl_readout_error        (ctx_ctrl_readout_error),
+    .ctx_feedback_valid            (ctx_feedback_valid),
+    .ctx_feedback_element          (ctx_feedback_element)
 );
