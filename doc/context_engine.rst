@@ -81,14 +81,16 @@ invalidates pass through without touching the state.
      - Returns the key word and the resolved state on ``ctx_ctrl_readout_*`` at S25. A readout with
        an error returns zeros with ``ctx_ctrl_readout_error`` set.
 
-Drops that need no state are decided before the loop and leave no write. A compressed header whose
-UDP checksum runs past a known frame end, given the key word's checksum flag, is dropped with
+A format drop needs no state and is decided before the loop, leaving no write. A compressed header
+whose UDP checksum runs past a known frame end, given the key word's checksum flag, is dropped with
 ``REASON_DROP_FORMAT``. In the block the lookup has already dropped such a packet at S19 from the
 same key word, so the engine sees it only in its own testbench. Otherwise a format or IR-DYN that
 does not suit the context is dropped with ``REASON_DROP_CTX_STATE``. A compressed format does not
 suit a context when it carries the timestamp or marker and the context is not UDP-RTP, or carries
 the IP ID and the context is IPv6. An IR-DYN does not suit it when its kind, IP version or UDP
-checksum flag differs from the key word's.
+checksum flag differs from the key word's. Such a packet is marked refused at S23 and keeps its
+operation, because in O and R it counts as a failure of its context. The loop gives it the keep
+verdict, and it writes its found state in U and the failed control in O and R.
 
 Forwarding and speculation
 --------------------------
@@ -155,6 +157,29 @@ Every choice register is copied, each copy driving at most 48 select inputs, and
 written in separate blocks marked ``(* keep *)`` so that synthesis does not merge them. The decode
 constants are registered once per group of decodes, and the forwarding select of the state word
 once per 48 bits, for the same reason.
+
+Decompressor feedback
+~~~~~~~~~~~~~~~~~~~~~
+
+The control part of the decompressor state (state, failure count, the compressor's mode and tag
+last seen, ACK count) has three variants at S25, as before: after a pass ahead, after a failure
+ahead, and untouched. The pass variant is no longer a constant. It is the control that the packet
+ahead leaves on a pass, which that packet forms at its own S25 from its found control without its
+verdict and which is registered beside the other two. A keep verdict ahead selects the failed
+variant when the profile's mode is O or R, because such a drop counts as a failure there.
+
+For each variant ``decomp_next`` forms, from registers only, the failed control, whether the new
+failure count sends a NACK (1, 2, 4, 8 or a multiple of 16), the control after a pass with its ACK
+count, and whether the pass sends an ACK. The select registered from the verdict ahead picks one
+set, and the packet's own verdict then picks the final control and the element's kind, tag and
+``SN``. No compare or add follows either select. The profile's mode, the ACK interval (0 taken as
+1) and the failure limit are read at S24 from the packet's bank and profile and registered.
+
+A packet that the lookup dropped with ``REASON_DROP_NO_CTX`` has no operation in the engine. Its
+control, its type and CID from the unpacked fields, and the classifier's profile (read at S24) are
+enough at S25 for the STATIC-NACK with tag zero. The element, with the CID of the packet's fields
+and the carrier of its ``tuser``, is registered at S26 and offered as
+``ctx_feedback_valid = pipe_en && element_valid_s26``.
 
 CRC terms
 ~~~~~~~~~
@@ -589,3 +614,19 @@ refused only because of the high 16 bits of ``TS_scaled`` (after a jump by 1 to 
 occur. A second phase of
 4,000 operations then switches to formats that send SN whole and drives sequence jumps that invert
 the window ordering, so the whole-width rule is exercised on its own.
+
+The same test checks the element offered at S26 after every operation against the decompressor
+model. The profiles take every mode, the reserved code included, and ACK intervals from 0 to 6,
+the far end of each context changes its mode and tag now and then, and 2% of the operations are
+packets dropped with ``REASON_DROP_NO_CTX``. Before the whole-width phase, two contexts on a profile
+that is O in one bank and R in the other each take an IR, 300 failing packets back to back (every
+37th an IR-DYN) and 20 passing ones, so the failure count passes 16 and wraps from 255 to 240. The
+run fails unless every element kind is seen in O and in R, together with mismatch ACKs in U,
+interval ACKs in R, elements after a same-context packet of each outcome, NACKs past 16, the wrap,
+failures counted for refused packets and no-context elements.
+
+The bound checker also requires that an element is offered only in an enabled cycle, is held while
+the pipeline is frozen, belongs to a decompression packet or a no-context packet at S26 and never to
+a compression packet, and that a failure count of 16 or more stays there until a pass. The
+sequential reference of ``pmap_ctx_engine_formal_checker`` predicts each element of a context it has
+seen written and compares it at S26 (``feedback_sequential``).
