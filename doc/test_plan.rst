@@ -456,8 +456,8 @@ Built tests
        learned or inserted. A copy of the compressor loop in which a learning packet also takes
        the found row fails it at depth 13. ``ctx_engine_forward`` (depth 14, in the narrow proof
        configuration of ``doc/context_engine.rst``) states that every decompression verdict,
-       drop, rebuilt field set and readout equals that of a sequential reference that applies the
-       operations one at a time, for any stream of packets, inserts and readouts on the five
+       drop, rebuilt field set, feedback element and readout equals that of a sequential
+       reference that applies the operations one at a time, for any stream of packets, inserts and readouts on the five
        contexts with stalls, and for any base term and column values of CRC-3 from the CRC unit.
        It does not finish within its 300 s limit and is listed as a known failure. Copies with
        the S25 speculation choice or its same-context bit broken fail it at step 9, and one
