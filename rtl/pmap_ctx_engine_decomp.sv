@@ -534,7 +534,7 @@ module pmap_ctx_engine_decomp
     end
   end
 
-  // profile of the packet's context; the loop reads its mode, ACK interval and failure limit
+  // profile of the packet's context, of which only the feedback fields and failure limit are read
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_profile_t profile_s24;
   /* verilator lint_on UNUSEDSIGNAL */
