@@ -73,10 +73,6 @@ module pmap_ctx_engine_tb;
   logic                                                ctx_ctrl_readout_error;
   logic                                                ctx_feedback_valid;
   fb_element_t                                         ctx_feedback_element;
-  // the feedback counts belong to the compressor's elements
-  /* verilator lint_off UNUSEDSIGNAL */
-  global_count_mask_t                                  ctx_ctrl_fb_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   pmap_ctx_engine u_dut (
       .clk                           (clk),
