@@ -42,8 +42,8 @@ module pmap_ctx_engine_comp
   localparam int unsigned CANDIDATE_FORWARD = CTX_COMP_ROWS + 2;
   localparam int unsigned CANDIDATES = CTX_COMP_ROWS + 3;
 
-  // ways of the applied row: the next bodies of the packet ahead, then the other candidate
-  localparam int unsigned APPLIED_WAYS = CTX_COMP_ROWS + 1;
+  // ways of the applied row: the next bodies of the packet ahead
+  localparam int unsigned APPLIED_WAYS = CTX_COMP_ROWS;
 
   // ways of the unchanged row
   localparam int unsigned UNCHANGED_FOUND = 0;
@@ -372,11 +372,6 @@ module pmap_ctx_engine_comp
           outcome: candidate_outcome_s24[row]
       };
     end
-    applied_ways_s24[CTX_COMP_ROWS] = '{
-        body: candidate_body_s24[CANDIDATE_OTHER],
-        next_body: candidate_next_s24[CANDIDATE_OTHER],
-        outcome: candidate_outcome_s24[CANDIDATE_OTHER]
-    };
   end
 
   pmap_ctx_engine_comp_pick #(
@@ -409,7 +404,11 @@ module pmap_ctx_engine_comp
         restart: candidate_restart_s24[UNCHANGED_FOUND]
     };
     unchanged_ways_s24[UNCHANGED_OTHER] = '{
-        work: applied_ways_s24[CTX_COMP_ROWS],
+        work: '{
+            body: candidate_body_s24[CANDIDATE_OTHER],
+            next_body: candidate_next_s24[CANDIDATE_OTHER],
+            outcome: candidate_outcome_s24[CANDIDATE_OTHER]
+        },
         typed: candidate_typed_s24[UNCHANGED_OTHER],
         due: candidate_due_s24[UNCHANGED_OTHER],
         restart: candidate_restart_s24[UNCHANGED_OTHER]
@@ -482,7 +481,7 @@ module pmap_ctx_engine_comp
         (packet_op_s24 && found_applied_s24 && ahead_restart) ||
         (packet_op_s24 && found_unchanged_s24 && unchanged_work_s24.restart);
 
-    applied_select_s24 = {1'b0, effective_select_s24};
+    applied_select_s24 = effective_select_s24;
     unchanged_select_s24 = '0;
     if (!engine_comp_pred_same_s23) begin
       unchanged_select_s24[UNCHANGED_FORWARD] = 1'b1;
