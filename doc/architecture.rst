@@ -159,13 +159,14 @@ the low 64 bits of the maintenance key and its CID as the context ID. It reserve
 The lookup resolves the CID at S19 as it does for a readout, against the newest key word, and
 registers the decision at S20. The element reaches the context engine with ``ctx_valid`` set only
 when that word is a valid, unexpired compression entry, and the ignore counts leave on
-``lookup_ctrl_fb_count``. The context engine treats ``MAINT_FEEDBACK`` as an idle operation, so an
-applied element changes no context state until the compressor loop acts on elements.
+``lookup_ctrl_fb_count``. An applied element becomes a feedback operation of the compressor loop
+in the context engine, which reads the element from ``lookup_ctx_maint_s20``.
 
 The output FIFO takes elements through ``ctx_feedback_valid`` at one fixed stage, qualified by
 ``pipe_en``, and drains to ``m_fb_axis`` whether or not the pipeline is frozen. The decompressor
 sends no elements yet, and the top ties ``ctx_feedback_valid`` low. The top ORs
-``feedback_ctrl_count`` and ``lookup_ctrl_fb_count`` into the control plane's ``fb_ctrl_count``,
+``feedback_ctrl_count``, ``lookup_ctrl_fb_count`` and the engine's ``ctx_ctrl_fb_count`` into the
+control plane's ``fb_ctrl_count``,
 since every global counter has exactly one source.
 
 Memories

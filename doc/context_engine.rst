@@ -285,6 +285,35 @@ takes that flag from an IR only.
 For IP-only and UDP the sequence number is the master one, ``SN = last SN + 1``. The start state
 holds last SN 0xFFFF, so the packet that starts a context gets SN 0 from the same rule.
 
+Elements, inserts and tags
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A feedback element and a control insert run through the compressor loop like a packet. Both read
+the state, are forwarded and forwarded to, and always write what they decide, so the operation
+behind one of them takes its row A. Neither ever restarts. An insert of a compression key reads
+the location for its tag alone and writes zeros with the next tag. An insert of a decompression key
+writes zeros and reads nothing.
+
+The mode, tag, pending SN and unacknowledged count are body fields, so every decision on them is
+made at S24 for each candidate row. For an element each row forms the tag match, the mode asked,
+the two serial differences of the confirm test against that row's pending SN and range high, the
+rotation test against the current block's low end, and the next body (mode, pending SN, count and,
+for a rotating ACK in R, the previous block taken from the current one). Each row also carries the
+range high itself (``top`` in the gaps), picked from the window ends with the serial compares that
+already choose the gaps, and the span of the current block for a rotation. For a packet each row
+forms the R block rule, the count step, the limit test and the ``2L`` test. The limit test takes
+the full state of the row before the packet ahead, which is exact because whatever changes the
+state of an R context also restarts its count. At S25 the element's kinds and the R rules only
+select the typed fields, as the packet steps do.
+
+A learned packet reads its location for the tag of what it held. Its start row takes the next tag
+of row A or row U, or tag 1 when the operation ahead is a decompressor write, chosen at the end of
+S24 by the same applied bit that chooses the rows. The tag after each row is formed in that row
+beforehand, so the choice is a 4-bit select.
+
+The stale and mode-change flags of an element leave as one registered pulse on
+``ctx_ctrl_fb_count`` in the cycle after it leaves S25 in an enabled cycle.
+
 Window fit
 ~~~~~~~~~~
 
@@ -364,6 +393,8 @@ The records are defined in ``pmap_compress_pkg``. The engine reads the fields be
      - An IR or IR-DYN names the profile's format, a compressed packet its format index.
    * - ``sn``, ``did``
      - The packet's SN and DID (the master ones for IP-only and UDP).
+   * - ``mode``, ``incarnation``
+     - The context's mode and tag after the packet.
 
 Ports
 -----
@@ -388,6 +419,9 @@ Ports
      - in
      - Packet control, header vector and lookup result (context, learned, key word), registered in
        the lookup. The engine has no register of its own at S20.
+   * - ``lookup_ctx_maint_s20``
+     - in
+     - Maintenance record, whose low 64 key bits hold a feedback element.
    * - ``compress_ctx_prep_s23``
      - in
      - Compressor preparation.
@@ -407,6 +441,9 @@ Ports
    * - ``ctx_ctrl_readout_valid``, ``_key``, ``_state``, ``_error``
      - out
      - Readout, one enabled cycle.
+   * - ``ctx_ctrl_fb_count``
+     - out
+     - ``GCNT_FB_IGNORE_STALE`` and ``GCNT_MODE_CHANGES`` pulses.
 
 The ``_s25`` results are formed late in S25, after the verdict, and must be registered before any
 arithmetic.
