@@ -447,9 +447,11 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   the 256-bit state word, where the engine before the copies gave 21.2 ns through one slot register
   of 513 loads. The store of the 320-bit word (640 macros) has been synthesized only as a partition
   of `make synth`, where no failing path ends in it.
-  `make synth-unit UNIT=pmap_ctx_engine_comp` with the 32-bit timestamp windows gives 132,801 cells
-  and 1.238 ns register to register (from a select copy of `u_other_pick` to
-  `effective_ways_s25`, 24 cells), against 94,200 cells and 1.080 ns with 16-bit windows. In
+  `make synth-unit UNIT=pmap_ctx_engine_comp` with feedback elements, tags and the R rules gives
+  141,669 cells and 1.286 ns register to register (from a select copy of `u_forward_pick` to
+  `effective_ways_s25`, 25 cells), and 1.685 ns from the input `prep_comp_packet_s24` with its 30%
+  input delay. Before the elements it gave 132,801 cells and 1.238 ns, and 94,200 cells and
+  1.080 ns with 16-bit timestamp windows. In
   `make synth` the worst path ending in the engine starts in the lookup (above), and its own worst
   path, from `forward_copy_s24` to `u_decomp/decoded_s25` (37 cells), is 1.748 ns.
   The compressor's path into the forwarded final state took 3.51 ns through a buffer of 137 loads
