@@ -472,7 +472,7 @@ module pmap_ctx_engine
       if (!rst_n) begin
         final_select_n_s25[copy] <= '1;
       end else if (pipe_en) begin
-        final_select_n_s25[copy] <= ~final_select(slot[CTX_LOOP_STAGE].op);
+        final_select_n_s25[copy] <= ~final_select(slot[CTX_LOOP_STAGE]);
       end
     end
   end

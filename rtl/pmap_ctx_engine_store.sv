@@ -5,7 +5,7 @@ module pmap_ctx_engine_store
     input  logic       clk,
     input  logic       rst_n,
     input  logic       pipe_en,
-    // only the operations of S20, S21 and S24 are read
+    // only the operation, context and key mode of S20, S21 and S24 are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_slots_t engine_store_slot,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -117,7 +117,7 @@ module pmap_ctx_engine_store
       if (!rst_n) begin
         memory_select_n_s25[copy] <= '1;
       end else if (pipe_en) begin
-        memory_select_n_s25[copy] <= ~final_select(engine_store_slot[CTX_LOOP_STAGE].op);
+        memory_select_n_s25[copy] <= ~final_select(engine_store_slot[CTX_LOOP_STAGE]);
       end
     end
   end
@@ -127,7 +127,7 @@ module pmap_ctx_engine_store
     if (!rst_n) begin
       stash_select_n_s25 <= '1;
     end else if (pipe_en) begin
-      stash_select_n_s25 <= ~final_select(engine_store_slot[CTX_LOOP_STAGE].op);
+      stash_select_n_s25 <= ~final_select(engine_store_slot[CTX_LOOP_STAGE]);
     end
   end
 

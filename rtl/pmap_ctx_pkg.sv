@@ -107,13 +107,19 @@ package pmap_ctx_pkg;
     logic decomp;
   } ctx_final_select_t;
 
-  function automatic ctx_final_select_t final_select(input ctx_op_e op);
+  // an insert of a decompression key writes zeros from neither loop
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ctx_final_select_t final_select(input ctx_slot_t slot);
     ctx_final_select_t select;
-    select.comp = (op == CTX_OP_COMPRESS) || (op == CTX_OP_FEEDBACK) || (op == CTX_OP_INSERT);
+    ctx_op_e           op;
+    op = slot.op;
+    select.comp = (op == CTX_OP_COMPRESS) || (op == CTX_OP_FEEDBACK) ||
+        ((op == CTX_OP_INSERT) && slot.comp_key);
     select.decomp = (op == CTX_OP_DECOMP_IR) || (op == CTX_OP_DECOMP_DYN) ||
         (op == CTX_OP_DECOMP_COMP);
     return select;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // profile fields the engine reads
   typedef struct packed {
