@@ -338,7 +338,7 @@
     packet.delivered = 1'b1;
     if (ctx_mixed) mixed_delivered(packet);
     else if (ctx_stream && ctx_feeds(packet)) begin
-      if (ctx_withhold.exists(packet.index)) packet.withheld = 1'b1;
+      if (ctx_withhold.exists(packet.index) | modes_lose(packet)) packet.withheld = 1'b1;
       else ctx_feed(packet);
     end
   endfunction

@@ -760,6 +760,7 @@
       release_edges = 0;
       admit_tag_known = 1'b0;
       operations_unadmitted = 0;
+      modes_step();
     end else begin
       for (int p = 0; p < PORTS; p++)
         if (ingress_tready[p] && !probe_pipe_en)
@@ -774,6 +775,7 @@
       for (int p = 0; p < PORTS; p++) observe_egress(p);
       feedback_taken = fb_in_tvalid && fb_in_tready;
       observe_feedback();
+      modes_step();
       if (irq && !irq_previous) irq_rise_cycle = enabled_cycle;
       if (!irq && irq_previous) irq_fall_cycle = enabled_cycle;
       irq_previous = irq;

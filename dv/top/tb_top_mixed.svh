@@ -144,7 +144,7 @@
     byte unsigned data[];
     int unsigned port;
     if (packet.frame != packet.original || packet.meta.mode != MODE_COMPRESS) return;
-    if (ctx_withhold.exists(packet.index)) begin
+    if (ctx_withhold.exists(packet.index) | modes_lose(packet)) begin
       packet.withheld = 1'b1;
       return;
     end

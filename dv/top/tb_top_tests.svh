@@ -490,6 +490,7 @@
   `include "tb_top_timeouts.svh"
   `include "tb_top_rules.svh"
   `include "tb_top_feedback.svh"
+  `include "tb_top_modes.svh"
 
   // test selection
   initial begin : main
@@ -600,6 +601,10 @@
       "top_fb_locations", "top_fb_back_to_back", "top_fb_timeout_race", "top_fb_in_full",
       "top_fb_out_stall", "top_fb_reset", "top_fb_rate":
       return 1'b1;
+      "top_modes_loss_o", "top_modes_loss_r", "top_modes_r_changes", "top_modes_o_nack",
+      "top_modes_o_repair", "top_modes_r_reuse", "top_modes_stale", "top_modes_r_cut",
+      "top_modes_changes", "top_modes_meet", "top_modes_fifos":
+      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -673,6 +678,17 @@
   `PMAP_TOP_TEST("top_fb_out_stall", test_fb_out_stall)
   `PMAP_TOP_TEST("top_fb_reset", test_fb_reset)
   `PMAP_TOP_TEST("top_fb_rate", test_fb_rate)
+  `PMAP_TOP_TEST("top_modes_loss_o", test_modes_loss_o)
+  `PMAP_TOP_TEST("top_modes_loss_r", test_modes_loss_r)
+  `PMAP_TOP_TEST("top_modes_r_changes", test_modes_r_changes)
+  `PMAP_TOP_TEST("top_modes_o_nack", test_modes_o_nack)
+  `PMAP_TOP_TEST("top_modes_o_repair", test_modes_o_repair)
+  `PMAP_TOP_TEST("top_modes_r_reuse", test_modes_r_reuse)
+  `PMAP_TOP_TEST("top_modes_stale", test_modes_stale)
+  `PMAP_TOP_TEST("top_modes_r_cut", test_modes_r_cut)
+  `PMAP_TOP_TEST("top_modes_changes", test_modes_changes)
+  `PMAP_TOP_TEST("top_modes_meet", test_modes_meet)
+  `PMAP_TOP_TEST("top_modes_fifos", test_modes_fifos)
 
 `undef PMAP_TOP_TEST
 

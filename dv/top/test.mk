@@ -106,6 +106,37 @@ test-top-feedback: $(TOP_TB_BINARY)
 	    { case " $(TOP_FB_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
 	      *) exit 1 ;; esac; }'
 
+# bidirectional modes over the looped feedback channel, each run on two seeds where it is short
+TESTS += test-top-modes
+
+TOP_MODES_RUNS := \
+  top_modes_loss_o:1 \
+  top_modes_loss_o:2 \
+  top_modes_loss_r:1 \
+  top_modes_loss_r:2 \
+  top_modes_r_changes:1 \
+  top_modes_r_changes:2 \
+  top_modes_o_nack:1 \
+  top_modes_o_repair:1 \
+  top_modes_r_reuse:1 \
+  top_modes_r_reuse:2 \
+  top_modes_stale:1 \
+  top_modes_r_cut:1 \
+  top_modes_changes:1 \
+  top_modes_meet:1 \
+  top_modes_meet:2 \
+  top_modes_fifos:1
+
+TOP_MODES_KNOWN := $(filter $(TOP_MODES_RUNS),$(shell cat dv/known_failures.txt))
+
+.PHONY: test-top-modes
+test-top-modes: $(TOP_TB_BINARY)
+	@printf '%s\n' $(TOP_MODES_RUNS) | tr ':' ' ' | \
+	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
+	  sh -c 'bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) "$$0" "$$1" || \
+	    { case " $(TOP_MODES_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
+	      *) exit 1 ;; esac; }'
+
 # context reuse and reset, and the timeouts, each a target of its own so a known failure of one
 # leaves the others in the pass decision
 TESTS += test-top-reuse test-top-timeouts

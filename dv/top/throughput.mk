@@ -16,3 +16,18 @@ throughput: $(TOP_TB_BINARY)
 	   +watchdog=$(THROUGHPUT_WATCHDOG) || status=1; \
 	 grep '^INFO throughput' $(THROUGHPUT_BUILD)/top_throughput.seed1.log; \
 	 exit $$status
+
+# the same sweep with an element waiting at the input FIFO from the slot frame search on, so
+# every feedback slot is taken
+THROUGHPUT_FB_BUILD := build/perf-feedback
+THROUGHPUT_FB_TABLE := $(THROUGHPUT_FB_BUILD)/throughput.txt
+
+.PHONY: throughput-feedback
+throughput-feedback: $(TOP_TB_BINARY)
+	@mkdir -p $(THROUGHPUT_FB_BUILD)
+	@status=0; \
+	 PYTHON=$(PYTHON) RUN_TIMEOUT=$(THROUGHPUT_TIMEOUT) bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) \
+	   $(THROUGHPUT_FB_BUILD) top_throughput 1 +sweep=full +table=$(THROUGHPUT_FB_TABLE) \
+	   +watchdog=$(THROUGHPUT_WATCHDOG) +feedback_load || status=1; \
+	 grep '^INFO throughput' $(THROUGHPUT_FB_BUILD)/top_throughput.seed1.log; \
+	 exit $$status
