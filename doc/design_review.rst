@@ -124,7 +124,8 @@ the test or run that covers it.
      - Every compressed format's CRC image includes ``TS_scaled - SN`` and ``IP_ID - SN``, carried
        or
        not, and the compressor sends a changed offset for the whole loss window.
-     - ``top_offset_change``
+     - ``top_offset_change``, ``top_modes_r_changes`` (the same loss in R, where the offsets are
+       carried until a confirming ACK)
    * - 12
      - The compressor picks the LSB width from the previous packet alone. After a loss burst the far
        end's reference is older, the value decodes outside its interval, and a CRC-3 passes one such
@@ -138,7 +139,9 @@ the test or run that covers it.
        ``top_ts_jumps`` (``TS_scaled`` jumps of 2^16 and more, carried or implied),
        ``formal lsb_roundtrip`` (complete proof that every value the rule accepts decodes back
        from any reference in the conservative range), ``test-formal-sva-ts-jumps`` (the same
-       properties under random timestamp jumps of multiples of 2^16)
+       properties under random timestamp jumps of multiples of 2^16), ``top_modes_loss_o`` and
+       ``top_modes_loss_r`` (bursts of up to 15 packets in O and 200 in R on every profile, at
+       least 99% of the following packets rebuilt)
    * - 13
      - A short frame whose IP or UDP length does not match its frame (trailing bytes, or a truncated
        packet) is sent without a length field. The far end infers the lengths from the frame and
@@ -203,8 +206,9 @@ the test or run that covers it.
      - Data corruption
      - In R an offset change is carried until a confirming ACK, like a dynamic change, and moves the
        pending ``SN``.
-     - Top-level R test with an offset change and a dynamic change inside a loss burst longer than
-       ``L``, every rebuilt header equal to the original (not yet built)
+     - ``top_modes_r_changes`` (every timestamp offset, IP ID offset and TOS change of the voice,
+       UDP and IP-only flows inside a burst of ``L`` + 5 to ``L`` + 14 packets, every rebuilt header
+       equal to the original)
    * - 19
      - O, ``L`` = 4, no refresh. The NACK after a burst is dropped at the full output FIFO, no other
        NACK follows, and the compressor stays full. Or the NACK arrives and a second burst covers
@@ -213,8 +217,9 @@ the test or run that covers it.
      - NACKs repeat at the first failure and each time the failure count reaches a power of two,
        then every 16 failures. In O a NACK always restarts static-only with a fresh update repeat of
        ``L``.
-     - Top-level O tests that drop a NACK element and that lose the repair IR-DYNs, the flow
-       recovering and the 99% target holding (not yet built)
+     - ``top_modes_o_nack`` (the first NACK of every failure lost on the channel),
+       ``top_modes_o_repair`` (the same, and the ``L`` repair IR-DYNs after every burst lost), each
+       flow rebuilt again within 24 of its packets
    * - 20
      - The far end still holds the static fields of the previous occupant of CID c. The new flow's
        IRs are all lost, and in R its compressor, moved to static-only by a NACK, sends IR-DYNs that
@@ -222,8 +227,9 @@ the test or run that covers it.
      - Livelock
      - An IR-DYN that fails its CRC on a context draws a rate-limited STATIC-NACK, and an R context
        falls from static-only to none after ``2L`` packets without a confirming ACK.
-     - Top-level R test on a reused CID whose IRs are all lost, the flow reaching full with correct
-       headers (not yet built)
+     - ``top_modes_r_reuse`` (flow B learns the location of flow A, whose static fields the far end
+       holds, and loses every IR among its first ``3L`` packets; no wrong header, B rebuilt and
+       compressed from then on)
    * - 21
      - A CID is deleted and learned again at once, or the block resets. A round trip of ACKs about
        the old occupant, whose ``SN`` values are small like the new flow's master ``SN``, confirms
@@ -236,7 +242,7 @@ the test or run that covers it.
        in ``GCNT_FB_IGNORE_STALE``.
      - Top-level tests of stale feedback after a delete, a timeout and a reset of this block, with
        ACK ``SN`` values that would confirm the new flow, no header rebuilt wrongly and the stale
-       elements counted (not yet built)
+       elements counted: ``top_modes_stale``
    * - 22
      - With the feedback path cut, the current R block passes ``2^15`` values, the serial compare
        folds it to one value, narrow formats fit again, and after a burst the decompressor decodes
@@ -245,5 +251,5 @@ the test or run that covers it.
      - After 16,384 packets without a confirming ACK an R context sends only IR-DYN, restarts its
        blocks and moves its pending ``SN`` forward. The specification states the round-trip limit
        of fewer than 16,384 packets of one flow.
-     - Top-level R test with the feedback path cut for more than 16,384 packets of one flow, then a
-       burst, with no header rebuilt wrongly (not yet built)
+     - ``top_modes_r_cut`` (the channel cut for 16,984 packets of one flow, then a burst of 150, no
+       header rebuilt wrongly, no compressed format past the limit, 99% rebuilt after the burst)
