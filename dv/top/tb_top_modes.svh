@@ -283,6 +283,9 @@
     modes_loss(FB_MODE_R);
   endtask
 
+  // IPv4 flows whose IP ID stepped by one between two packets
+  bit modes_id_steps[string];
+
   // change points of one flow: an offset (DTS or DID) or a dynamic field (TOS or traffic class)
   function automatic string modes_change(pmap_frame previous, pmap_frame frame);
     bit ipv6;
@@ -303,7 +306,14 @@
           32'(rtp_sequence(frame) - rtp_sequence(previous)))
         return "timestamp offset";
       if (ip_id_offset(frame) != ip_id_offset(previous)) return "IP ID offset";
+      return "";
     end
+
+    // the master SN of the other kinds moves by one per packet, so a stepping IP ID that jumps
+    // moves DID
+    if (frame_word(frame, 4) - frame_word(previous, 4) != 16'd1 &&
+        modes_id_steps.exists(mixed_flow(frame)))
+      return "IP ID offset";
     return "";
   endfunction
 
@@ -325,6 +335,9 @@
       string change;
       flow = mixed_flow(frames[i]);
       change = last.exists(flow) ? modes_change(last[flow], frames[i]) : "";
+      if (last.exists(flow) && !mixed_ipv6(frames[i]) &&
+          frame_word(frames[i], 4) - frame_word(last[flow], 4) == 16'd1)
+        modes_id_steps[flow] = 1'b1;
       last[flow] = frames[i];
       position[flow] = position.exists(flow) ? position[flow] + 1 : 0;
       if (change == "" || position[flow] < int'(LOSS_SETTLE)) continue;
@@ -819,7 +832,7 @@
     while (!packets[packets.size()-1].released && !finished) begin
       @(posedge clk);
       foreach (packets[i]) if (packets[i].delivered) contexts[int'(packets[i].meta.ctx_id)] = 1;
-      if (fb_queue.size() < 4 && rng.chance(30)) begin
+      if (fb_queue.size() < 8 && rng.chance(60)) begin
         int picked;
         int index;
         picked = int'(rng.below(contexts.size() + 4));
@@ -899,7 +912,13 @@
     ctx_tracking = 1'b1;
     ctx_mixed = 1'b1;
     packets.delete();
-    ctx_queue(frames, packets);
+    begin
+      pmap_frame replay[$];
+      foreach (frames[i])
+        if (i < frames.size() / 4)
+          replay.push_back(clone_frame(frames[i], frames[i].port, frames[i].carrier, frames[i].gap));
+      ctx_queue(replay, packets);
+    end
     while (!packets[frames.size() / 8].released && !finished) @(posedge clk);
     for (int i = 0; i < 64; i++) queue_element(empty_id());
     wait_cycles(200);
