@@ -293,7 +293,7 @@ class Fields:
         unit = stride or 1
         return self.timestamp // unit, self.timestamp % unit
 
-    def image(self, stride, with_timestamp, with_length, modes=None):
+    def image(self, stride, with_timestamp, with_length):
         stride = stride if self.rtp() else 0
         scaled, residue = self.scaled(stride)
         data = bytes([self.kind_byte(), self.protocol]) + self.src + self.dst
@@ -309,8 +309,6 @@ class Fields:
             data += struct.pack("!I", scaled & 0xFFFFFFFF)
         if with_length:
             data += struct.pack("!H", self.ip_length)
-        if modes is not None:
-            data += bytes([modes])
         data += struct.pack("!H", self.udp_checksum)
         data += struct.pack("!IHBBBB", residue, stride, self.payload_type, self.tos, self.ttl,
                             self.flags)
@@ -330,15 +328,6 @@ def bit_field(data, start, count):
     for position in range(start, start + count):
         value = (value << 1) | ((data[position // 8] >> (7 - position % 8)) & 1)
     return value
-
-
-def modes_byte(mode, tag):
-    """The mode and tag byte of an IR or IR-DYN image. A compressor context never has tag zero,
-    so an IR or IR-DYN with mode and tag zero is taken in the layout from before the modes, whose
-    image has no such byte."""
-    if mode == 0 and tag == 0:
-        return None
-    return (mode << 4) | tag
 
 
 def check_compressed_format(header, fields, context, entry, program, port, misses):
@@ -395,9 +384,9 @@ def check_compressed(original, egress, meta, kinds, port, program=None):
         misses.append(f"CID {cid} on the wire, meta context {meta & 0x7FFF} valid {(meta >> 15) & 1}")
     if egress[2] & 0x0F != (meta >> 16) & 0x0F:
         misses.append(f"format {egress[2] & 0x0F} on the wire, meta format {(meta >> 16) & 0x0F}")
-    packet_type = egress[2] >> 6
-    if egress[2] & 0x10 and packet_type != PACKET_IR:
+    if egress[2] & 0x10:
         misses.append("byte 2 bit 4 set")
+    packet_type = egress[2] >> 6
     marker = (egress[2] >> 5) & 1
     if packet_type in (PACKET_IR, PACKET_IR_DYN):
         kind = egress[3] >> 6
@@ -418,10 +407,9 @@ def check_compressed(original, egress, meta, kinds, port, program=None):
     if packet_type == PACKET_IR:
         if len(header) != IR_PREFIX + fields.region or header[IR_PREFIX:] != original[:fields.region]:
             misses.append(f"IR of {len(header)} header bytes does not embed the original headers")
-        mode, tag = (egress[2] >> 4) & 3, header[3] & 0x0F
-        if mode == 3 or header[3] & 0xF0 != fields.kind_byte():
-            misses.append(f"IR mode {mode}, kind byte {header[3]:02x}, expected "
-                          f"{fields.kind_byte():02x} and a tag")
+        if marker or header[3] != fields.kind_byte():
+            misses.append(f"IR marker bit {marker}, kind byte {header[3]:02x}, expected "
+                          f"{fields.kind_byte():02x}")
         sn, stride, scaled = struct.unpack("!HHI", header[4:12])
         if not fields.rtp():
             fields.sn = sn
@@ -430,7 +418,7 @@ def check_compressed(original, egress, meta, kinds, port, program=None):
         if sn != fields.sn or scaled != fields.scaled(stride)[0]:
             misses.append(f"IR SN {sn} TS_scaled {scaled} at stride {stride}, expected "
                           f"{fields.sn} and {fields.scaled(stride)[0]}")
-        image = fields.image(stride, True, True, modes_byte(mode, tag))
+        image = fields.image(stride, True, True)
         if program is not None:
             program.contexts[(port, cid)] = dict(sn=fields.sn, stride=stride if fields.rtp() else 0)
         if header[12:15] == bytes(3) and not (program and program.format_crc(egress[2] & 0x0F) == 32):
@@ -446,12 +434,8 @@ def check_compressed(original, egress, meta, kinds, port, program=None):
             fields.sn = struct.unpack("!H", header[8:10])[0]
         stride = struct.unpack("!H", header[12:14])[0] if fields.rtp() else 0
         scaled, residue = fields.scaled(stride)
-        mode, tag = (header[7] >> 4) & 3, header[7] & 0x0F
-        if mode == 3:
-            misses.append(f"IR-DYN byte 7 {header[7]:02x} holds mode 3")
-        expected = struct.pack("!BBBBHHHIIH", fields.tos, fields.ttl, fields.payload_type,
-                               header[7] & 0x3F, fields.sn, fields.ip_id, stride, scaled, residue,
-                               fields.ip_length)
+        expected = struct.pack("!BBBBHHHIIH", fields.tos, fields.ttl, fields.payload_type, 0,
+                               fields.sn, fields.ip_id, stride, scaled, residue, fields.ip_length)
         at = 24
         if fields.checksum_present:
             expected += struct.pack("!H", fields.udp_checksum)
@@ -464,8 +448,7 @@ def check_compressed(original, egress, meta, kinds, port, program=None):
             misses.append(f"IR-DYN of {len(header)} bytes leaves {len(header) - at} for its CRC")
         else:
             check_crc("IR-DYN", int.from_bytes(header[at:], "big"), len(header) - at,
-                      fields.image(stride, True, True, modes_byte(mode, tag)), misses, program,
-                      port)
+                      fields.image(stride, True, True), misses, program, port)
     elif packet_type == PACKET_COMPRESSED:
         if len(header) > COMPRESSED_LONGEST:
             misses.append(f"compressed header of {len(header)} bytes")
