@@ -727,8 +727,11 @@
     ctx_stream = 1'b1;
     egress_keep_bytes = 1'b0;
 
-    builder = modes_voice_flow(first[0]);
-    for (int i = 0; i < 300 + int'(MODES_CUT_PACKETS) + int'(MODES_CUT_BURST) + 300; i++)
+    // the case's own frames first, so the header script has frames of a case to parse
+    frames = first;
+    builder = modes_voice_flow(first[first.size()-1]);
+    perf_advance(builder);
+    while (frames.size() < 300 + int'(MODES_CUT_PACKETS) + int'(MODES_CUT_BURST) + 300)
       frames.push_back(modes_next(builder, 0));
     cut_from = 300;
     cut_to = cut_from + int'(MODES_CUT_PACKETS);
