@@ -183,10 +183,17 @@
   function automatic void check_slot_rules(string label, int first[PORTS], int last[PORTS],
                                            output int lent[PORTS]);
     int taken_by[longint];
+    bit element_at[longint];
     int wrong;
     wrong = 0;
     for (int p = 0; p < PORTS; p++)
       for (int i = first[p]; i <= last[p]; i++) taken_by[admitted[p][i].admit_cycle] = p;
+
+    // a feedback element placed in S0 between two headers may have taken any cycle of its range
+    foreach (fb_records[r])
+      if (fb_records[r].entered && fb_records[r].earliest >= 0)
+        for (longint at = fb_records[r].earliest; at <= fb_records[r].latest; at++)
+          element_at[at] = 1'b1;
     for (int p = 0; p < PORTS; p++) begin
       lent[p] = 0;
       for (int i = first[p] + 1; i <= last[p]; i++) begin
@@ -202,7 +209,7 @@
         fair = next.admit_cycle >= ready && !maintenance_slot(next.admit_cycle, slot_base);
         held = -1;
         for (longint at = ready; at < next.admit_cycle && fair; at++)
-          if (!maintenance_slot(at, slot_base) &&
+          if (!maintenance_slot(at, slot_base) && !element_at.exists(at) &&
               !(slot_owner(at) != p && taken_by.exists(at) && taken_by[at] != p)) begin
             fair = 1'b0;
             held = at;
