@@ -366,7 +366,8 @@
         end
       end
     end
-    foreach (covered[change]) $display("INFO r changes: %0d bursts over a %s change", covered[change], change);
+    foreach (covered[change])
+      $display("INFO r changes: %0d bursts over a change (%s)", covered[change], change);
     check(covered.exists("dynamic") && covered.exists("timestamp offset") &&
           covered.exists("IP ID offset"),
           "modes_flows lacks a dynamic, timestamp offset or IP ID offset change to lose");
@@ -939,6 +940,7 @@
                     seen_after_reset));
     wait_init_done();
     program_defaults();
+    frames.delete();
     modes_start(FB_MODE_R, MODES_R_WINDOW, frames);
     modes_channel(8, 200, 0);
     frames = frames[0:frames.size()/4];
