@@ -277,6 +277,12 @@
       $fclose(table_file);
       $display("INFO throughput table written to %s", table_path);
     end
+
+    // elements still waiting are placed before the counters are read
+    if (modes_element_load) begin
+      modes_element_load = 1'b0;
+      feedback_settle();
+    end
   endtask
 
   // design review: alternating slots alone give 65-byte frames growing by 64 only 143.75 Mpps;
