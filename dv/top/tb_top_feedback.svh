@@ -417,7 +417,7 @@
     ctx_start("ctx_voice", frames);
     for (int p = 0; p < PORTS; p++) set_port_traffic(p, 10, 3, 80, 6);
     fb_strict = 1'b1;
-    fb_out_tready = 1'b0;
+    fb_out_tready <= 1'b0;
     ctx_stream = 1'b1;
     ctx_queue(frames, packets);
     tx_enable = '{1'b1, 1'b1};
@@ -452,7 +452,7 @@
     fb_loop_delay_max = 3000;
     fb_loop_drop_percent = 10;
     taken_before = fb_out_taken;
-    fb_out_tready = 1'b1;
+    fb_out_tready <= 1'b1;
     wait_cycles(500);
     check(longint'(fb_loop_sent + fb_loop_dropped) == fb_out_taken - taken_before &&
           model.feedback_output_held() == 0,

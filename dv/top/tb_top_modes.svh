@@ -885,9 +885,9 @@
 
     // output held off under traffic
     while (!packets[frames.size() / 4].released && !finished) @(posedge clk);
-    fb_out_tready = 1'b0;
+    fb_out_tready <= 1'b0;
     wait_cycles(MODES_HOLD_CYCLES);
-    fb_out_tready = 1'b1;
+    fb_out_tready <= 1'b1;
     read_global_counter(GCNT_FB_TX_DROP, value[GCNT_FB_TX_DROP]);
     check(value[GCNT_FB_TX_DROP] != 0, "no element dropped while m_fb_axis_tready was low");
     axil_read(REG_IRQ_STATUS, status);
@@ -911,7 +911,7 @@
 
     // both FIFOs full at the reset
     modes_loop_on = 1'b0;
-    fb_out_tready = 1'b0;
+    fb_out_tready <= 1'b0;
     ctx_clear();
     ctx_tracking = 1'b1;
     ctx_mixed = 1'b1;
@@ -929,7 +929,7 @@
     check(fb_out_tvalid === 1'b1 && fb_in_tready === 1'b0,
           "the FIFOs were not both holding elements before the reset");
     apply_reset(8);
-    fb_out_tready = 1'b1;
+    fb_out_tready <= 1'b1;
     seen_after_reset = 0;
     repeat (2000) begin
       @(posedge clk);
