@@ -4,7 +4,7 @@ Context engine
 The context engine (``pmap_ctx_engine``) holds the compressor and decompressor state of every
 context and updates it once per packet, in admission order, at a rate of one packet or maintenance
 operation per enabled cycle. It spans stages S20 to S28. The state word of a table location is read
-from a 1R1W memory (``pmap_ram_1r1w``, ``TABLE_LOCATIONS`` x 320) at S21, with the data at S23, and
+from a 1R1W memory (``pmap_ram_1r1w``, ``TABLE_LOCATIONS`` x 352) at S21, with the data at S23, and
 written at S25. The states of the stash entries are flops read and written with the same timing, so
 one forwarding window serves both. Every stage register is enabled by ``pipe_en``, and the memory
 and stash are written only in enabled cycles.
@@ -357,7 +357,7 @@ in place. A changed ``DTS`` needs no test of its own here, because an offset cha
 offset repeat, and a format without the timestamp is never chosen while that repeat is not zero.
 
 The windows of ``TS_scaled`` hold the whole 32-bit value, and the serial compares of its joins and
-range are 32-bit ones. Its four window ends fill words 4 to 7 of the 320-bit state word. The track
+range are 32-bit ones. Its four window ends fill words 4 to 7 of the 352-bit state word. The track
 and fit logic is the same for both fields, with the value, gap and track types as parameters of
 ``pmap_ctx_engine_track``.
 

@@ -31,10 +31,10 @@ RFC profile.
 
 Two 64-bit AXI4-Stream feedback ports carry feedback elements, the reports of a decompressor on
 what it holds, between this block and the far end. They are kept apart from the packet streams, so
-admission, reservations, latency and the egress schedule of packets do not depend on feedback. The
-block accepts, counts and looks up elements. Its compressor and decompressor do not yet act on them
-or send them, so every flow runs in the unidirectional mode (U). The optimistic (O) and reliable
-(R) modes, in which the compressor acts on the elements, are given in `Bidirectional modes`_.
+admission, reservations, latency and the egress schedule of packets do not depend on feedback. Every
+flow starts in the unidirectional mode (U). In the optimistic (O) and reliable (R) modes the
+decompressor reports what it holds and the compressor acts on the reports (`Bidirectional
+modes`_).
 
 Software writes a shadow bank of every table and commits it atomically. Context insert, delete and
 readout, counters and interrupts complete the control plane.
@@ -1620,9 +1620,6 @@ header that passes its CRC equals the original whenever the context was intact.
 Bidirectional modes
 ~~~~~~~~~~~~~~~~~~~
 
-The compressor acts on elements as described below. The decompressor does not yet send them, so
-until it does the output FIFO receives nothing and a flow looped through one block stays in U.
-
 Every compressor context runs in one of the modes U, O and R (the codes of the element's ``mode``)
 and starts in U. A decompressor context takes its mode from its profile (`Layouts for the
 modes`_) and asks for it in every element it sends. A compressor context switches to the mode the
@@ -1662,6 +1659,12 @@ the ``SN``, tells two occupants apart.
 An element about the old occupant can reach the new context when a learn or insert at its location
 is ordered before it. The tags differ, so the element is ignored as stale, except a STATIC-NACK with
 tag zero, which moves the new context to none.
+
+Until one of its IRs or IR-DYNs passes at the far end, a new context hears only elements that echo
+the old occupant's tag, and it ignores them. A new context whose IRs are all lost while the far end
+still holds the old occupant therefore stays in U and recovers by its count or time refresh, which
+such a flow must have configured. Its first IR that passes carries the new tag, and every element
+after it applies.
 
 Compressor feedback
 ~~~~~~~~~~~~~~~~~~~
@@ -1886,9 +1889,9 @@ Layouts for the modes
 ~~~~~~~~~~~~~~~~~~~~~
 
 IR and IR-DYN carry the compressor's mode and incarnation tag, and their CRC image holds both
-(`Compressed header layouts`_, `CRC image`_). The modes also add fields to the context state word
-and to profile word 2, and widen the failure count. These fields come into use with the rules
-above. Until then `Context state word`_ and `Table words`_ give the layouts in force.
+(`Compressed header layouts`_, `CRC image`_). The modes also add the fields below to the context state word
+and to profile word 2, and widen the failure count. `Context state word`_ and `Table words`_ give
+every other field.
 
 The context state grows to 352 bits, returned by a readout in eleven words, so ``CTX_STATE`` is read
 with ``w`` from 0 to 10. The fields below are added or widened, and every other field keeps its
@@ -2160,7 +2163,7 @@ packets of a hit included. A touch writes the expiry epoch.
 Context state word
 ~~~~~~~~~~~~~~~~~~
 
-The state is 320 bits, returned by a readout in ten words. Its layout depends on the key's mode.
+The state is 352 bits, returned by a readout in eleven words. Its layout depends on the key's mode.
 
 .. list-table:: Compressor state
    :header-rows: 1
@@ -2508,7 +2511,7 @@ Register map
      - ``CTX_STATE``
      - RO
      - 0
-     - State word ``w`` (0 to 9) after a readout.
+     - State word ``w`` (0 to 10) after a readout.
    * - 0x0400 + 0x80 x p + 4 x i
      - ``PORT_COUNTER``
      - RC

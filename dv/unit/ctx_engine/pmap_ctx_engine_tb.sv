@@ -373,6 +373,7 @@ module pmap_ctx_engine_tb;
   int       cover_stale;
   int       cover_zero_nack;
   int       cover_limit;
+  int       cover_limit_element;
   int       cover_reliable;
   int       cover_element_behind;
   int       cover_packet_behind;
@@ -1301,7 +1302,20 @@ module pmap_ctx_engine_tb;
     feedback_slot(slot, pool, ELEMENT_ACK, MODE_R, held.sn_current_high, 1);
     slot.id = ID_POOL[pool];
     slots.push_back(slot);
-    for (int index = 0; index < LIMIT_PACKETS; index++) slots.push_back(steady_slot(pool, 0));
+    // a stale ACK lands on the context at a count of 16,383, where only a packet may act on the
+    // limit
+    for (int index = 0; index < LIMIT_PACKETS; index++) begin
+      slots.push_back(steady_slot(pool, 0));
+      held = comp_unpack(contexts[pool].word);
+      if (held.unack == 16383) begin
+        slot = new_slot();
+        slot.ctrl.bank = 1'b0;
+        feedback_slot(slot, pool, ELEMENT_ACK, MODE_R, (held.sn_current_high + 1000) & 16'hffff, 1);
+        slot.id = ID_POOL[pool];
+        slots.push_back(slot);
+        cover_limit_element++;
+      end
+    end
     steady_phase = 0;
   endfunction
 
@@ -1674,7 +1688,7 @@ module pmap_ctx_engine_tb;
     if ((cover_confirm == 0) || (cover_rotate == 0) || (cover_mode_change == 0) ||
         (cover_stale == 0) || (cover_zero_nack == 0) || (cover_reliable == 0) ||
         (cover_element_behind == 0) || (cover_packet_behind == 0) || (cover_ignored == 0) ||
-        (limit_run && (cover_limit == 0))) begin
+        (limit_run && ((cover_limit == 0) || (cover_limit_element == 0)))) begin
       coverage_ok = 0;
     end
     $display(

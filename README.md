@@ -53,13 +53,18 @@ maximum length check is exact to the byte, with the UDP checksum flag held in th
 key word. A header whose checksum runs past the frame end is dropped as malformed ahead of that
 check.
 
-The feedback channel of the bidirectional modes is built up to the context engine. The block has
-the `s_fb_axis` and `m_fb_axis` ports with their 64-bit element, the `pmap_feedback` unit with its
-16-element input FIFO and 32-element output FIFO, the two feedback slots of the ingress frame, and
-the lookup's decision on each element by its CID. Elements are counted on acceptance, and those that
-find no valid, unexpired compression entry are ignored and counted by reason. The compressor does
-not yet act on an element that applies, and the decompressor sends none, so every flow runs in U
-(Known issues). The specification's sections on the modes give the rules still to be built.
+The bidirectional modes run over their own feedback channel. The block has the `s_fb_axis` and
+`m_fb_axis` ports with their 64-bit element, the `pmap_feedback` unit with its 16-element input
+FIFO and 32-element output FIFO, and two feedback slots in the ingress frame. The lookup decides
+each element by its CID, and an element that applies is an operation of the compressor loop,
+forwarded like a packet of its context. Each compressor context holds its mode (U, O or R), a 4-bit
+incarnation tag taken at every learn or insert, a pending `SN` and an unacknowledged count, and
+follows the specification's rules for ACK, NACK, STATIC-NACK and mode changes in each mode. IR and
+IR-DYN carry the mode and tag inside their CRC image. Each decompressor context keeps the mode and
+tag it last saw, an ACK count and an 8-bit failure count, and decides at most one element per
+packet at S25 from its profile's mode and ACK interval (profile word 2). The element enters the
+output FIFO at S26. The context state word is 352 bits, read in eleven words. R needs a round trip
+of fewer than 16,384 packets of one flow, and each element is guaranteed one slot in 32.
 
 | Unit | RTL | Unit test | In the top |
 |---|---|---|---|
@@ -180,7 +185,11 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Admission delay, last window beat to S0 | | mean 2.0 to 3.4 cycles and at most 5 for pass-through and compression traffic, mean 3.05 and at most 7 for decompression traffic | `throughput` |
 | Feedback elements beside saturated 64-byte traffic on both ports | one slot in 32 for elements | 1.99 elements per 64 enabled cycles, offered one in 32 cycles or back to back, with each port keeping 30.01 headers per 64 cycles (31.00 and 30.98 without elements). Elements alone enter at 31.45 per 64 cycles, because the ingress takes at most one element every two cycles | `test` (`top_fb_rate`) |
 | Feedback input held full | `s_fb_axis_tready` low at 16 held | 16 held with the pipeline frozen, `tready` high again 3 cycles after the first enabled cycle; every accepted element counted once, as received or reserved, and then applied or ignored | `test` (`top_fb_in_full`, every `top_fb_*` run) |
-| Feedback output stalled | every packet at 48 cycles | `m_fb_axis_tready` low for 9,759 cycles with 1,600 of 1,600 frames rebuilt (the decompressor sends no element yet) | `test` (`top_fb_out_stall`) |
+| Feedback output stalled | every packet at 48 cycles | `m_fb_axis_tready` low for thousands of cycles while the decompressor offers elements: every packet at 48 cycles, every frame rebuilt, and each element sent or dropped and counted as the model gives it | `test` (`top_fb_out_stall`) |
+| O loopback, bursts of 1 to 15 lost packets on the compressed path, every profile, elements delayed 16 to 3,000 cycles and 5% lost | at least 99% of the following packets rebuilt | 3,551 of 3,551 and 3,471 of 3,471 (100%), no header that passes its CRC different from its original, 1,088 and 1,059 ACKs sent, 14 mode changes per seed | `test` (`top_modes_loss_o`) |
+| R with the feedback path cut for 16,984 packets of one flow, then a burst of 150 | no wrong header | no compressed format after the 16,384th unacknowledged packet, 300 of 300 packets after the burst rebuilt | `test` (`top_modes_r_cut`) |
+| Elements and packets of one context on back-to-back cycles from both ports, elements for an empty location, a decompression entry, stash indices and reserved codes | sequential semantics | block and model equal on every packet, element and counter, two seeds | `test` (`top_modes_meet`) |
+| Throughput with an element waiting at every feedback slot, both ports loaded, 64 to 256 bytes and every 16 bytes to 1,518 | 100 Gb/s | lowest 1.805 times the Ethernet packet rate with growth 0 (1.873 without elements), 1.227 with growth 64 (1.274), 1.812 for compression and 1.505 for decompression traffic. The bare byte rate at 70 bytes with growth 64 falls to 1.007 of it (179.8 against 178.6 Mpps). The sweep of every size (`throughput-feedback`, about 90 minutes) has not been run | `top_throughput` with `+feedback_load` |
 | Proofs | | 48 SymbiYosys tasks in a clean-clone CI run on 8 cores, 47 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits with feedback elements, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (114 s); the compressor loop and the LSB round trip below. The decompressor loop against a sequential reference runs to depth 14 in the narrow proof configuration and times out at 300 s (known issue) | `formal` |
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | proved complete in 23 tasks by field and timestamp width (k-induction, depth 1, and 6 for the join of the two fits), 7 to 47 s each in the clean-clone CI run (`sn_rule` the longest); 5 of 5 covers reached in 13 s. Copies with one-line faults fail: the compressor's SN offset one too high (`join`), the decoder's select compare made strict (`sn_trip`) and the SN fit one bit wider (`sn_rule`) | `formal` (`lsb_roundtrip`) |
 | Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 78 s with yices. With UDP-RTP flows the same depth passes with bitwuzla in 695 s in the clean-clone CI run (1,342 s of wall time and 687 s of CPU time run alone on a loaded machine), where yices did not finish step 9 within 1,800 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 39 s. A copy that ignores the same-context result at S25 fails at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build). With feedback elements among the operations, run on a loaded machine, IP-only and UDP flows pass at depth 10 in 264 s with yices, UDP-RTP flows in 1,527 s with bitwuzla (1,309 s of CPU time), and a third cover (an element applied on a context of known tag) is reached at step 9 | `formal` (`ctx_engine_comp_forward`, run alone) |
@@ -189,7 +198,8 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 88,418 generic cells before mapping | `elab` |
 | Units changed for the feedback channel, synthesized alone before placement, slow corner | 1.739 ns | `pmap_feedback` 12,932 cells (2,309 sequential), 0.499 ns register to register. `pmap_ingress` 78,650 cells, 1.058 ns register to register and 1.483 ns from the port `s_axis_tkeep[25]` (1.091 and 1.484 ns before the feedback slots, on the same path). `pmap_lookup` 239,357 cells (33,796 sequential, 896 `fakeregfile_128x64`), worst path 2.457 ns from the key-table read address copy `u_table.read_bucket_q` through its unbuffered inverter of 57 loads, and 1.769 ns from the S19 decision into `u_table.write_word_q` | `synth-unit UNIT=<module>` |
 | Units changed for the mode and tag of IR and IR-DYN, synthesized alone before placement, slow corner | 1.739 ns | `pmap_compress` 75,926 cells (75,328 before), worst path 1.612 ns (1.604 before) from the port `class_lookup_ctrl_s15` to `compress_lookup_fit_s15`, and 1.391 ns (1.380 before) from the port `ctx_compress_result_s25` (format index) to the S26 image request. `pmap_decompress_image` 9,857 cells (9,509 before), worst path 1.286 ns on the IR verdict as before, and 0.835 ns (0.851 before) from the port `lookup_decomp_result_s20` to the S21 base request | `synth-unit UNIT=<module>` |
-| Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 2,457,265 cells (285,553 sequential), 1,664 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros. Worst setup path 2.019 ns, from the lookup's S19 stash decision to the image's S20 register through 45 cells with no net above 10 loads, and 15,266 failing endpoints in three units (tables below) | `synth` |
+| Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 2,493,337 cells (290,822 sequential), 1,792 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros, on the RTL with the 352-bit state word and the registered S20 decision but before the feedback rules of the context engine. Worst setup path 1.950 ns through the unbuffered inverter of 57 loads on the key-table write address, and 12,731 failing endpoints in two units, 12,544 of them behind the two unbuffered address nets (tables below). 1 h 47 min on two partitions at a time with one thread each, beside other work, and 11.0 GB at the link | `synth` |
+| Context engine parts with the feedback rules, synthesized alone before placement, slow corner | 1.739 ns | compressor part 141,669 cells, 1.286 ns register to register (1.685 ns from the input `prep_comp_packet_s24` with its 30% input delay). Decompressor part 372,176 cells, 1.653 ns register to register from the S25 row of the packet ahead to `decoded_s25`, the S24 decode path, and 2.172 ns from the input `engine_decomp_fields_s25` to the outputs `decomp_engine_feedback_s25` and `decomp_engine_final_s25`, a path that runs between two 30% budgets of the unit's own ports and is registered by the engine around it | `synth-unit UNIT=pmap_ctx_engine_comp`, `UNIT=pmap_ctx_engine_decomp` |
 | Control outputs in and after reset, netlist started from unknown values in Icarus | every control output known after reset | known in the last six cycles of reset and 64 cycles after it for the time base (synthesized and routed), the lookup, the ingress, the egress and the control plane at the layout size (Netlist reset check below). The top has not been run | `netlist-reset UNIT=<module>` |
 
 Per unit, the worst setup path ending inside each instance of `pmap_top` and the worst
@@ -201,39 +211,42 @@ the unit's own ports).
 
 | Instance | Cells | Worst setup path (ns) | Register to register (ns) | Failing endpoints | Start and end of the worst path | Placed (ns) |
 |---|---|---|---|---|---|---|
-| `u_ctrl` | 236,409 | 1.411 | 1.411 | 0 | `u_egress/egress_pipe_en[0]` to `u_counters.global_count_q[63]` | |
-| `u_timebase` | 15,431 (128 macros) | 1.362 | 1.362 | 0 | `write_clear_done_q[2]` to a sweep-copy macro, 5 cells through a net of 32 loads | 1.364 |
-| `u_ingress` | 75,794 | 1.484 | 1.343 | 0 | port `s0_axis_tkeep[25]` to `window_length_q[4]` | not run |
-| `u_parser` | 203,795 | 0.896 | 0.896 | 0 | `u_ingress/ingress_hdrbuf_wr_data[12]` to the layer 0 extract action | |
-| `u_classifier` | 23,756 | 0.647 | 0.647 | 0 | `u_parser` layer 5 PHV to `match_pick_vector_s13[1]` | |
-| `u_decompress_unpack` | 15,276 | 1.190 | 1.190 | 0 | `u_parser` layer 5 PHV to `front_s13[47]` | |
-| `u_decompress_image` | 9,282 | 2.019 | 2.019 | 562 | `u_lookup/u_stash/stash_decide_index_s19[4]` to `decompress_crc_base_request_s20[328]`, 45 cells | |
-| `u_lookup` | 260,852 (896 macros) | 1.950 | 1.950 | 14,490 | `u_table/write_bucket_q[144]` to a key-table macro, one inverter of 57 loads | 1.749 register to register (stash entry copy through the S19 decision into `lookup_decomp_result_s20`); port paths 144 ps past their budget (known issue) |
-| `u_ctx_engine` | 698,711 (640 macros) | 1.794 | 1.794 | 214 | `u_lookup/inflight_data[407]` to `key_stage[438]`, 38 cells | state store 0.946 register to register (0.793 ns of slack); compressor part 1.825 (86 ps past the period); decompressor part not run |
-| `u_compress` | 75,328 | 1.510 | 1.510 | 0 | `u_ctx_engine/u_comp/u_effective_pick.select_copy_n[3]` to `u_pack.compress_crc_out_request_s26[220]` | not run |
-| `u_decompress_rebuild` | 42,094 | 1.322 | 1.322 | 0 | `u_ctx_engine/u_decomp/decoded_s25[981]` to `u_result_register.out_data[1409]` | |
-| `u_crc` | 611,446 | 0.930 | 0.930 | 0 | `u_constgen.g_width[3].polynomial_q[31]` to `u_constgen.constgen_lane_constants` | |
-| `u_deparser` | 65,450 (16 macros) | 0.934 | 0.934 | 0 | `u_action_select.valid_q[8]` to `expected_base_s35[14]` | |
-| `u_realigner` | 90,619 (16 macros) | 1.114 | 1.114 | 0 | `g_port[1].u_port.present_count_q[2]` to `next_byte_q[7]` | |
-| `u_egress` | 29,810 | 0.854 | 0.820 | 0 | port `m1_axis_tready` to a skid entry | |
-| `u_action_select` (pipe delay) | 18 | 0.432 | 0.432 | 0 | `u_egress/egress_pipe_en[0]` to `valid_q[1]` | |
+| `u_ctrl` | 244,520 | 1.325 | 1.325 | 0 | `u_egress/egress_pipe_en[0]` to `u_ctrl/u_counters.global_count_q[63]`, 20 cells through a net of 54 loads | |
+| `u_timebase` | 15,431 (128 macros) | 1.362 | 1.362 | 0 | `u_timebase/write_clear_done_q[2]` to `u_timebase/g_copy_way[1].u_copy_ram.g_macro.g_bank[0].g_column[0].g_128x64.u_regfile`, 5 cells through a net of 32 loads | 1.364 |
+| `u_ingress` | 78,650 | 1.483 | 1.313 | 0 | `s0_axis_tkeep[25]` to `u_ingress/window_length_q[5]`, 20 cells | not run |
+| `u_parser` | 203,795 | 0.896 | 0.896 | 0 | `u_ingress/ingress_hdrbuf_wr_data[12]` to `u_parser/g_layer[0].u_layer.select_extract_action[0]`, 16 cells | |
+| `u_classifier` | 23,756 | 0.647 | 0.647 | 0 | `u_parser/g_layer[5].u_layer.out_phv[827]` to `u_classifier/match_pick_vector_s13[1]`, 10 cells | |
+| `u_decompress_unpack` | 15,228 | 1.201 | 1.201 | 0 | `u_parser/g_layer[5].u_layer.out_phv[83]` to `u_decompress_unpack/front_s13[45]`, 24 cells | |
+| `u_decompress_image` | 9,509 | 0.618 | 0.618 | 0 | `u_egress/egress_pipe_en[0]` to `u_decompress_image/ir_valid_s16`, 8 cells through a net of 54 loads | |
+| `u_lookup` | 269,313 (896 macros) | 1.950 | 1.950 | 12,727 | `u_lookup/u_table/write_bucket_q[144]` to `u_lookup/u_table/g_way[3].u_ram.g_macro.g_bank[0].g_column[0].g_128x64.u_regfile`, 1 cell through a net of 57 loads | 1.749 register to register (stash entry copy through the S19 decision into `lookup_decomp_result_s20`); port paths 144 ps past their budget (known issue) |
+| `u_ctx_engine` | 703,303 (768 macros) | 1.754 | 1.754 | 4 | `u_ctx_engine/forward_copy_s24[9]` to `u_ctx_engine/u_decomp/decoded_s25[660]`, 38 cells | state store 0.946 register to register (0.793 ns of slack); compressor part 1.825 (86 ps past the period); decompressor part not run |
+| `u_compress` | 75,328 | 1.510 | 1.510 | 0 | `u_ctx_engine/u_comp/u_effective_pick.select_copy_n[3]` to `u_compress/u_pack.compress_crc_out_request_s26[220]`, 34 cells | not run |
+| `u_decompress_rebuild` | 42,094 | 1.300 | 1.300 | 0 | `u_ctx_engine/u_decomp/decoded_s25[1054]` to `u_decompress_rebuild/u_result_register.out_data[1409]`, 29 cells through a net of 12 loads | |
+| `u_crc` | 610,369 | 0.930 | 0.930 | 0 | `u_crc/u_constgen.g_width[3].polynomial_q[31]` to `u_crc/u_constgen.constgen_lane_constants[14779]`, 17 cells | |
+| `u_deparser` | 65,450 (16 macros) | 0.935 | 0.935 | 0 | `u_action_select.valid_q[8]` to `u_deparser/expected_base_s35[14]`, 20 cells | |
+| `u_realigner` | 90,619 (16 macros) | 1.114 | 1.114 | 0 | `u_realigner/g_port[1].u_port.present_count_q[2]` to `u_realigner/g_port[1].u_port.next_byte_q[7]`, 16 cells through a net of 15 loads | |
+| `u_egress` | 29,810 | 0.854 | 0.821 | 0 | `m1_axis_tready` to `u_egress/g_port[1].skid_entry[3][512]`, 7 cells | |
+| `u_action_select` (pipe delay) | 18 | 0.450 | 0.450 | 0 | `u_egress/egress_pipe_en[0]` to `u_action_select.valid_q[1]`, 5 cells through a net of 54 loads | |
+| `u_feedback` | 12,932 | 0.894 | 0.656 | 0 | `s_fb_axis_tdata[20]` to `u_feedback/in_entry[7][27]`, 8 cells | |
 
-The failing endpoints fall into eight groups by the register their worst path starts at and the unit
-it ends in. A net of tens of loads with no buffer is one that placement buffers (`repair_design`).
-ABC splits the nets between the cells it maps into buffer trees of at most 10 loads, but not a net
-that leaves its logic for the pins of many macros. A path whose largest fan-out is 10 therefore has
-its delay in its cells.
+The failing endpoints fall into four groups by the register their worst path starts at and the unit
+it ends in. With the lookup's decision registered at S20, no failing path crosses from the lookup
+into the image or the engine any more. A net of tens of loads with no buffer is one that placement
+buffers (`repair_design`). ABC splits the nets between the cells it maps into buffer trees of at
+most 10 loads, but not a net that leaves its logic for the pins of many macros. A path whose largest
+fan-out is 10 therefore has its delay in its cells.
 
 | Start | End | Failing endpoints | Worst path (ns) | Cells | Largest fan-out | Cause |
 |---|---|---|---|---|---|---|
-| `u_lookup/u_stash/stash_decide_index_s19` | `u_decompress_image`, `decompress_crc_base_request_s20` | 562 | 2.019 | 45 | 10 | logic depth: stash entry select (1.0 ns), S19 decision and the unregistered `lookup_ctx_result_s19` into the image |
-| `u_lookup/u_table/write_bucket_q` | `u_lookup`, key-table macro write addresses | 6,272 | 1.950 | 1 | 57 | unbuffered net: one inverter drives the address pins of 56 macros (1.81 ns on that net) |
+| `u_lookup/u_table/write_bucket_q` | `u_lookup`, key-table macro write addresses | 6,272 | 1.950 | 1 | 57 | unbuffered net: one inverter drives the address pins of 56 macros |
 | `u_lookup/u_table/read_bucket_q` | `u_lookup`, key-table macro read addresses | 6,272 | 1.946 | 1 | 56 | unbuffered net, as above |
-| `u_lookup/inflight_data` | `u_lookup`, `u_table/newest_write` | 146 | 1.857 | 38 | 10 | logic depth: in-flight compare and S19 decision in `u_decide` (1.61 ns) |
-| `u_lookup/inflight_data` | `u_ctx_engine`, `key_stage` | 8 | 1.794 | 38 | 10 | logic depth, the same decision into the engine's `key_stage` register |
-| `u_lookup/u_stash/stash_decide_index_s19` | `u_ctx_engine`, `key_kind_s20` | 204 | 1.784 | 41 | 10 | logic depth: stash entry select and S19 decision |
-| `u_lookup/u_stash/stash_decide_index_s19` | `u_lookup`, `u_table/newest_write` | 1,800 | 1.783 | 40 | 10 | logic depth, as above, into the in-flight table |
-| `u_ctx_engine/forward_copy_s24` | `u_ctx_engine`, `u_decomp/decoded_s25` | 2 | 1.748 | 37 | 10 | logic depth: the decompressor's S24 decode (1.42 ns in `u_decomp`) |
+| `u_lookup/inflight_data` | `u_lookup`, `u_table/newest_write` | 183 | 1.859 | 39 | 10 | logic depth: in-flight compare and S19 decision in `u_decide` |
+| `u_ctx_engine/forward_copy_s24` | `u_ctx_engine`, `u_decomp/decoded_s25` | 4 | 1.754 | 38 | 10 | logic depth: the decompressor's S24 decode |
+
+The placed lookup buffers the two address nets, and its worst register-to-register path there is
+the S19 decision, 10 ps late, which the in-flight compare also feeds. The
+decompressor's S24 decode misses by 15 ps here and meets the period alone
+(`make synth-unit UNIT=pmap_ctx_engine_decomp`, 1.653 ns).
 
 The CRC lanes take only the 50 constant rows per bank that the constant store holds and select
 among them. Before that change every lane took 32 rows for each width and bank and selected one set
@@ -356,13 +369,36 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
 
 ## Known issues
 
-- The bidirectional modes are built only up to the context engine. The compressor treats an
-  element that the lookup applies as idle, so no context changes its mode or state on feedback, and
-  the decompressor decides no element, so nothing enters the output FIFO and `m_fb_axis_tvalid`
-  never rises. Every flow therefore runs in U. The incarnation tag, the mode and tag bits of IR and
-  IR-DYN, the 352-bit state word and the profile's mode and ACK interval are not built either, and
-  `GCNT_FB_IGNORE_STALE`, `GCNT_FB_TX_*` and `GCNT_MODE_CHANGES` read zero. The O and R loopback
-  tests and the tests of the design review's feedback rows are not in the suite.
+- The O and R modes are not yet fit for use. Ten of the fifteen runs of `make test-top-modes` fail
+  and are listed in `dv/known_failures.txt`; `top_modes_loss_o`, `top_modes_meet` and
+  `top_modes_r_cut` pass. What each failing run shows:
+  - `top_modes_loss_r:1,2` (R, bursts of 1 to 200): headers that pass a CRC-3 on the decompressor
+    differ from their originals (seed 2), and the block and the model disagree on the elements
+    offered and on whether some decompressed packets pass (seed 1).
+  - `top_modes_r_changes:1` (R, a dynamic or offset change inside a burst longer than `L`) and
+    `top_modes_o_repair:1` (O, a second burst over the repair IR-DYNs): headers that pass their CRC
+    differ from their originals. This is data corruption in R and O.
+  - `top_modes_o_nack:1` (O with the first NACK of each failure run dropped): the block offers an
+    element the model does not hold, and decompressed packets are dropped that the model passes.
+  - `top_modes_r_reuse:1,2` (R on a reused CID whose IRs are lost): every header is rebuilt and the
+    flow recovers, but the element and stale counters read back differ from the model's.
+  - `top_modes_changes:1` (U to O to R to U by profile commits): after the commits the compressed
+    formats the block picks (IR byte 2) differ from the model's.
+  - `top_modes_stale:1` (stale elements after a delete, a timeout and a reset): no wrong header, but
+    the stale count and the count of elements sent differ from the model's after the reset.
+  - `top_modes_fifos:1` (`m_fb_axis_tready` held low, input held full, reset with both FIFOs
+    full): no element was dropped while the output was held, so the drop counter and `IRQ_FB_DROP`
+    stay clear, and later formats differ from the model's.
+  Whether the block or the model is wrong in each case has not been decided. U, the default, is
+  unaffected: every earlier test passes with the mode and tag bytes in IR and IR-DYN.
+- A new context whose IRs are all lost while the far end still holds the CID's previous occupant
+  hears only elements with the old tag, which it ignores, so it stays in U until its count or time
+  refresh gets an IR through (`doc/interface.rst`, "Incarnation tag"). `top_modes_r_reuse` runs with
+  a count refresh of 32 for this reason.
+- The decompressor forwarding proof's reference follows the new state fields and elements, but only
+  its bound SVA form (`test-formal-sva`) has been run with them. The compressor forwarding proof
+  takes elements, and its depth does not reach the R limit of 16,384 packets, which only the
+  engine's unit bench and `top_modes_r_cut` reach.
 - The ingress takes at most one feedback element every two cycles, because an element is judged
   waiting from its second cycle at the head of the input FIFO. Elements alone therefore enter at
   31.45 per 64 cycles in `top_fb_rate`, and the guaranteed rate of one slot in 32 is met.
