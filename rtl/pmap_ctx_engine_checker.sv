@@ -85,9 +85,18 @@ module pmap_ctx_engine_checker
   end
   /* verilator lint_on BLKSEQ */
 
+  // A compression insert can find a location never written since power-up, and word 0
+  // bit 19 of such a word is in no compressor field. Its row is compared with the resolved
+  // word as the compressor layout reads it, and every other reader with the word itself.
+  ctx_word_t comp_expected_s25;
+
+  assign comp_expected_s25 = (slot_s25.op == CTX_OP_INSERT) ? comp_word(
+      comp_typed(resolved_word_s25), comp_body(resolved_word_s25, comp_master_s25)
+  ) : resolved_word_s25;
+
   // each loop used exactly the resolved state in the row it selected
   comp_row_used :
-  assert property (pipe_en && comp_reader_s25 |-> comp_engine_found_s25 == resolved_word_s25)
+  assert property (pipe_en && comp_reader_s25 |-> comp_engine_found_s25 == comp_expected_s25)
   else
     $error(
         "pmap_ctx_engine: compressor row %h, resolved state %h",
