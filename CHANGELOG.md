@@ -11,11 +11,15 @@
   valid, unexpired compression entry.
 - Global counters for received, ignored, sent and dropped elements and mode changes, and the
   `IRQ_FB_DROP` interrupt.
-- The specification of the optimistic and reliable modes, whose compressor and decompressor rules
-  are not built yet.
+- The optimistic and reliable modes. The compressor loop applies elements with a per-context mode,
+  incarnation tag, pending `SN` and unacknowledged count, and the decompressor decides at most one
+  element per packet at S25 from profile word 2 (mode and ACK interval) and offers it at S26. Ten
+  of the fifteen top-level runs of the modes fail and are listed as known issues.
 
 ### Changes
 
+- The context state word is 352 bits, read in eleven words, and the decompressor's failure count is
+  8 bits wide.
 - IR and IR-DYN carry the compressor's mode and incarnation tag (IR byte 2 bits 5:4 and byte 3
   bits 3:0, IR-DYN byte 7), and their CRC image gains one byte with both after the IP length
   field. Compressed packets are unchanged.
