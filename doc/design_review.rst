@@ -253,3 +253,9 @@ the test or run that covers it.
        of fewer than 16,384 packets of one flow.
      - ``top_modes_r_cut`` (the channel cut for 16,984 packets of one flow, then a burst of 150, no
        header rebuilt wrongly, no compressed format past the limit, 99% rebuilt after the burst)
+
+Of the runs named in rows 18 to 22, ``top_modes_r_cut`` passes. ``top_modes_r_changes``,
+``top_modes_o_nack``, ``top_modes_o_repair``, ``top_modes_r_reuse``, ``top_modes_stale`` and
+``top_modes_loss_r``
+fail today, so the fixes of rows 18 to 21 are built but not yet shown to hold. They are listed with
+what each run shows among the known issues of the README.
