@@ -256,6 +256,5 @@ the test or run that covers it.
 
 Of the runs named in rows 18 to 22, ``top_modes_r_cut`` passes. ``top_modes_r_changes``,
 ``top_modes_o_nack``, ``top_modes_o_repair``, ``top_modes_r_reuse``, ``top_modes_stale`` and
-``top_modes_loss_r``
-fail today, so the fixes of rows 18 to 21 are built but not yet shown to hold. They are listed with
+``top_modes_loss_r`` fail today, so the fixes of rows 18 to 21 are built but not yet shown to hold. They are listed with
 what each run shows among the known issues of the README.
