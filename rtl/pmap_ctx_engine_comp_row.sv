@@ -21,7 +21,6 @@ module pmap_ctx_engine_comp_row
     output ctx_comp_events_t               row_events
 );
 
-  logic          packet_op;
   logic          reliable;
   ctx_repeat_t   count_step;
   ctx_repeat_t   count_next;
@@ -30,7 +29,6 @@ module pmap_ctx_engine_comp_row
   ctx_track_t    sn_track;
   ctx_ts_track_t ts_track;
 
-  assign packet_op = !packet.feedback && !packet.insert;
   assign reliable = row_body.mode == FB_MODE_R;
 
   // the master sequence number follows the last one
@@ -86,9 +84,11 @@ module pmap_ctx_engine_comp_row
       (!packet.ipv6 && (packet.ip_id != row_body.ip_id_next)) :
       ((packet.dts != row_body.dts) || (packet.did != row_body.did));
 
-  assign row_dynamic_change = packet_op && dynamic_change;
-  assign row_checksum_change = packet_op && (packet.checksum_present != row_body.checksum_present);
-  assign row_offset_change = packet_op && offset_change;
+  // Elements and inserts take their state from their own path at S25, so these outcomes matter
+  // only to packets.
+  assign row_dynamic_change = dynamic_change;
+  assign row_checksum_change = packet.checksum_present != row_body.checksum_present;
+  assign row_offset_change = offset_change;
 
   // a commit can lower N below a live count, which then refreshes at once
   assign row_count_due = (row_body.refresh_count == '0) ||
@@ -261,8 +261,8 @@ module pmap_ctx_engine_comp_row
     row_events             = '0;
     row_events.tag_next    = next_tag(row_body.tag);
     row_events.reliable    = packet.feedback ? (mode_after == FB_MODE_R) : reliable;
-    row_events.limit       = packet_op && limit;
-    row_events.unconfirmed = packet_op && unconfirmed;
+    row_events.limit       = limit;
+    row_events.unconfirmed = unconfirmed;
     if (packet.feedback) begin
       row_events.stale = !element_applies ||
           ((packet.element_kind == FB_ACK) && bidirectional && !confirm && !mode_change);
@@ -286,7 +286,7 @@ module pmap_ctx_engine_comp_row
         .fit      (fit)
     );
 
-    assign row_fit = {FORMATS{packet_op}} & fit & packet.static_ok;
+    assign row_fit = fit & packet.static_ok;
   end else begin : g_no_fit
     assign row_fit = '0;
   end
