@@ -3109,6 +3109,8 @@ reset ends on the second rising edge of ``clk`` after ``rst_n`` is deasserted.
    * - Context operations
      - Accepted at once, held with ``CTX_STATUS.busy`` set, and executed after the clear.
    * - Context state, header and payload buffers
-     - Not cleared. A learned entry never reads its old state.
+     - Not cleared. A learned entry never reads its old state. A packet, element or operation
+       writes its state at the end of its S25 cycle, and one that has not left S25 when ``rst_n``
+       is asserted writes nothing.
    * - Slot frame, credits, tags, sweep pointer, epoch, counters, interrupts
      - Zero. The sweep pointer and epoch start counting when the clear has finished.

@@ -15,6 +15,13 @@ package pmap_model_context_pkg;
     state_word_t state;
   } undo_t;
 
+  // a state write and the enabled cycle its operation was at S0
+  typedef struct {
+    longint      s0_cycle;
+    int          index;
+    state_word_t state;
+  } state_write_t;
+
   // one decode candidate of a compressed packet
   typedef struct {
     bit [15:0] sn;
@@ -85,6 +92,13 @@ package pmap_model_context_pkg;
     bit          trial;
     undo_t       journal    [$];
 
+    // Recent state writes, kept so that a reset can take back those of operations it cut before
+    // their write at S25. The testbench sets s0_cycle before it runs an operation, and with
+    // s0_cycle negative nothing is kept.
+    localparam longint WRITE_STAGE = 25;
+    longint       s0_cycle;
+    state_write_t recent_writes[$];
+
     function new();
       super.new();
       clear_contexts();
@@ -92,6 +106,7 @@ package pmap_model_context_pkg;
       sweep_epoch = '0;
       sweep_pointer = 0;
       trial = 1'b0;
+      s0_cycle = -1;
       feedback_clear();
     endfunction
 
@@ -198,7 +213,21 @@ package pmap_model_context_pkg;
 
     function void write_state(int index, state_word_t value);
       if (trial) journal.push_back('{1'b0, index, '0, state_table[index]});
+      else if (s0_cycle >= 0) begin
+        recent_writes.push_back('{s0_cycle, index, state_table[index]});
+        while (recent_writes[0].s0_cycle < s0_cycle - 2 * WRITE_STAGE)
+          void'(recent_writes.pop_front());
+      end
       state_table[index] = value;
+    endfunction
+
+    // Reset asserted after enabled cycle reset_cycle - 1. An operation at S0 in enabled cycle c
+    // writes at the end of cycle c + WRITE_STAGE, so the later ones are lost and wrote nothing.
+    function void lose_writes(longint reset_cycle);
+      for (int i = recent_writes.size() - 1; i >= 0; i--)
+        if (recent_writes[i].s0_cycle + WRITE_STAGE >= reset_cycle)
+          state_table[recent_writes[i].index] = recent_writes[i].state;
+      recent_writes.delete();
     endfunction
 
     function void trial_begin();

@@ -178,6 +178,7 @@
     record.earliest = earliest;
     record.latest = latest;
     record.entered = 1'b1;
+    model.s0_cycle = earliest;
     record.decision = model.feedback_element(entry.element,
                                              sweep_at(earliest + longint'(LOOKUP_STAGE)),
                                              sweep_at(latest + longint'(LOOKUP_STAGE)));

@@ -171,6 +171,9 @@
     axil_queue.delete();
     axil_state = AXIL_IDLE;
     feedback_clear_run();
+
+    // every caller has just asserted reset, which loses the writes still short of S25
+    model.lose_writes(enabled_cycle);
   endfunction
 
   // ingress: accepted beats and the header window
@@ -317,6 +320,7 @@
     admit_tag_known = 1'b1;
     admit_tag_last  = probe_admit_tag;
     operations_unadmitted = 0;
+    model.s0_cycle = enabled_cycle;
     if (commit_window) begin
       pmap_expect other;
       model.trial_begin();
