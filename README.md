@@ -433,28 +433,25 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   wins, which needs two same-context writers ahead of the reader and so step 11 at the earliest,
   was not found within 1,200 s, whose last 19 minutes went to step 10.
 - Timing is not closed at 575 MHz. `make synth` times the full design whole before placement at
-  2.019 ns, with 15,266 failing endpoints in three units: the lookup (14,490), the image (562) and
-  the engine (214). Their eight groups are listed under Measured results. Two of them (12,544
-  endpoints) are the key-table read and write address copies (`u_table.read_bucket_q`,
-  `u_table.write_bucket_q`), each bit of which reaches the address pins of 56 macros through one
-  unbuffered inverter of 56 or 57 loads, a net that placement buffers. The six others are logic
-  depth, with no net above 10 loads. Five start at the stash's `stash_decide_index_s19` or at the
-  in-flight entries (`inflight_data`), go through the stash entry select or the in-flight compare
-  and then the S19 decision in `u_decide`, and end at the table's copy of the S19 write
-  (`u_table.newest_write`, 1.857 ns) or, through the unregistered `lookup_ctx_result_s19`, at the
-  engine's `key_stage` and `key_kind_s20` (1.794 ns) and the image's
-  `decompress_crc_base_request_s20` (2.019 ns). The sixth is the engine's own S24 decode from
-  `forward_copy_s24` to `u_decomp/decoded_s25` (1.748 ns, 9 ps late). No failing path runs through
-  the in-flight word nets of 139 to 146 loads that set the earlier figure (6.810 ns, 114,559
-  failing endpoints, before the word copies), and no path into the time base's sweep-copy macros
-  fails. `make pnr` has not reached placement (below).
+  1.950 ns, with 12,731 failing endpoints in two units: the lookup (12,727) and the engine (4).
+  This run was made on the RTL with the 352-bit state word and the lookup's decision registered at
+  S20, before the feedback rules of the context engine, the mode and tag bytes of IR and IR-DYN and
+  the decompressor's elements. The partitions of the context engine, the compressor and the
+  decompressor have changed since, and their figures there are of the earlier RTL. Their four
+  groups are listed under Measured results. Two of them (12,544 endpoints) are the key-table read
+  and write address copies (`u_table.read_bucket_q`, `u_table.write_bucket_q`), each bit of which
+  reaches the address pins of 56 macros through one unbuffered inverter of 56 or 57 loads, a net
+  that placement buffers. The lookup's in-flight compare into `u_table.newest_write` (1.859 ns, 183
+  endpoints) and the engine's S24 decode from `forward_copy_s24` to `u_decomp/decoded_s25`
+  (1.754 ns, 4 endpoints, 15 ps late) are logic depth, with no net above 10 loads. With the S20
+  registers no failing path crosses from the lookup into the image or the engine, where the run
+  before them had 974 such endpoints (2.019 ns into the image). `make pnr` has not reached
+  placement (below).
   `make synth-unit UNIT=pmap_lookup` (full size, before placement) gives 228,223 cells (31,194
   sequential, 896 `fakeregfile_128x64` macros). Its worst register-to-register path is 2.457 ns,
   from a key-table read address copy (`u_table.read_bucket_q`) back to its own enable through the
   same inverter of 57 loads. In its netlist no in-flight word register drives more than 14 loads,
-  the key-table word copies drive 17, and the stash's entry copy 37. In that run, made before the
-  lookup registered its decision at S20, the worst port path was `lookup_ctx_result_s19`, 565 ps
-  past its 30% output budget.
+  the key-table word copies drive 17, and the stash's entry copy 37.
 - The lookup misses the period after placement at the layout size (`make place-unit
   UNIT=pmap_lookup`, Layout above) by 10 ps register to register, from the stash entry copy
   `u_stash.write` through the S19 decision into `lookup_decomp_result_s20`, and by 144 ps on port
@@ -464,7 +461,7 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   an input. The placement before the S20 registers missed by 47 ps register to register and by
   282 ps at the then unregistered outputs. The best register-to-register figure of the present RTL
   is therefore -0.010 ns.
-- The lookup now registers its decision at S20, in one copy for the engine (`lookup_ctx_ctrl_s20`,
+- The lookup registers its decision at S20, in one copy for the engine (`lookup_ctx_ctrl_s20`,
   `lookup_ctx_result_s20`) and one for the image (`lookup_decomp_bank_s20`,
   `lookup_decomp_result_s20`). The engine decodes its S20 operation from those registers, and the
   image requests the base term at S21 from a CRC lane that finishes its sums in two stages, so the
@@ -472,9 +469,9 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   placement) gives 239,091 cells (33,784 sequential, 896 `fakeregfile_128x64` macros). Its worst
   setup path, port paths included, is 1.946 ns (207 ps over the period) from the key-table read
   address copy `u_table.read_bucket_q` through the unbuffered inverter of 56 loads described above,
-  and the S20 outputs leave from registers. The whole-design `make synth` figures above were made
-  before this change, and `make synth` has not been run since. The two-stage base-term lane
-  (`pmap_crc_base_lane`) has not been synthesized.
+  and the S20 outputs leave from registers. The two-stage base-term lane (`pmap_crc_base_lane`) was
+  synthesized as a partition of the `make synth` above (69,777 cells), where no failing path ends
+  in the CRC unit.
 - The context engine's update loops were reworked so that no add, compare or CRC term follows a
   select driven by a registered outcome, and the window span is picked by one-hot ends. Every
   register that drove the state memory, the stash, the readout, the table reads of S22 or the
