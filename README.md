@@ -213,13 +213,13 @@ the unit's own ports).
 |---|---|---|---|---|---|---|
 | `u_ctrl` | 244,520 | 1.325 | 1.325 | 0 | `u_egress/egress_pipe_en[0]` to `u_ctrl/u_counters.global_count_q[63]`, 20 cells through a net of 54 loads | |
 | `u_timebase` | 15,431 (128 macros) | 1.362 | 1.362 | 0 | `u_timebase/write_clear_done_q[2]` to `u_timebase/g_copy_way[1].u_copy_ram.g_macro.g_bank[0].g_column[0].g_128x64.u_regfile`, 5 cells through a net of 32 loads | 1.364 |
-| `u_ingress` | 78,650 | 1.483 | 1.313 | 0 | `s0_axis_tkeep[25]` to `u_ingress/window_length_q[5]`, 20 cells | not run |
+| `u_ingress` | 78,650 | 1.483 | 1.313 | 0 | `s0_axis_tkeep[25]` to `u_ingress/window_length_q[5]`, 20 cells | 2.696 register to register, placed without timing (957 ps past) |
 | `u_parser` | 203,795 | 0.896 | 0.896 | 0 | `u_ingress/ingress_hdrbuf_wr_data[12]` to `u_parser/g_layer[0].u_layer.select_extract_action[0]`, 16 cells | |
 | `u_classifier` | 23,756 | 0.647 | 0.647 | 0 | `u_parser/g_layer[5].u_layer.out_phv[827]` to `u_classifier/match_pick_vector_s13[1]`, 10 cells | |
 | `u_decompress_unpack` | 15,228 | 1.201 | 1.201 | 0 | `u_parser/g_layer[5].u_layer.out_phv[83]` to `u_decompress_unpack/front_s13[45]`, 24 cells | |
 | `u_decompress_image` | 9,509 | 0.618 | 0.618 | 0 | `u_egress/egress_pipe_en[0]` to `u_decompress_image/ir_valid_s16`, 8 cells through a net of 54 loads | |
 | `u_lookup` | 269,313 (896 macros) | 1.950 | 1.950 | 12,727 | `u_lookup/u_table/write_bucket_q[144]` to `u_lookup/u_table/g_way[3].u_ram.g_macro.g_bank[0].g_column[0].g_128x64.u_regfile`, 1 cell through a net of 57 loads | 1.749 register to register (stash entry copy through the S19 decision into `lookup_decomp_result_s20`); port paths 144 ps past their budget (known issue) |
-| `u_ctx_engine` | 703,303 (768 macros) | 1.754 | 1.754 | 4 | `u_ctx_engine/forward_copy_s24[9]` to `u_ctx_engine/u_decomp/decoded_s25[660]`, 38 cells | state store 0.946 register to register (0.793 ns of slack); compressor part 1.825 (86 ps past the period); decompressor part not run |
+| `u_ctx_engine` | 703,303 (768 macros) | 1.754 | 1.754 | 4 | `u_ctx_engine/forward_copy_s24[9]` to `u_ctx_engine/u_decomp/decoded_s25[660]`, 38 cells | state store 0.946 register to register (0.793 ns of slack); compressor part 1.825 (86 ps past the period); decompressor part 2.613 (874 ps past) |
 | `u_compress` | 75,328 | 1.510 | 1.510 | 0 | `u_ctx_engine/u_comp/u_effective_pick.select_copy_n[3]` to `u_compress/u_pack.compress_crc_out_request_s26[220]`, 34 cells | not run |
 | `u_decompress_rebuild` | 42,094 | 1.300 | 1.300 | 0 | `u_ctx_engine/u_decomp/decoded_s25[1054]` to `u_decompress_rebuild/u_result_register.out_data[1409]`, 29 cells through a net of 12 loads | |
 | `u_crc` | 610,369 | 0.930 | 0.930 | 0 | `u_crc/u_constgen.g_width[3].polynomial_q[31]` to `u_crc/u_constgen.constgen_lane_constants[14779]`, 17 cells | |
@@ -295,6 +295,9 @@ on all paths, port paths included. A placed figure is timed with an ideal clock.
 | `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed | 79,130 | 11,563 | 37.4% | 0.063 | 0.036 | yes | not routed | not routed | 20.867 |
 | `pmap_lookup` | `place-unit UNIT=pmap_lookup` | placed | 133,379 (56 `fakeregfile_128x64`) | 17,295 | 41.6% | -0.144 | 0.013 | no | not routed | not routed | 214.980 |
 | `pmap_ctx_engine_comp` | `place-unit UNIT=pmap_ctx_engine_comp` | placed | 140,483 | 16,043 | 43.0% | -0.295 | 0.038 | no | not routed | not routed | 43.630 |
+| `pmap_ctx_engine_comp`, second run | `place-unit UNIT=pmap_ctx_engine_comp` | placed | 159,384 | 18,208 | 42.6% | -0.252 | 0.037 | no | not routed | not routed | 35.693 |
+| `pmap_ctx_engine_decomp` | `place-unit UNIT=pmap_ctx_engine_decomp REMOVE_ABC_BUFFERS=1` | placed | 451,670 | 52,362 | 46.8% | -1.655 | 0.038 | no | not routed | not routed | 363.106 |
+| `pmap_ingress` | `place-unit UNIT=pmap_ingress DIE_SIDE=280 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0` | placed | 116,325 | not read | 15.7% | -1.363 | met | no | not routed | not routed | 53.2 |
 | `pmap_ctx_engine_store` | `place-unit UNIT=pmap_ctx_engine_store` | placed | 18,841 (40 `fakeregfile_128x64`) | 2,167 | 41.3% | 0.402 | 0.009 | yes | not routed | not routed | 133.420 |
 
 In the compressor (13,377 pins) the worst setup path runs from the `ctx_compress_result_s25` input
@@ -328,6 +331,31 @@ The context engine's compressor part (5,271 pins, 140,483 cells) misses the peri
 by 86 ps register to register, from the kept select copy `u_forward_pick.select_copy_n` to
 `effective_ways_s25`, the same path that leads its synthesis figure. Its worst setup path is a
 port path from the input `prep_comp_packet_s24` (-0.295 ns). It took 28 minutes on three threads.
+
+The compressor part's second placement, on the same RTL, misses by 110 ps register to register on
+the same path (`u_forward_pick.select_copy_n` to `effective_ways_s25`) and by 252 ps from the
+input `prep_comp_packet_s24`, with 1,740 failing endpoints. Its best register-to-register figure
+is therefore the first run's -0.086 ns.
+
+The context engine's decompressor part (12,338 pins, 451,670 cells) misses by 874 ps register to
+register, from `decoded_s25` of the packet ahead back into the S24 pick (`pick_s24`), and by
+1,655 ps on the port path from `engine_decomp_fields_s25` to `decomp_engine_final_s25`, which runs
+between the 30% budgets of two of its own ports and is registered by the engine around it (3,434
+failing endpoints). `REMOVE_ABC_BUFFERS=1` skips the flow's floorplan `repair_timing`, which in
+the first run had worked 51 minutes on 1,001 port endpoints when it was stopped. The second run
+took about 85 minutes from synthesis to `repair_design`, on one thread beside other work.
+
+The ingress (22,903 pins) was placed on a die of 280 µm with global placement neither timing- nor
+routability-driven, because a first run at 8% utilization did not leave global placement within
+2.5 hours. It misses by 957 ps register to register, from `ingress_pbuf_wr_addr[1]` to
+`g_port[0].carrier_entry_q[16]`, and by 1,363 ps from a port path starting at `pipe_en`, with 802
+failing endpoints. Its cell area was not read from that run. In `make synth` the same unit has
+1.313 ns register to register, so the miss is that of a placement made without timing on a die
+sized by its pins.
+
+The CRC lane (`pmap_crc_lane`, `place-unit UNIT=pmap_crc_lane DIE_SIDE=712
+REMOVE_ABC_BUFFERS=1 GPL_ROUTABILITY_DRIVEN=0`) was in `repair_design` when the figures above were
+read and has no placed figure.
 
 ### Netlist reset check
 
@@ -493,10 +521,9 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   `make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report step
   cannot read the black box, so its netlist was timed with OpenSTA outside the make targets. The
   state store and the compressor part have been placed (Layout above). The compressor part misses
-  by 86 ps register to register on its first placement, and the decompressor part has not been
-  placed.
+  by 86 ps register to register at best and the decompressor part by 874 ps (Layout above).
 - `pmap_ingress` (1.484 ns from a port, 1.343 ns register to register) is within 15% of the period
-  before placement in `make synth` and has not been placed. Alone, with the feedback slots, it gives
+  before placement in `make synth`, and misses after a placement made without timing (Layout above). Alone, with the feedback slots, it gives
   1.483 ns from a port and 1.058 ns register to register (`make synth-unit UNIT=pmap_ingress`).
 - `make pnr` has not reached placement. Its synthesis keeps the module hierarchy through technology
   mapping (`SYNTH_HIERARCHICAL=1`), so ABC maps one module at a time. Mapped flat in a first run,
@@ -518,8 +545,12 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   clock tree synthesis at 40% utilization, where detailed placement could not place one clock
   buffer among its 40 macros (`DPL-0036`). At `CORE_UTILIZATION=30` it passed that step and was
   stopped in global routing.
-- The context engine's decompressor part, the ingress and the CRC unit have not been placed since
-  the RTL changes above. The lookup (133,379 cells at the layout size) took 62 minutes on three
+- Placed at the layout size (Layout above), the context engine's decompressor part misses by
+  0.874 ns register to register (`decoded_s25` into `pick_s24`) and 1.655 ns on a port-to-port path,
+  the compressor part by 0.086 ns (best of two runs, 0.110 ns on the second), and the ingress by
+  0.957 ns register to register on a placement made without timing. These are the best figures of
+  two runs each, and the misses remain. The CRC lane has no placed figure (Layout above). The
+  figures below are from before those runs. The lookup (133,379 cells at the layout size) took 62 minutes on three
   threads from synthesis to `repair_design` beside other work, and the engine's compressor part
   (140,483 cells) 28 minutes. The context engine (698,711 cells in `make synth`) is placed in its
   three parts. The decompressor part has 12,186 pins (a `DIE_SIDE` of at least 147 µm) and about
