@@ -554,7 +554,7 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   threads from synthesis to `repair_design` beside other work, and the engine's compressor part
   (140,483 cells) 28 minutes. The context engine (698,711 cells in `make synth`) is placed in its
   three parts. The decompressor part has 12,186 pins (a `DIE_SIDE` of at least 147 µm) and about
-  350,000 cells, far more than the others, and has not been run. The CRC lane (`pmap_crc_lane`) has 58,979 pins, nearly all of them its
+  350,000 cells, far more than the others; its placed figure is in the Layout section above. The CRC lane (`pmap_crc_lane`) has 58,979 pins, nearly all of them its
   58,356-bit constant input, so it needs a `DIE_SIDE` of at least 708 µm for its 70,854 cells and
   has not been run. The ingress has 22,835 pins, so it needs a `DIE_SIDE` of at least 274 µm,
   which leaves its cells about 15% of the core, and an earlier placement at 8% utilization did not
