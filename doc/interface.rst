@@ -111,7 +111,8 @@ Ports
    * - ``tod``
      - in
      - 64
-     - Time of day from the modem's time unit, same clock domain, sampled at S0.
+     - Time of day from the modem's time unit, same clock domain, sampled in the packet's admission
+       slot cycle.
    * - ``s_fb_axis_tvalid``
      - in
      - 1
@@ -352,7 +353,9 @@ it offers one (the slot is lent). Otherwise the element at the head of the feedb
 the slot if one waits, and otherwise the slot is empty. A feedback slot goes to a waiting element
 first, and when no element waits it is an ordinary packet slot of its owner that can be lent. A
 maintenance slot carries a pending control-plane context operation or a sweep invalidate,
-alternating between the two when both wait, and is never lent.
+alternating between the two when both wait, and is never lent. Which of the two goes first when
+both wait, and so whether a readout of a timed-out entry returns its old word or zeros, is free as
+seen from the ports.
 
 .. list-table::
    :header-rows: 1
@@ -749,7 +752,8 @@ layer sits at the current offset, how long the layer is and where the walk goes 
      - 
      - Nothing.
 
-Fields are read from the 64 bytes that start at the layer offset.
+Fields are read from the 64 bytes that start at the layer offset. A later layer of a type replaces
+the fields and offset of an earlier one, and IPv4 and IPv6 count as one type.
 
 .. list-table:: Length modes (``action.length_mode``)
    :header-rows: 1
@@ -1384,7 +1388,8 @@ own field values in this order. Multi-byte fields are most significant byte firs
 #. Dynamic tail (10 bytes, in every image): timestamp residue (4), timestamp stride (2), payload
    type (1), TOS or traffic class (1), TTL or hop limit (1), flags byte (bit 0 DF, bit 1 UDP
    checksum present, bit 2 RTP padding, other bits zero). Residue, stride and payload type are zero
-   for kinds other than UDP-RTP.
+   for kinds other than UDP-RTP. An IR-DYN's DF and padding bits enter the image as carried,
+   whatever the kind and version.
 
 The image always includes ``DTS`` and ``DID``, whether or not the format carries the timestamp or the
 IP ID. A decompressor that missed a change of either offset therefore fails the CRC instead of
@@ -1460,7 +1465,8 @@ A packet that learns its context starts from the start state, and so does a pack
 none state with an update repeat of zero, which is how a control insert leaves an entry. The start
 state is state none, update repeat ``L``, offset repeat 0, refresh count 0, last refresh
 time the packet's own, both windows of both fields set to the packet's own value with the block
-count at zero, and the packet's own dynamic fields and offsets. Neither the RAM word nor any older
+count at zero, the packet's own dynamic fields and offsets, and, for IP-only and UDP, a last ``SN``
+of 0xFFFF. Neither the RAM word nor any older
 packet's update is used. It then goes through the steps below like any other packet.
 
 For each packet, in the order the packets were admitted and as if one at a time:
@@ -1475,7 +1481,8 @@ For each packet, in the order the packets were admitted and as if one at a time:
 #. A refresh is due when the packet interval ``N`` is not zero and the refresh count is zero or at
    least ``N``, or when the time interval ``T`` is not zero and
    ``(tod_sample[31:16] - last_refresh_time) mod 2^16 >= T``.
-   Here ``tod_sample`` is the value of the ``tod`` input that the packet sampled at S0. The ``tuser``
+   Here ``tod_sample`` is the value of the ``tod`` input sampled in the packet's admission slot
+   cycle. The ``tuser``
    time-of-day stamp is never used. The first packet at or after the interval refreshes, and a
    packet one count of ``tod[31:16]`` short of it does not.
 #. The packet is an IR when the state is none or a refresh is due. Otherwise it is an IR-DYN when
@@ -1505,8 +1512,8 @@ Width choice and windows. Let ``W`` be 16 for ``SN`` and 32 for ``TS_scaled``. F
 fields the context keeps two blocks, each holding the lowest and highest whole ``W``-bit value of up
 to ``L`` packets. Lowest and highest are taken in ``W``-bit serial arithmetic: ``b`` is above ``a``
 when ``(b - a) mod 2^W`` is below ``2^(W-1)``. A packet joins the current block (starting it afresh
-when the block count is zero), the block count rises by one, and when it reaches ``L`` the current
-block becomes the previous block and the count returns to zero. The conservative range of a field is
+when the block count is zero), the block count rises by one, and when it reaches ``L`` or more the
+current block becomes the previous block and the count returns to zero. The conservative range of a field is
 the lowest and highest value over the previous block and, when its count is not zero, the current
 block. It always covers at least the last ``L`` packets.
 
@@ -1569,7 +1576,8 @@ Decompressor
 A decompressor context is created or replaced by an IR that passes its CRC, which puts it in the full
 state with every reference taken from the IR. An IR that hits an existing context rewrites its key
 word (static fields and profile) as an insert. A context written by a control insert is in the none
-state. An IR-DYN that passes its CRC moves a context in any state to full.
+state. An IR-DYN that passes its CRC moves a context in any state to full. It takes every
+reference, the previous references and offsets included, from its own fields, as an IR does.
 
 A compressed packet on a full context is decoded with up to four candidates, in this order. The first
 whose CRC passes wins, and its verdict becomes the packet's ``crc_outcome``.
@@ -1678,16 +1686,22 @@ An applied element is processed in S0 order between the packets of its context. 
 first, every comparison below is made against the state the packet ahead left, and a packet behind
 the element takes the state the element left.
 
-The pending ``SN`` marks the oldest packet whose ACK may confirm. A packet sets it to its own
-``SN`` when it starts from the start state or carries a dynamic change or an offset change. A NACK
-or STATIC-NACK that acts on the context (O and R), a mode change and R's unacknowledged limit set it
-to one more than the highest ``SN`` sent, which is the ``SN`` of the next packet in a sequence that
-moves by one. A confirming ACK in O or R moves it to the ACK's ``SN``.
+The pending ``SN`` marks the oldest packet whose ACK may confirm. The highest ``SN`` sent
+(``high``) is the highest ``SN`` of the conservative range as the packet or element finds it, so a
+single backward RTP step cannot widen what an ACK may confirm.
 
-The highest ``SN`` sent (``high``) is the highest ``SN`` of the conservative range, so a single
-backward RTP step cannot widen what an ACK may confirm. An ACK confirms when its tag matches and
-both ``(sn - pending) mod 2^16`` and ``(high - sn) mod 2^16`` are below ``2^15``. Right after the
-pending ``SN`` has moved past ``high`` no ACK confirms, until a packet has been sent. In O and R an
+A packet that starts from the start state sets the pending ``SN`` to its own ``SN``. A packet that
+carries a dynamic change or an offset change sets it to its own ``SN`` when
+``(SN - high - 1) mod 2^16`` is below ``2^15``, and otherwise to ``high + 1``. An ACK for a packet
+sent before the change therefore never confirms it, also after a backward step of the ``SN``, and
+such a change is confirmed only once the flow has sent a packet from ``high + 1`` on. A NACK or
+STATIC-NACK that acts on the context (O and R), a mode change and R's unacknowledged limit set it
+to ``high + 1``, which is the ``SN`` of the next packet in a sequence that moves by one. A confirming
+ACK in O or R moves it to the ACK's ``SN``.
+
+An ACK confirms when its tag matches and both ``(sn - pending) mod 2^16`` and
+``(high - sn) mod 2^16`` are below ``2^15``. While the pending ``SN`` lies past ``high`` no ACK
+confirms, until a packet with an ``SN`` from the pending one on has been sent. In O and R an
 ACK that does not confirm, and asks for no mode change, is ignored and counted in
 ``GCNT_FB_IGNORE_STALE``.
 
@@ -1732,7 +1746,8 @@ context the number sent since the context moved down.
    * - Block rotation
      - Every ``L`` packets
      - Every ``L`` packets
-     - Only at a confirming ACK whose ``SN`` is at or after the current block's lowest ``SN``
+     - Only at a confirming ACK whose ``SN`` lies in the current block and above the previous
+       block's highest ``SN``
    * - 16,384 packets sent in full without a confirming ACK
      - 
      - 
@@ -1754,11 +1769,15 @@ and tag until a confirming ACK.
 
 In R a packet joins the current block and the block count rises by one while it is below ``L``, so
 the block is closed only by a confirming ACK. A count at or above ``L`` (after a commit that lowered
-``L``) stays as it is. At a confirming ACK whose ``SN`` is at or after the lowest ``SN``
-of the current block (with a block count above zero), the current block of both ``SN`` and
-``TS_scaled`` becomes the previous block and the block count returns to zero. The conservative range
-then covers every packet from the newest one acknowledged. Without ACKs it widens until only whole
-widths fit and packets leave as IR-DYN. In every mode the compressor sends no field outside the
+``L``) stays as it is. A confirming ACK rotates the blocks when the block count is above zero and
+its ``SN`` lies in the current block and above the previous one, that is when
+``(sn - low) mod 2^16``, ``(high_current - sn) mod 2^16`` and ``(sn - high_previous - 1) mod 2^16``
+are all below ``2^15`` for the current block's lowest and highest ``SN`` and the previous block's
+highest. The current block of both ``SN`` and ``TS_scaled`` then becomes the previous block and the
+block count returns to zero. Feedback arrives in the order the packets were sent, so the
+acknowledged packet was then sent after the current block began, and the conservative range still
+covers it and every packet after it. A confirming ACK that does not rotate leaves both blocks as
+they are. Without ACKs the range widens until only whole widths fit and packets leave as IR-DYN. In every mode the compressor sends no field outside the
 interval that its own conservative range allows.
 
 The range of an R context must not span half the ``SN`` space. A full R context whose unacknowledged
@@ -2491,7 +2510,7 @@ Register map
      - ``CTX_ID``
      - RW
      - 0
-     - Bits 14:0 the context ID for a readout.
+     - Bits 14:0 the context ID for a readout. Bits 31:15 read as zero.
    * - 0x0208
      - ``CTX_STATUS``
      - RO
@@ -3062,7 +3081,9 @@ All counters are 32 bits and wrap.
 
 ``CNT_RX_PACKETS`` counts a packet in its admission cycle at S0 and ``CNT_LEARN`` in the cycle after
 its lookup decision (S20). ``IRQ_NO_ROOM`` is likewise an event in the cycle after the decision of
-the learn or insert that found no room. Every other per-port counter counts a packet at S48, once.
+the learn or insert that found no room. ``CNT_LENGTH_MISMATCH`` counts a flagged packet, and
+``IRQ_LENGTH_MISMATCH`` is set, once, after its last beat, at a cycle that is free as seen from the
+ports. Every other per-port counter counts a packet at S48, once.
 Once the pipeline has drained, ``CNT_RX_PACKETS`` equals ``CNT_TX_PACKETS`` plus the seven drop
 counters, ``CNT_TX_PACKETS`` equals the sum of the three ``CNT_TX_*`` mode counters, and
 ``CNT_TX_PASS`` equals the sum of the five pass counters.
