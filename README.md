@@ -23,9 +23,16 @@ specified in `doc/interface.rst`.
 ## Status
 
 This is release 1.0 (`CHANGELOG.md`). It has the features below and passes the test command,
-with the known issues listed at the end. It does not yet meet two release criteria of the
-specification: timing is not closed at 575 MHz, and `make pnr` has not taken the layout build to a
-routed design (Layout and Known issues).
+with the known issues listed at the end. It does not yet meet these release criteria of the
+specification (Layout and Known issues):
+
+- Timing is not closed at 575 MHz.
+- `make pnr` has not taken the layout build to a routed design.
+- The synthesized netlist has not run a top-level test. No make target simulates it with the
+  top-level testbench, because the layout build's netlist has 2.3 million cells.
+- The netlist reset check has not been run on the top, only on five units.
+- The O and R modes are not fit for use. Some of their top-level runs fail, some with headers that
+  pass their CRC and differ from the original, which is known data corruption.
 
 The whole pipeline runs end to end at the top level. The packet path has ingress with the slot
 frame, lending and beat-credit shaping, the six-layer parser, the classifier, the deparser with the
