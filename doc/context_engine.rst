@@ -320,16 +320,20 @@ the location for its tag alone and writes zeros with the next tag. An insert of 
 writes zeros and reads nothing.
 
 The mode, tag, pending SN and unacknowledged count are body fields, so every decision on them is
-made at S24 for each candidate row. For an element each row forms the tag match, the mode asked,
-the two serial differences of the confirm test against that row's pending SN and range high, the
-rotation test against the current block's low end, and the next body (mode, pending SN, count and,
-for a rotating ACK in R, the previous block taken from the current one). Each row also carries the
-range high itself (``top`` in the gaps), picked from the window ends with the serial compares that
-already choose the gaps, and the span of the current block for a rotation. For a packet each row
-forms the R block rule, the count step, the limit test and the ``2L`` test. The limit test takes
-the full state of the row before the packet ahead, which is exact because whatever changes the
-state of an R context also restarts its count. At S25 the element's kinds and the R rules only
-select the typed fields, as the packet steps do.
+made at S24 for each candidate row. For an element each row forms the tag match, the mode asked, the
+two serial differences of the confirm test against that row's pending SN and range high, the three
+of the rotation test against both ends of the current block and the high end of the previous one,
+and the next body (mode, pending SN, count and, for a rotating ACK in R, the previous block taken
+from the current one). Each row also carries the range high itself (``top`` in the gaps), picked
+from the window ends with the serial compares that already choose the gaps, and the span of the
+current block for a rotation. For a packet each row forms the R block rule, the count step, the
+block close at a count of ``L`` or more, the limit test, the ``2L`` test and the pending SN of a
+change. The block close compares the count with ``L`` and the count step with ``L``, so that no
+5-bit sum can wrap. The pending SN test subtracts ``top`` from the packet's SN, and for the master
+sequence number it is the sign of the row's high gap, because that gap is taken against the last SN.
+The limit test takes the full state of the row before the packet ahead, which is exact because
+whatever changes the state of an R context also restarts its count. At S25 the element's kinds and
+the R rules only select the typed fields, as the packet steps do.
 
 A learned packet reads its location for the tag of what it held. Its start row takes the next tag
 of row A or row U, or tag 1 when the operation ahead is a decompressor write, chosen at the end of

@@ -147,7 +147,7 @@ module pmap_ctx_engine_comp_formal_checker
     return (k >= width) || ((a <= b) && (b <= field_mask(k)));
   endfunction
 
-  // a value joins the current block, which becomes the previous one after L values
+  // a value joins the current block, which closes at a count of L or more
   function automatic held_t join_block(input held_t held, input logic [31:0] sn,
                                        input logic [31:0] ts, input logic [4:0] loss_window,
                                        input logic reliable);
@@ -176,7 +176,7 @@ module pmap_ctx_engine_comp_formal_checker
       if (held.block_count >= loss_window) begin
         next.block_count = held.block_count;
       end
-    end else if (next.block_count == loss_window) begin
+    end else if ((6'(held.block_count) + 6'd1) >= 6'(loss_window)) begin
       next.sn_previous = next.sn_current;
       next.ts_previous = next.ts_current;
       next.block_count = '0;
@@ -212,6 +212,7 @@ module pmap_ctx_engine_comp_formal_checker
     logic    [ FORMATS-1:0] fit;
     logic                   reliable;
     logic                   limit;
+    logic    [        15:0] change_pending;
 
     rtp                    = prep.kind == COMP_KIND_RTP;
     loss_window            = profile[PROFILE_LOSS_LSB+:5];
@@ -252,7 +253,11 @@ module pmap_ctx_engine_comp_formal_checker
     dts = rtp ? ts[15:0] - sn : '0;
     did = prep.ipv6 ? '0 : prep.ip_id - sn;
 
-    // changes, refresh and the packet type
+    // changes, refresh and the packet type; a change sets the pending SN past the range high
+    sn_range = range_of(held.sn_current, held.sn_previous, held.block_count != '0, SN_WHOLE);
+    ts_range = range_of(held.ts_current, held.ts_previous, held.block_count != '0, TS_WHOLE);
+    change_pending = above({16'd0, sn}, sn_range.high + 32'd1, SN_WHOLE) ? sn :
+        sn_range.high[15:0] + 16'd1;
     if ((prep.dynamic.tos != held.tos) || (prep.dynamic.ttl != held.ttl) ||
         (prep.dynamic.df != held.df) ||
         (prep.dynamic.checksum_present != held.checksum_present) ||
@@ -263,22 +268,20 @@ module pmap_ctx_engine_comp_formal_checker
         held.machine = MACHINE_STATIC;
       end
       held.unack   = '0;
-      held.pending = sn;
+      held.pending = change_pending;
     end
     if (prep.dynamic.checksum_present != held.checksum_present) begin
       held.machine = MACHINE_NONE;
     end
     if ((dts != held.dts) || (did != held.did)) begin
       held.offset_repeat = loss_window;
-      held.pending = sn;
+      held.pending = change_pending;
     end
     reliable = held.mode == FB_MODE_R;
     limit = reliable && (held.machine == MACHINE_FULL) && (held.unack == UNACK_MAX);
     due = ((packets != '0) && ((held.refresh_count == '0) || (held.refresh_count >= packets))) ||
         ((period != '0) && ((now - held.refresh_time) >= period));
 
-    sn_range = range_of(held.sn_current, held.sn_previous, held.block_count != '0, SN_WHOLE);
-    ts_range = range_of(held.ts_current, held.ts_previous, held.block_count != '0, TS_WHOLE);
     for (int unsigned format = 0; format < FORMATS; format++) begin
       logic [4:0] k_sn;
       logic [5:0] k_ts;
@@ -432,6 +435,10 @@ module pmap_ctx_engine_comp_formal_checker
           held.offset_repeat = '0;
           if ((held.block_count != '0) && above(
                   {16'd0, element.sn}, held.sn_current.low, SN_WHOLE
+              ) && above(
+                  held.sn_current.high, {16'd0, element.sn}, SN_WHOLE
+              ) && above(
+                  {16'd0, element.sn}, held.sn_previous.high + 32'd1, SN_WHOLE
               )) begin
             held.sn_previous = held.sn_current;
             held.ts_previous = held.ts_current;

@@ -40,7 +40,9 @@ module pmap_ctx_engine_comp_row
   assign count_step = row_body.block_count + 1'b1;
   assign count_next = (reliable && (row_body.block_count >= packet.loss_window)) ?
       row_body.block_count : count_step;
-  assign complete = !reliable && (count_step == packet.loss_window);
+  // count + 1 >= L without the add, so that a count of 31 cannot wrap to zero
+  assign complete = !reliable &&
+      ((row_body.block_count >= packet.loss_window) || (count_step == packet.loss_window));
   assign empty_next = complete || (count_next == '0);
 
   pmap_ctx_engine_track u_sn_track (
@@ -111,6 +113,18 @@ module pmap_ctx_engine_comp_row
       (!dynamic_change && (row_body.unack >= CTX_UNACK_W'(packet.unconfirmed_last)));
   assign sn_after = packet.master ? row_body.residue + ctx_value_t'(2) : packet.sn + 1'b1;
 
+  // pending SN of a change, never at or below the range high the packet finds
+  logic       sn_past_high;
+  ctx_value_t pending_change;
+
+  // The master SN is the residue plus one, so its distance to high + 1 is the high gap.
+  assign sn_past_high = packet.master ? above(
+      row_body.sn.gaps.high
+  ) : above(
+      packet.sn + ~row_body.sn.gaps.top
+  );
+  assign pending_change = sn_past_high ? row_sn : row_body.sn.gaps.top + 1'b1;
+
   // feedback element against the row
   logic     element_zero_nack;
   logic     element_applies;
@@ -144,6 +158,10 @@ module pmap_ctx_engine_comp_row
   assign moved_down = mode_change || nack || static_nack;
   assign rotate = confirm && (mode_after == FB_MODE_R) && (row_body.block_count != '0) && above(
       packet.element_sn - row_body.sn.current.low
+  ) && above(
+      row_body.sn.current.high - packet.element_sn
+  ) && above(
+      packet.element_sn + ~row_body.sn.previous.high
   );
 
   // rotation makes the current block the previous one, its span taken from its gaps
@@ -245,7 +263,7 @@ module pmap_ctx_engine_comp_row
       if (limit) begin
         row_next_body.pending = sn_after;
       end else if (dynamic_change || offset_change) begin
-        row_next_body.pending = row_sn;
+        row_next_body.pending = pending_change;
       end
       if (limit) begin
         row_next_body.unack = '0;

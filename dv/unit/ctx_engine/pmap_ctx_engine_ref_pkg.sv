@@ -469,7 +469,9 @@ package pmap_ctx_engine_ref_pkg;
           state.unack = 0;
           if (state.mode == MODE_R) begin
             state.offset_repeat = 0;
-            if ((state.block_count != 0) && below_half(element.sn - state.sn_current_low)) begin
+            if ((state.block_count != 0) && below_half(element.sn - state.sn_current_low) &&
+                below_half(state.sn_current_high - element.sn) &&
+                below_half(element.sn - state.sn_previous_high - 1)) begin
               outcome.rotate = 1;
               state.sn_previous_low = state.sn_current_low;
               state.sn_previous_high = state.sn_current_high;
@@ -585,7 +587,13 @@ package pmap_ctx_engine_ref_pkg;
     if (packet.checksum_present != state.checksum_present) state.state = STATE_NONE;
     offset_change = (dts != state.dts) || (did != state.did);
     if (offset_change) state.offset_repeat = profile.loss_window;
-    if (dynamic_change || offset_change) state.pending = sn;
+
+    // range as found, and the pending SN of a change
+    comp_range(state, 0, sn_low, sn_high);
+    comp_range(state, 1, ts_low, ts_high);
+    if (dynamic_change || offset_change) begin
+      state.pending = below_half(sn - int'(sn_high) - 1) ? sn : (int'(sn_high) + 1) & MASK16;
+    end
 
     // a count at or past N is left by a commit that lowered N
     outcome.late_refresh = (profile.refresh_packets != 0) &&
@@ -594,9 +602,6 @@ package pmap_ctx_engine_ref_pkg;
                ((state.refresh_count == 0) || (state.refresh_count >= profile.refresh_packets))) ||
         ((profile.refresh_time != 0) &&
          (((packet.now - state.refresh_time) & MASK16) >= profile.refresh_time));
-
-    comp_range(state, 0, sn_low, sn_high);
-    comp_range(state, 1, ts_low, ts_high);
 
     outcome.format = 0;
     outcome.inverted_window = 0;
@@ -698,9 +703,9 @@ package pmap_ctx_engine_ref_pkg;
     if (reliable) begin
       if (state.block_count < profile.loss_window) state.block_count++;
     end else begin
-      state.block_count = (state.block_count + 1) & 31;
+      state.block_count++;
     end
-    if (!reliable && (state.block_count == profile.loss_window)) begin
+    if (!reliable && (state.block_count >= profile.loss_window)) begin
       state.sn_previous_low = state.sn_current_low;
       state.sn_previous_high = state.sn_current_high;
       state.ts_previous_low = state.ts_current_low;
