@@ -136,6 +136,25 @@ test-top-modes: $(TOP_TB_BINARY)
 	    { case " $(TOP_MODES_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
 	      *) exit 1 ;; esac; }'
 
+# late ACKs after a backward SN step in R and O, a target of its own with its known failures run
+# and reported
+TESTS += test-top-modes-ack
+
+TOP_MODES_ACK_RUNS := \
+  top_modes_ack_rotate_r:1 \
+  top_modes_ack_change_r:1 \
+  top_modes_ack_change_o:1
+
+TOP_MODES_ACK_KNOWN := $(filter $(TOP_MODES_ACK_RUNS),$(shell cat dv/known_failures.txt))
+
+.PHONY: test-top-modes-ack
+test-top-modes-ack: $(TOP_TB_BINARY)
+	@printf '%s\n' $(TOP_MODES_ACK_RUNS) | tr ':' ' ' | \
+	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
+	  sh -c 'bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) "$$0" "$$1" || \
+	    { case " $(TOP_MODES_ACK_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
+	      *) exit 1 ;; esac; }'
+
 # context reuse and reset, and the timeouts, each a target of its own so a known failure of one
 # leaves the others in the pass decision
 TESTS += test-top-reuse test-top-timeouts
