@@ -75,6 +75,16 @@
       s.block_count = 0;
     endfunction
 
+    // A change may come with an SN at or below the highest sent, so the pending SN never goes
+    // back to a packet sent before the change.
+    static function bit [15:0] change_pending_sn(compressor_state_t s, bit [15:0] sn);
+      bit [31:0] low;
+      bit [31:0] high;
+      conservative_range(s, 1'b0, low, high);
+      if (16'(sn - high[15:0] - 16'h1) < 16'h8000) return sn;
+      return 16'(high[15:0] + 16'h1);
+    endfunction
+
     static function void join_block(ref bit [31:0] low, ref bit [31:0] high,
                                     input bit [31:0] value, input bit fresh,
                                     input bit timestamp);
@@ -242,6 +252,7 @@
       bit carries_offsets;
       bit reliable;
       bit unacknowledged_limit;
+      bit [15:0] change_pending;
 
       // profile and its IR and IR-DYN entries
       profile = profile_of(outcome.bank, int'(outcome.profile));
@@ -316,10 +327,11 @@
       reliable = s.mode == MODE_R;
 
       // changes and refresh
+      change_pending = change_pending_sn(s, f.sn);
       if (dynamic_change(s, f)) begin
         s.update_repeat = profile.loss_window;
         if (s.state == CONTEXT_FULL) s.state = CONTEXT_STATIC;
-        s.pending_sn = f.sn;
+        s.pending_sn = change_pending;
         s.unacknowledged = 0;
       end
 
@@ -327,7 +339,7 @@
       if (s.checksum_present != f.checksum_present) s.state = CONTEXT_NONE;
       if (s.dts != f.dts || s.did != f.did) begin
         s.offset_repeat = profile.loss_window;
-        s.pending_sn = f.sn;
+        s.pending_sn = change_pending;
       end
       f.mode = 2'(s.mode);
       f.incarnation = s.incarnation;
@@ -371,10 +383,10 @@
         s.sn_high = sn_high[15:0];
       end
       join_block(s.ts_low, s.ts_high, f.ts_scaled, s.block_count == 0, 1'b1);
-      s.block_count++;
-      if (reliable) begin
-        if (s.block_count > profile.loss_window) s.block_count = profile.loss_window;
-      end else if (s.block_count >= profile.loss_window) rotate_blocks(s);
+      if (!reliable) begin
+        s.block_count++;
+        if (s.block_count >= profile.loss_window) rotate_blocks(s);
+      end else if (s.block_count < profile.loss_window) s.block_count++;
       s.df = f.df;
       s.padding = f.padding;
       s.checksum_present = f.checksum_present;

@@ -106,6 +106,12 @@
       return serial_before(s.pending_sn, sn) && serial_before(sn, high[15:0]);
     endfunction
 
+    // in the current block and past every SN of the previous one
+    static function bit ack_rotates(compressor_state_t s, bit [15:0] sn);
+      return s.block_count != 0 && serial_before(s.sn_low, sn) && serial_before(sn, s.sn_high) &&
+          serial_before(16'(s.sn_high_previous + 16'h1), sn);
+    endfunction
+
     static function bit [15:0] next_after_high(compressor_state_t s);
       bit [31:0] low;
       bit [31:0] high;
@@ -152,7 +158,7 @@
           s.unacknowledged = 0;
           if (s.mode == MODE_R) begin
             s.offset_repeat = 0;
-            if (s.block_count != 0 && serial_before(s.sn_low, element.sn)) rotate_blocks(s);
+            if (ack_rotates(s, element.sn)) rotate_blocks(s);
           end
         end
         FB_NACK: begin

@@ -792,9 +792,119 @@
     check(model.feedback_output_held() == 0, "output FIFO after reset");
   endfunction
 
+  // one packet of the UDP flow on a state written ahead of it, checked for the blocks it leaves
+  function automatic void block_case(string name, ctx_id_t id, compressor_state_t given,
+                                     pmap_frame frame, int count, bit [15:0] low_previous,
+                                     bit [15:0] high_previous, bit [15:0] low, bit [15:0] high);
+    compressor_state_t s;
+    model.write_state(int'(id), pack_compressor(given));
+    void'(model.predict(frame, model.bank_active));
+    s = model.compressor_of(id);
+    check(s.block_count == count && s.sn_low_previous == low_previous &&
+          s.sn_high_previous == high_previous && (count == 0 || (s.sn_low == low &&
+                                                                s.sn_high == high)),
+          $sformatf("%s: %s, expected blocks %0d sn %0d-%0d / %0d-%0d", name, state_text(s), count,
+                    low_previous, high_previous, low, high));
+  endfunction
+
+  // blocks that close at a count of L or more, the pending SN of a change, and the ACKs that
+  // rotate the blocks in R
+  function automatic void window_rules();
+    pmap_frame flow[$];
+    pmap_expect outcome;
+    compressor_state_t given;
+    compressor_state_t want;
+    ctx_id_t id;
+
+    // pending SN of a change against the range 100 to 105
+    model = new();
+    given = worked_state(MODE_U);
+    check(model.change_pending_sn(given, 16'd106) == 16'd106 &&
+          model.change_pending_sn(given, 16'd110) == 16'd110 &&
+          model.change_pending_sn(given, 16'h8069) == 16'h8069 &&
+          model.change_pending_sn(given, 16'h806A) == 16'd106 &&
+          model.change_pending_sn(given, 16'd105) == 16'd106 &&
+          model.change_pending_sn(given, 16'd104) == 16'd106 &&
+          model.change_pending_sn(given, 16'd90) == 16'd106,
+          "pending SN of a change against the range 100 to 105");
+    given.block_count = 0;
+    check(model.change_pending_sn(given, 16'd104) == 16'd104 &&
+          model.change_pending_sn(given, 16'd103) == 16'd104,
+          "pending SN of a change against the previous block 100 to 103 alone");
+
+    // R ACKs that confirm, with and without a rotation
+    given = worked_state(MODE_R);
+    given.state = CONTEXT_STATIC;
+    given.update_repeat = 4;
+    want = given;
+    want.state = CONTEXT_FULL;
+    want.update_repeat = 0;
+    want.offset_repeat = 0;
+    want.pending_sn = 16'd105;
+    want.unacknowledged = 0;
+    want.block_count = 0;
+    want.sn_low_previous = 16'd104;
+    want.sn_high_previous = 16'd105;
+    element_case("R ACK at the current block's highest SN", given,
+                 element_of(0, FB_ACK, FB_MODE_R, 5, 105), want);
+    given.sn_high_previous = 16'd104;
+    want = given;
+    want.state = CONTEXT_FULL;
+    want.update_repeat = 0;
+    want.offset_repeat = 0;
+    want.pending_sn = 16'd104;
+    want.unacknowledged = 0;
+    element_case("R ACK in the current block at the previous block's highest SN", given,
+                 element_of(0, FB_ACK, FB_MODE_R, 5, 104), want);
+    given.sn_high_previous = 16'd107;
+    want.sn_high_previous = 16'd107;
+    want.pending_sn = 16'd106;
+    element_case("R ACK between the current block and the previous block's highest SN", given,
+                 element_of(0, FB_ACK, FB_MODE_R, 5, 106), want);
+    want.pending_sn = 16'd105;
+    element_case("R ACK in the current block below the previous block's highest SN", given,
+                 element_of(0, FB_ACK, FB_MODE_R, 5, 105), want);
+
+    // counts left above L by a commit that lowered it, on the UDP flow with L = 4
+    loss_window = MODES_LOSS_WINDOW;
+    model = new();
+    program_tables();
+    udp_flow(flow);
+    if (flow.size() < 10) begin
+      check(1'b0, "model_flows holds too few UDP frames");
+      return;
+    end
+    outcome = model.predict(flow[0], model.bank_active);
+    id = outcome.meta.ctx_id;
+    for (int i = 1; i < 5; i++) void'(model.predict(flow[i], model.bank_active));
+    given = model.compressor_of(id);
+    check(given.state == CONTEXT_FULL && given.block_count == 1 && given.sn_low == 16'd4 &&
+          given.sn_low_previous == 16'd0 && given.sn_high_previous == 16'd3,
+          {"UDP flow after five packets: ", state_text(given)});
+    given.block_count = 9;
+    block_case("U count of 9", id, given, flow[5], 0, 16'd4, 16'd5, 16'd0, 16'd0);
+    given = model.compressor_of(id);
+    given.block_count = 31;
+    given.sn_low = 16'd6;
+    given.sn_high = 16'd6;
+    block_case("U count of 31", id, given, flow[6], 0, 16'd6, 16'd6, 16'd0, 16'd0);
+    given = model.compressor_of(id);
+    given.mode = MODE_R;
+    given.block_count = 9;
+    given.sn_low = 16'd7;
+    given.sn_high = 16'd7;
+    block_case("R count of 9", id, given, flow[7], 9, 16'd6, 16'd6, 16'd7, 16'd7);
+    given = model.compressor_of(id);
+    given.block_count = 3;
+    block_case("R count of 3", id, given, flow[8], 4, 16'd6, 16'd6, 16'd7, 16'd8);
+    block_case("R count of 4", id, model.compressor_of(id), flow[9], 4, 16'd6, 16'd6, 16'd7,
+               16'd9);
+  endfunction
+
   function automatic void modes_rules();
     tag_rules();
     compressor_events();
+    window_rules();
     reliable_packets();
     reliable_changes();
     decompressor_events();
