@@ -36,7 +36,7 @@ module pmap_deparser
     logic           drop;
     pbuf_addr_t     pbuf_start;
     logic           check_length;
-    frame_len_t     expected_length;
+    egress_len_t    expected_length;
     axis_user_out_t user;
   } request_side_t;
 
@@ -235,8 +235,8 @@ module pmap_deparser
 
     expected_full = expected_base_s35 + expected_change_s35;
     side_s35_next = side_s35;
-    side_s35_next.expected_length = (expected_full > EXPECTED_W'({FRAME_LEN_W{1'b1}})) ?
-        '1 : frame_len_t'(expected_full);
+    side_s35_next.expected_length = (expected_full > EXPECTED_W'({EGRESS_LEN_W{1'b1}})) ?
+        '1 : egress_len_t'(expected_full);
   end
 
   // s36

@@ -38,6 +38,7 @@ package pmap_pkg;
   localparam int unsigned TOD_W = 64;
   localparam int unsigned META_W = 32;
   localparam int unsigned FRAME_LEN_W = 14;
+  localparam int unsigned EGRESS_LEN_W = FRAME_LEN_W + 1;
   localparam int unsigned MIN_FRAME_BYTES = 64;
   localparam int unsigned MAX_GROWTH_BYTES = 64;
 
@@ -114,6 +115,7 @@ package pmap_pkg;
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [FRAME_LEN_W-1:0] frame_len_t;
+  typedef logic [EGRESS_LEN_W-1:0] egress_len_t;
   typedef logic [PBUF_ADDR_W-1:0] pbuf_addr_t;
   typedef logic [HDR_OFFSET_W-1:0] hdr_offset_t;
   typedef logic [EPOCH_W-1:0] epoch_t;
@@ -456,7 +458,7 @@ package pmap_pkg;
     logic [7:0]                 new_length;
     logic [NEW_HDR_BYTES*8-1:0] new_header;
     logic                       check_length;
-    frame_len_t                 expected_length;
+    egress_len_t                expected_length;
     axis_user_out_t             user;
   } realign_req_t;
 

@@ -46,7 +46,7 @@ package pmap_realigner_pkg;
     lane_count_t             header_lanes_first;
     lane_count_t             header_lanes_second;
     logic                    check_length;
-    frame_len_t              expected_length;
+    egress_len_t             expected_length;
     axis_user_out_t          user;
     logic [HDR_W-1:0]        header;
   } realign_packet_t;
@@ -67,7 +67,7 @@ package pmap_realigner_pkg;
     source_len_t    source_length;
     byte_shift_t    shift;
     logic           check_length;
-    frame_len_t     expected_length;
+    egress_len_t    expected_length;
     axis_user_out_t user;
   } realign_slot_t;
 

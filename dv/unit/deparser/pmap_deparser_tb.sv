@@ -8,6 +8,8 @@ module pmap_deparser_tb;
   localparam int MAX_LENGTH = 1518;
   localparam int ERROR_LIMIT = 10;
   localparam int MAX_OFFSET = 20;
+  localparam int LARGEST_FRAME = (1 << FRAME_LEN_W) - 1;
+  localparam int LARGEST_EGRESS = LARGEST_FRAME + MAX_GROWTH_BYTES;
 
   logic                     clk;
   logic                     rst_n;
@@ -45,6 +47,7 @@ module pmap_deparser_tb;
     edit_t        edit;
     byte unsigned parked      [HDR_BYTES];
     byte unsigned middle      [        $];
+    bit           long_frame;
     realign_req_t expected;
   endclass
 
@@ -58,6 +61,7 @@ module pmap_deparser_tb;
   int    ipv6_rebuilds;
   int    dropped;
   int    maintenance;
+  int    long_checked;
 
   task automatic fail(string message);
     errors++;
@@ -152,6 +156,20 @@ module pmap_deparser_tb;
     return phv_t'(bits);
   endfunction
 
+  // egress length that the header states, moved by the edit for a compressed header, whose check is
+  // on the ingress frame
+  function automatic int stated_length(slot_c slot);
+    int stated;
+    stated = int'(slot.phv.ip.length) + (slot.phv.ip.version6 ? 40 : 0);
+    if (slot.edit.kind == EDIT_COMPRESSED) begin
+      stated += int'(slot.phv.ip_offset) + int'(slot.edit.comp_length) -
+          (int'(slot.phv.header_length) - int'(slot.phv.ip_offset));
+    end else begin
+      stated += int'(slot.phv.comp_offset);
+    end
+    return stated;
+  endfunction
+
   function automatic slot_c new_packet(int now);
     slot_c        slot;
     int           length;
@@ -234,6 +252,18 @@ module pmap_deparser_tb;
       end
     endcase
 
+    // a stated length on either side of the largest ingress frame, up to the largest egress
+    slot.long_frame = slot.phv.ip_valid && (slot.edit.kind != EDIT_KEEP) &&
+        ($urandom_range(7, 0) == 0);
+    if (slot.long_frame) begin
+      int target;
+      target = $urandom_range(LARGEST_EGRESS, LARGEST_FRAME - 16);
+      slot.phv.ip.length = 16'(target - (stated_length(slot) - int'(slot.phv.ip.length)));
+      if (slot.edit.kind == EDIT_REBUILD) begin
+        rebuild_headers(slot.phv, slot.middle);
+      end
+    end
+
     // expected request from the byte lists
     out.delete();
     for (int index = 0; index < replace_start; index++) out.push_back(slot.parked[index]);
@@ -252,23 +282,18 @@ module pmap_deparser_tb;
     for (int index = 0; index < int'(slot.expected.new_length); index++) begin
       slot.expected.new_header[8*index+:8] = out[index];
     end
-    // the egress frame is checked against the length the header states, moved by the edit for a
-    // compressed header, whose check is on the ingress frame
     slot.expected.check_length = ((slot.edit.kind == EDIT_REBUILD) ||
                                   (slot.edit.kind == EDIT_COMPRESSED)) && slot.phv.ip_valid;
     begin
       int stated;
-      stated = int'(slot.phv.ip.length) + (slot.phv.ip.version6 ? 40 : 0);
-      if (slot.edit.kind == EDIT_COMPRESSED) begin
-        stated += int'(slot.phv.ip_offset) + int'(slot.edit.comp_length) -
-            (int'(slot.phv.header_length) - int'(slot.phv.ip_offset));
-      end else begin
-        stated += int'(slot.phv.comp_offset);
-      end
-      if ((stated < 0) || (stated > int'({FRAME_LEN_W{1'b1}}))) begin
+      bit saturated;
+      stated = stated_length(slot);
+      // carried exactly up to the largest egress frame, saturated past the field
+      saturated = (stated > LARGEST_EGRESS) && (stated > int'({EGRESS_LEN_W{1'b1}}));
+      if ((stated < 0) || saturated) begin
         slot.expected.expected_length = '1;
       end else begin
-        slot.expected.expected_length = frame_len_t'(stated);
+        slot.expected.expected_length = egress_len_t'(stated);
       end
     end
     slot.expected.user.user = slot.ctrl.user;
@@ -326,6 +351,9 @@ module pmap_deparser_tb;
       end
     end else begin
       checked[slot.edit.kind]++;
+      if (slot.long_frame && (stated_length(slot) > LARGEST_FRAME)) begin
+        long_checked++;
+      end
       if (slot.ctrl.drop) begin
         dropped++;
       end
@@ -353,6 +381,7 @@ module pmap_deparser_tb;
     ipv6_rebuilds = 0;
     dropped = 0;
     maintenance = 0;
+    long_checked = 0;
     foreach (checked[index]) checked[index] = 0;
 
     rst_n = 1'b0;
@@ -436,6 +465,9 @@ module pmap_deparser_tb;
         (checked[EDIT_REBUILD] == 0) || (ipv4_rebuilds == 0) || (ipv6_rebuilds == 0)) begin
       fail("an edit kind was never checked");
     end
+    if (long_checked == 0) begin
+      fail($sformatf("no stated length past %0d bytes was checked", LARGEST_FRAME));
+    end
     if (errors == 0) begin
       string summary;
       summary = $sformatf(
@@ -445,8 +477,8 @@ module pmap_deparser_tb;
           checked[EDIT_COMPRESSED],
           checked[EDIT_REBUILD]
       );
-      $display("PASS deparser %s ipv4=%0d ipv6=%0d dropped=%0d maintenance=%0d cycles=%0d",
-               summary, ipv4_rebuilds, ipv6_rebuilds, dropped, maintenance, cycle);
+      $display("PASS deparser %s ipv4=%0d ipv6=%0d dropped=%0d maintenance=%0d long=%0d cycles=%0d",
+               summary, ipv4_rebuilds, ipv6_rebuilds, dropped, maintenance, long_checked, cycle);
     end else begin
       $display("FAIL deparser seed=%0d errors=%0d", seed, errors);
     end

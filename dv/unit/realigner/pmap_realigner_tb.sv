@@ -21,6 +21,10 @@ module pmap_realigner_tb;
   localparam int SWEEP_LENGTHS[9] = '{64, 65, 127, 128, 129, 191, 192, 193, 1518};
   localparam int RANDOM_FRAMES = 2500;
 
+  // frames near the largest ingress length, whose egress can pass it by the growth
+  localparam int LARGEST_FRAME = (1 << FRAME_LEN_W) - 1;
+  localparam int LONG_FRAMES = 12;
+
   logic                       clk;
   logic                       rst_n;
   logic                       pipe_en;
@@ -184,6 +188,7 @@ module pmap_realigner_tb;
     int shift;
     bit drop;
     bit sweep;
+    bit long_frame;
   } plan_t;
 
   plan_t  plan             [                PORTS] [      $];
@@ -204,6 +209,7 @@ module pmap_realigner_tb;
   int     frames_dropped;
   int     beats_checked;
   int     stall_cycles;
+  int     long_checked;
   int     mismatch_emitted [                PORTS];
   int     mismatch_reported[                PORTS];
   int     mismatch_pending [                PORTS];
@@ -222,19 +228,22 @@ module pmap_realigner_tb;
     end
   endtask
 
-  function automatic void add_frame(int port, int length, int shift, bit drop, bit sweep);
+  function automatic void add_frame(int port, int length, int shift, bit drop, bit sweep,
+                                    bit long_frame = 1'b0);
     plan_t entry;
-    entry.length = length;
-    entry.shift  = shift;
-    entry.drop   = drop;
-    entry.sweep  = sweep;
+    entry.length     = length;
+    entry.shift      = shift;
+    entry.drop       = drop;
+    entry.sweep      = sweep;
+    entry.long_frame = long_frame;
     plan[port].push_back(entry);
     // dropped frames in between
     if ($urandom_range(99, 0) < 4) begin
-      entry.length = $urandom_range(MAX_LENGTH, MIN_LENGTH);
-      entry.shift  = $urandom_range(MAX_SHIFT - MIN_SHIFT, 0) + MIN_SHIFT;
-      entry.drop   = 1'b1;
-      entry.sweep  = 1'b0;
+      entry.length     = $urandom_range(MAX_LENGTH, MIN_LENGTH);
+      entry.shift      = $urandom_range(MAX_SHIFT - MIN_SHIFT, 0) + MIN_SHIFT;
+      entry.drop       = 1'b1;
+      entry.sweep      = 1'b0;
+      entry.long_frame = 1'b0;
       plan[port].push_back(entry);
     end
   endfunction
@@ -264,6 +273,13 @@ module pmap_realigner_tb;
       for (int index = 0; index < RANDOM_FRAMES; index++) begin
         add_frame(port, random_length(), $urandom_range(MAX_SHIFT - MIN_SHIFT, 0) + MIN_SHIFT,
                   ($urandom_range(99, 0) < 8), 1'b1);
+      end
+      for (int index = 0; index < LONG_FRAMES; index++) begin
+        int length;
+        int shift;
+        length = $urandom_range(LARGEST_FRAME, LARGEST_FRAME - 40);
+        shift  = $urandom_range(MAX_SHIFT + 16, 0) - 16;
+        add_frame(port, length, shift, 1'b0, 1'b0, 1'b1);
       end
     end
   endtask
@@ -362,6 +378,20 @@ module pmap_realigner_tb;
         plan_t entry;
         entry = plan[port].pop_front();
         writing[port] = new(port, entry.length, entry.shift, entry.drop, entry.sweep);
+        if (entry.long_frame) begin
+          // the length check always runs, with an error of one byte either way on some frames
+          writing[port].check_length = 1'b1;
+          writing[port].expected_length = writing[port].out_length;
+          case ($urandom_range(
+              7, 0
+          ))
+            0: writing[port].expected_length = writing[port].out_length - 1;
+            1: writing[port].expected_length = writing[port].out_length + 1;
+            default: begin
+            end
+          endcase
+          writing[port].mismatch = (writing[port].expected_length != writing[port].out_length);
+        end
         writing[port].start_addr = write_addr[port];
         waiting[port] = writing[port];
         write_beat[port] = 0;
@@ -428,7 +458,7 @@ module pmap_realigner_tb;
         deparser_realigner_req_s41.new_header[8*index+:8] = frame.header[index];
       end
       deparser_realigner_req_s41.check_length = frame.check_length;
-      deparser_realigner_req_s41.expected_length = frame_len_t'(frame.expected_length);
+      deparser_realigner_req_s41.expected_length = egress_len_t'(frame.expected_length);
       deparser_realigner_req_s41.user = frame.user;
     end
   endtask
@@ -589,6 +619,9 @@ module pmap_realigner_tb;
         if (frame.next_out_beat == frame.out_beats()) begin
           void'(outstanding[port].pop_front());
           frames_checked++;
+          if (frame.check_length && (frame.out_length > LARGEST_FRAME)) begin
+            long_checked++;
+          end
           if (frame.sweep) begin
             shift_seen[frame.shift]   = 1'b1;
             length_seen[frame.length] = 1'b1;
@@ -765,6 +798,9 @@ module pmap_realigner_tb;
     for (int length = MIN_LENGTH; length <= MAX_LENGTH; length++) begin
       if (!length_seen[length]) missing_lengths++;
     end
+    if (long_checked == 0) begin
+      fail($sformatf("no length check on an egress frame past %0d bytes", LARGEST_FRAME));
+    end
     if ((missing_shifts != 0) || (missing_lengths != 0)) begin
       fail($sformatf(
            "coverage: %0d shifts and %0d lengths never checked", missing_shifts, missing_lengths));
@@ -791,8 +827,9 @@ module pmap_realigner_tb;
           total_cycles,
           stall_cycles
       );
-      $display("PASS realigner %s mismatches=%0d/%0d occupancy=%0d/%0d", summary,
-               mismatch_emitted[0], mismatch_emitted[1], occupancy_peak[0], occupancy_peak[1]);
+      $display("PASS realigner %s mismatches=%0d/%0d occupancy=%0d/%0d long=%0d", summary,
+               mismatch_emitted[0], mismatch_emitted[1], occupancy_peak[0], occupancy_peak[1],
+               long_checked);
     end else begin
       $display("FAIL realigner seed=%0d errors=%0d", seed, errors);
     end
