@@ -369,6 +369,7 @@ module pmap_ctx_engine_tb;
   int       cover_elements;
   int       cover_confirm;
   int       cover_rotate;
+  int       cover_rotate_refused;
   int       cover_mode_change;
   int       cover_stale;
   int       cover_zero_nack;
@@ -378,7 +379,7 @@ module pmap_ctx_engine_tb;
   int       cover_element_behind;
   int       cover_packet_behind;
   int       cover_ignored;
-  bit       last_was_element     [          POOL];
+  bit       last_was_element       [          POOL];
   int       last_write_slot        [          POOL];
   int       last_outcome           [          POOL];
   int       checked_slots;
@@ -1146,8 +1147,8 @@ module pmap_ctx_engine_tb;
     slot.result.valid = 1'b1;
     slot.result.ctx_id = ID_POOL[pool];
     held = comp_unpack(contexts[pool].word);
-    element.kind = (kind >= 0) ? kind : (chance(50) ? ELEMENT_ACK : (chance(50) ? ELEMENT_NACK :
-                                                                      ELEMENT_STATIC_NACK));
+    element.kind = (kind >= 0) ?
+        kind : (chance(50) ? ELEMENT_ACK : (chance(50) ? ELEMENT_NACK : ELEMENT_STATIC_NACK));
     element.tag = (exact || chance(85)) ? held.tag : (chance(50) ? 0 : pick(1, 15));
     element.mode = (mode >= 0) ? mode : (chance(85) ? held.mode : pick(MODE_U, MODE_R));
     last_sn = (contexts[pool].kind == PROFILE_RTP) ? contexts[pool].sn : held.residue;
@@ -1175,12 +1176,15 @@ module pmap_ctx_engine_tb;
     slot.result.ctx_valid = 1'b1;
     slot.result.key = key_word(pool, MODE_COMPRESS);
     slot.expect_write = 1;
-    slot.expect_word = comp_element(contexts[pool].word, profiles[slot.ctrl.bank][contexts[pool].profile],
-                                    element, outcome);
+    slot.expect_word = comp_element(
+        contexts[pool].word, profiles[slot.ctrl.bank][contexts[pool].profile], element, outcome);
     slot.expect_fb_count[GCNT_FB_IGNORE_STALE] = outcome.stale;
     slot.expect_fb_count[GCNT_MODE_CHANGES] = outcome.mode_change;
     if (outcome.confirm) cover_confirm++;
     if (outcome.rotate) cover_rotate++;
+    if (outcome.confirm && !outcome.rotate && (held.mode == MODE_R) && (held.block_count != 0)) begin
+      cover_rotate_refused++;
+    end
     if (outcome.mode_change) cover_mode_change++;
     if (outcome.stale) cover_stale++;
     if ((element.kind == ELEMENT_STATIC_NACK) && (element.tag == 0) && !outcome.stale &&
@@ -1316,6 +1320,50 @@ module pmap_ctx_engine_tb;
         cover_limit_element++;
       end
     end
+    steady_phase = 0;
+  endfunction
+
+  function automatic void push_element(pool_t pool, int kind, int mode, int sn);
+    slot_c slot;
+    slot = new_slot();
+    slot.ctrl.bank = 1'b0;
+    feedback_slot(slot, pool, kind, mode, sn, 1);
+    slot.id = ID_POOL[pool];
+    slots.push_back(slot);
+  endfunction
+
+  // A confirmed UDP-RTP context in R sends z and A, and the ACK of z rotates both into the
+  // previous block. Three packets then step back below A, and the late ACK of A confirms but
+  // must not rotate, because A lies above the current block.
+  function automatic void generate_rotation_slots();
+    pool_t       pool;
+    comp_state_t held;
+    int          sn_z;
+    int          sn_a;
+    pool = 1;
+    steady_phase = 1;
+    forced_profile = PROFILE_RTP;
+    slots.push_back(steady_slot(pool, 1));
+    forced_profile = -1;
+    for (int index = 0; index < 3; index++) slots.push_back(steady_slot(pool, 0));
+    push_element(pool, ELEMENT_NACK, MODE_R, 0);
+    slots.push_back(steady_slot(pool, 0));
+    held = comp_unpack(contexts[pool].word);
+    push_element(pool, ELEMENT_ACK, MODE_R, held.sn_current_high);
+
+    // z and A, then the ACK of z
+    slots.push_back(steady_slot(pool, 0));
+    sn_z = contexts[pool].sn;
+    slots.push_back(steady_slot(pool, 0));
+    sn_a = contexts[pool].sn;
+    push_element(pool, ELEMENT_ACK, MODE_R, sn_z);
+
+    // back to A - 6 with the offsets kept, then the late ACK of A
+    contexts[pool].sn = (sn_a - 7) & MASK16;
+    contexts[pool].ts -= 32'd7;
+    contexts[pool].ip_id = (contexts[pool].ip_id - 7) & MASK16;
+    for (int index = 0; index < 3; index++) slots.push_back(steady_slot(pool, 0));
+    push_element(pool, ELEMENT_ACK, MODE_R, sn_a);
     steady_phase = 0;
   endfunction
 
@@ -1644,6 +1692,7 @@ module pmap_ctx_engine_tb;
     decomp_force = FORCE_NONE;
     generate_slots(slot_count);
     generate_feedback_slots();
+    generate_rotation_slots();
     if (limit_run) generate_limit_slots();
     if (wide_count > 0) generate_wide_slots(wide_count);
 
@@ -1685,17 +1734,18 @@ module pmap_ctx_engine_tb;
       coverage_ok = 0;
     end
     if ((wide_count > 0) && (cover_whole_inverted < WIDE_GOAL)) coverage_ok = 0;
-    if ((cover_confirm == 0) || (cover_rotate == 0) || (cover_mode_change == 0) ||
+    if ((cover_confirm == 0) || (cover_rotate == 0) || (cover_rotate_refused == 0) ||
+        (cover_mode_change == 0) ||
         (cover_stale == 0) || (cover_zero_nack == 0) || (cover_reliable == 0) ||
         (cover_element_behind == 0) || (cover_packet_behind == 0) || (cover_ignored == 0) ||
         (limit_run && ((cover_limit == 0) || (cover_limit_element == 0)))) begin
       coverage_ok = 0;
     end
     $display(
-        "elements %0d ignored %0d confirm %0d rotate %0d mode-change %0d stale %0d zero-tag-nack %0d; packets in R %0d limit %0d; element behind packet %0d packet behind element %0d",
-        cover_elements, cover_ignored, cover_confirm, cover_rotate, cover_mode_change,
-        cover_stale, cover_zero_nack, cover_reliable, cover_limit, cover_element_behind,
-        cover_packet_behind);
+        "elements %0d ignored %0d confirm %0d rotate %0d no-rotate %0d mode-change %0d stale %0d zero-tag-nack %0d; packets in R %0d limit %0d; element behind packet %0d packet behind element %0d",
+        cover_elements, cover_ignored, cover_confirm, cover_rotate, cover_rotate_refused,
+        cover_mode_change, cover_stale, cover_zero_nack, cover_reliable, cover_limit,
+        cover_element_behind, cover_packet_behind);
     for (int kind = FEEDBACK_ACK; kind <= FEEDBACK_STATIC_NACK; kind++) begin
       for (int mode = FEEDBACK_MODE_U; mode <= FEEDBACK_MODE_R; mode++) begin
         if ((mode != FEEDBACK_MODE_U) && (cover_feedback[kind][mode] == 0)) coverage_ok = 0;
