@@ -136,6 +136,26 @@ test-top-modes: $(TOP_TB_BINARY)
 	    { case " $(TOP_MODES_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
 	      *) exit 1 ;; esac; }'
 
+# block counts at or above the loss window, the R runs on one seed for each L from 3 to 6
+TESTS += test-top-modes-window
+
+TOP_WINDOW_RUNS := \
+  top_modes_window_commit:1 \
+  top_modes_window_r_back:1 \
+  top_modes_window_r_back:2 \
+  top_modes_window_r_back:3 \
+  top_modes_window_r_back:4
+
+TOP_WINDOW_KNOWN := $(filter $(TOP_WINDOW_RUNS),$(shell cat dv/known_failures.txt))
+
+.PHONY: test-top-modes-window
+test-top-modes-window: $(TOP_TB_BINARY)
+	@printf '%s\n' $(TOP_WINDOW_RUNS) | tr ':' ' ' | \
+	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
+	  sh -c 'bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) "$$0" "$$1" || \
+	    { case " $(TOP_WINDOW_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
+	      *) exit 1 ;; esac; }'
+
 # context reuse and reset, and the timeouts, each a target of its own so a known failure of one
 # leaves the others in the pass decision
 TESTS += test-top-reuse test-top-timeouts
