@@ -492,6 +492,7 @@
   `include "tb_top_feedback.svh"
   `include "tb_top_modes.svh"
   `include "tb_top_modes_ack.svh"
+  `include "tb_top_modes_window.svh"
 
   // test selection
   initial begin : main
@@ -609,6 +610,8 @@
       return 1'b1;
       "top_modes_ack_rotate_r", "top_modes_ack_change_r", "top_modes_ack_change_o":
       return 1'b1;
+      "top_modes_window_commit", "top_modes_window_r_back":
+      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -696,6 +699,8 @@
   `PMAP_TOP_TEST("top_modes_ack_rotate_r", test_modes_ack_rotate_r)
   `PMAP_TOP_TEST("top_modes_ack_change_r", test_modes_ack_change_r)
   `PMAP_TOP_TEST("top_modes_ack_change_o", test_modes_ack_change_o)
+  `PMAP_TOP_TEST("top_modes_window_commit", test_modes_window_commit)
+  `PMAP_TOP_TEST("top_modes_window_r_back", test_modes_window_r_back)
 
 `undef PMAP_TOP_TEST
 
