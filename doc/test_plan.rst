@@ -363,6 +363,13 @@ Built tests
        build through more than two epoch wraps, idle for random spans and once for exactly one
        wrap. Every packet is checked against the model, so no timed-out entry comes back, and
        ``GCNT_TIMEOUTS`` is read throughout and must equal the model exactly at the end.
+   * - ``top_ctx_loopback``, ``top_random``, ``top_reset_ctx`` (``make test-top-macros``, macro
+       build)
+     - The three tests at full size with ``PMAP_ASAP7_MACROS`` defined, as in synthesis, on the
+       register-file models in ``dv/models``. Every array over 4,096 bits is tiled from macros, so
+       the bank selects, address and data copies and read timing of the taped-out RAMs carry
+       traffic and resets, checked against the model as in the flop build. The power-up state
+       words are read from the tiles.
    * - ``top_fb_locations``
      - After the full-bucket fill (table entries and the whole stash learned) and four
        decompression inserts, elements go to live compression entries in the table and the stash,

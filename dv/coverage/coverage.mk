@@ -37,6 +37,7 @@ $(foreach config,$(FORMAL_SVA_CONFIGS),\
   $(eval COVERAGE_BINARY_formal_sva_ts_jumps-$(config) := $(FORMAL_SVA_BUILD)/$(config)/Vpmap_formal_sva_tb))
 COVERAGE_BINARY_top := $(TOP_TB_BINARY)
 COVERAGE_BINARY_top-proof := $(TOP_PROOF_BINARY)
+COVERAGE_BINARY_top-macros := $(TOP_MACROS_BINARY)
 
 coverage_binary = $(COVERAGE_BINARY_$(1))
 
@@ -65,6 +66,7 @@ COVERAGE_TOP_RUNS := $(addprefix top.,$(subst :,.,$(filter-out $(TOP_TB_KNOWN) $
   $(TOP_FB_KNOWN) $(TOP_MODES_KNOWN),$(TOP_TB_RUNS) $(TOP_REUSE_RUNS) $(TOP_TIMEOUT_RUNS) $(TOP_SINGLE_RUNS) \
   $(TOP_FB_RUNS) $(TOP_MODES_RUNS))))
 COVERAGE_TOP_PROOF_RUNS := $(addprefix top-proof.,$(subst :,.,$(filter-out $(TOP_TB_KNOWN),$(TOP_PROOF_RUNS))))
+COVERAGE_TOP_MACROS_RUNS := $(addprefix top-macros.,$(subst :,.,$(TOP_MACROS_RUNS)))
 
 $(foreach seed,$(CRC_SEEDS),$(eval COVERAGE_ARGS_crc.$(seed) := +cases=$(CRC_CASES)))
 $(foreach run,$(LOOKUP_RUNS),$(eval COVERAGE_ARGS_lookup-$(subst -,.,$(run)) := $(LOOKUP_ARGS_$(run))))
@@ -73,8 +75,8 @@ $(foreach config,$(FORMAL_SVA_CONFIGS),$(foreach seed,$(FORMAL_SVA_SEEDS),\
   $(eval COVERAGE_ARGS_formal_sva_ts_jumps-$(config).$(seed) := +ts_jumps)))
 
 coverage_seed = $(subst .,,$(suffix $(1)))
-COVERAGE_DATA := $(foreach run,$(COVERAGE_UNIT_RUNS) $(COVERAGE_TOP_RUNS) $(COVERAGE_TOP_PROOF_RUNS),\
-  $(call coverage_file,$(run)))
+COVERAGE_DATA := $(foreach run,$(COVERAGE_UNIT_RUNS) $(COVERAGE_TOP_RUNS) $(COVERAGE_TOP_PROOF_RUNS) \
+  $(COVERAGE_TOP_MACROS_RUNS),$(call coverage_file,$(run)))
 
 # a run that make test left without data, because it failed or has not been made, is made here
 define COVERAGE_UNIT_RUN_RULE
@@ -99,10 +101,12 @@ $(call coverage_file,$(1)): $(call coverage_binary,$(2))
 endef
 $(foreach run,$(COVERAGE_TOP_RUNS),$(eval $(call COVERAGE_TOP_RUN_RULE,$(run),top)))
 $(foreach run,$(COVERAGE_TOP_PROOF_RUNS),$(eval $(call COVERAGE_TOP_RUN_RULE,$(run),top-proof)))
+$(foreach run,$(COVERAGE_TOP_MACROS_RUNS),$(eval $(call COVERAGE_TOP_RUN_RULE,$(run),top-macros)))
 
 # test-regs checks the register header and test-model the transaction model, and neither holds
 # design logic
-COVERAGE_TESTS := test-top test-top-reuse test-top-timeouts test-top-feedback test-top-modes test-top-proof test-regs test-model test-formal-sva \
+COVERAGE_TESTS := test-top test-top-reuse test-top-timeouts test-top-feedback test-top-modes test-top-proof \
+  test-top-macros test-regs test-model test-formal-sva \
   test-formal-sva-ts-jumps $(sort $(foreach run,$(TOP_SINGLE_RUNS),$(call top_single_target,$(run)))) \
   $(sort $(foreach run,$(COVERAGE_UNIT_RUNS),test-$(firstword $(subst -, ,$(basename $(run))))))
 # a test target listed as a known failure leaves no data, because a failing run counts for nothing

@@ -146,10 +146,39 @@ module tb_top;
   // before any operation or packet can write them, and no later reset clears them.
   bit power_up_known = 1'b0;
 
+`ifdef PMAP_ASAP7_MACROS
+  // The macro build tiles the state memory in 128 x 64 register files, a bank to every 128
+  // consecutive locations, so the power-up words are gathered from the tiles at time zero.
+  localparam int STATE_TILE_DEPTH = 128;
+  localparam int STATE_TILE_WIDTH = 64;
+  localparam int STATE_BANKS = TABLE_LOCATIONS / STATE_TILE_DEPTH;
+  localparam int STATE_COLUMNS = (pmap_ctx_pkg::CTX_STATE_W + STATE_TILE_WIDTH - 1) /
+      STATE_TILE_WIDTH;
+
+  logic [STATE_COLUMNS*STATE_TILE_WIDTH-1:0] state_power_up[TABLE_LOCATIONS];
+
+  for (genvar bank = 0; bank < STATE_BANKS; bank++) begin : g_state_bank
+    for (genvar column = 0; column < STATE_COLUMNS; column++) begin : g_state_column
+      initial begin
+        for (int row = 0; row < STATE_TILE_DEPTH; row++) begin
+          state_power_up[bank*STATE_TILE_DEPTH+row][column*STATE_TILE_WIDTH+:STATE_TILE_WIDTH] =
+              dut.u_ctx_engine.u_store.u_state.g_macro.g_bank[bank].g_column[column].g_128x64
+              .u_regfile.u_model.memory[row];
+        end
+      end
+    end
+  end
+`endif
+
   function automatic void read_power_up_state();
     if (power_up_known) return;
-    for (int i = 0; i < int'(TABLE_LOCATIONS); i++)
+    for (int i = 0; i < int'(TABLE_LOCATIONS); i++) begin
+`ifdef PMAP_ASAP7_MACROS
+      model.power_up_state(i, state_power_up[i][pmap_ctx_pkg::CTX_STATE_W-1:0]);
+`else
       model.power_up_state(i, dut.u_ctx_engine.u_store.u_state.g_flop.memory[i]);
+`endif
+    end
     for (int i = 0; i < int'(STASH_DEPTH); i++)
       model.power_up_state(int'(TABLE_LOCATIONS) + i, dut.u_ctx_engine.u_store.stash_state[i]);
     power_up_known = 1'b1;

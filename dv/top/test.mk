@@ -233,6 +233,40 @@ test-top-proof: $(TOP_PROOF_BINARY)
 	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top-proof PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
 	  bash $(TOP_TB_DIR)/run_test.sh $(TOP_PROOF_BINARY) $(TOP_PROOF_BUILD)
 
+# The macro build maps every array over 4,096 bits onto the register-file models, as the
+# synthesis flow does, so the tiling, bank selects and read timing of the taped-out RAMs carry
+# traffic. It runs at the size of the other top-level tests.
+TESTS += test-top-macros
+TEST_BINARIES += build/verif/top_macros/Vtb_top
+
+TOP_MACROS_BUILD := build/verif/top_macros
+TOP_MACROS_BINARY := $(TOP_MACROS_BUILD)/Vtb_top
+TOP_MACROS_MODELS := dv/models/pmap_regfile_model_pkg.sv dv/models/pmap_regfile_model.sv \
+  $(sort $(wildcard dv/models/fakeregfile_*.sv))
+
+TOP_MACROS_RUNS := \
+  top_ctx_loopback:1 \
+  top_random:1 \
+  top_reset_ctx:1
+
+# The three runs take seconds, so the model is compiled at -O0 like the proof build.
+$(TOP_MACROS_BINARY): BUILD_JOBS = $(JOBS)
+$(TOP_MACROS_BINARY): OUTPUT_GROUPS = 4
+$(TOP_MACROS_BINARY): VERILATOR_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+
+$(TOP_MACROS_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP_MACROS_MODELS) \
+  $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) $(TOP_TB_DIR)/test.mk
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS_TEST) +define+PMAP_ASAP7_MACROS --top-module tb_top --Mdir $(@D) \
+	  $(TOP_TB_INCDIRS) $(TOP_MACROS_MODELS) -f rtl/pmap_full.f -f rtl/pmap_checkers.f \
+	  $(TOP_TB_SOURCES) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+
+.PHONY: test-top-macros
+test-top-macros: $(TOP_MACROS_BINARY)
+	@printf '%s\n' $(TOP_MACROS_RUNS) | tr ':' ' ' | \
+	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top-macros PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
+	  bash $(TOP_TB_DIR)/run_test.sh $(TOP_MACROS_BINARY) $(TOP_MACROS_BUILD)
+
 # the transaction model alone: CRC check values and a compress then decompress round trip
 TESTS += test-model
 
