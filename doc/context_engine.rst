@@ -434,6 +434,9 @@ Ports
    * - ``clk``, ``rst_n``, ``pipe_en``
      - in
      - Clock, synchronized reset, global enable.
+   * - ``rst_n_sample``
+     - in
+     - The synchronized reset as sampled on every edge by ``pmap_reset_sync`` (`Reset`_).
    * - ``ctrl_profile_table``, ``ctrl_format_table``
      - in
      - Both banks, read with the packet's bank.
@@ -594,6 +597,46 @@ The context term at S24 is an XOR tree of 96 registered bits and their registere
 compares at S25 are an XOR tree of at most 80 field bits and the base term per CRC bit, then a 32-bit
 compare, in parallel for all twenty candidates. ``pmap_decompress_prepare`` runs at
 S23 on packet data only.
+
+Reset
+-----
+
+The state memory and the stash keep their contents through reset, and a reset never changes a
+state word. The pipeline registers are cleared by ``rst_n``, asynchronously, and each clear pin is
+reached at its own time inside the skew of the reset tree. A flop cleared in that way near an edge
+could hand the memory a write enable that is still on with an address or word already cleared, so
+no flop that reaches a write pin of the memory or the stash through logic has an asynchronous
+reset. These are the write copies and data selects of the store, the operation copies, row and
+choice selects, refused bits and S26 feedback registers of the two loops, and ``pipe_en``.
+
+``pmap_reset_sync`` samples the root of the reset tree on every rising edge with a flop that has no
+reset of its own, and its output ``rst_n_sample`` is passed to the engine. Every write enable of the
+memory and the stash is gated by it. The write copies and the loop registers on the write path are
+cleared synchronously while it is low, and ``pipe_en`` is cleared synchronously by ``rst_n``.
+
+Consider ``rst_n`` asserted between edges E-1 and E. The write at E is formed from registers loaded
+at E-1 and from ``rst_n_sample`` as sampled at E-1, none of which a clear can change, so it
+completes whole. During that cycle the S24 registers are cleared, and the write copies can load a
+mixed write at E. ``rst_n_sample`` is low from E on and blocks that write at E+1 and every later one.
+No write fires during reset, nor in the first cycle after ``rst_n_sample`` rises, because the copies
+were cleared while it was low.
+
+The design relies on the sample flop seeing the reset no later than any asynchronous clear pin of
+the pipeline. A clear spoils what the copies load at E only if it arrives at least a clock-to-output
+time, a logic path and a setup time before E. An arrival at the sample flop that is no later then
+meets the flop's own setup with margin, so the flop captures the assertion at E. The assumption
+holds because the flop is placed beside the last synchronizer stage and samples the tree at its
+root, ahead of every buffer, while each clear pin lies behind the tree. An assertion that reaches
+the sample flop inside its setup window can leave it metastable, but the clears then come too late
+to change what any write-path register loads at E, so the write at E+1 is whole or nothing however
+the flop resolves. It is one flop, so every write pin sees the same value once it has resolved, and
+it has most of a cycle to do so. The same holds for ``pipe_en``, which the engine takes from one
+flop and which can catch the assertion on the same edge.
+
+``make elab`` checks the structure in the elaborated design. It takes the input cone of the state
+memory's write port and of the stash flops back to the first flops and fails if any of them has an
+asynchronous reset. It then ties the reset wrapper's sample flop low, folds constants and fails
+unless every write enable of the memory is zero and every stash flop holds its value.
 
 Verification
 ------------

@@ -3097,8 +3097,9 @@ FIFO for counter 13, which sets ``IRQ_FB_DROP`` at the same time.
 Reset
 -----
 
-The block has one reset domain. Asserting ``rst_n`` resets every control flop at once. The internal
-reset ends on the second rising edge of ``clk`` after ``rst_n`` is deasserted.
+The block has one reset domain. Asserting ``rst_n`` resets every control flop at once, except on the
+path to the context state's write pins, where the clear takes effect on the next rising edges of
+``clk``. The internal reset ends on the second rising edge of ``clk`` after ``rst_n`` is deasserted.
 
 .. list-table::
    :header-rows: 1
@@ -3133,8 +3134,9 @@ reset ends on the second rising edge of ``clk`` after ``rst_n`` is deasserted.
    * - Context operations
      - Accepted at once, held with ``CTX_STATUS.busy`` set, and executed after the clear.
    * - Context state, header and payload buffers
-     - Not cleared. A learned entry never reads its old state. A packet, element or operation
-       writes its state at the end of its S25 cycle, and one that has not left S25 when ``rst_n``
-       is asserted writes nothing.
+     - Not cleared and never changed by reset. A learned entry never reads its old state. A packet,
+       element or operation writes its whole state at the end of its S25 cycle. Of those in the
+       pipeline when ``rst_n`` is asserted, one that leaves S25 on the first or second rising edge
+       of ``clk`` after it writes its whole state or nothing, and no later one writes.
    * - Slot frame, credits, tags, sweep pointer, epoch, counters, interrupts
      - Zero. The sweep pointer and epoch start counting when the clear has finished.

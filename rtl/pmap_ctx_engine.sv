@@ -8,6 +8,7 @@ module pmap_ctx_engine
 (
     input  logic                                                clk,
     input  logic                                                rst_n,
+    input  logic                                                rst_n_sample,
     input  logic                                                pipe_en,
     input  profile_raw_t                    [1:0][PROFILES-1:0] ctrl_profile_table,
     input  format_raw_t                     [1:0][ FORMATS-1:0] ctrl_format_table,
@@ -406,6 +407,7 @@ module pmap_ctx_engine
   pmap_ctx_engine_decomp u_decomp (
       .clk                           (clk),
       .rst_n                         (rst_n),
+      .rst_n_sample                  (rst_n_sample),
       .pipe_en                       (pipe_en),
       .engine_decomp_slot            (slot),
       .engine_decomp_slot_next_s23   (slot_s24_next),
@@ -447,6 +449,7 @@ module pmap_ctx_engine
   pmap_ctx_engine_comp u_comp (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .rst_n_sample             (rst_n_sample),
       .pipe_en                  (pipe_en),
       .engine_comp_slot         (slot),
       .engine_comp_slot_next_s23(slot_s24_next),
@@ -509,6 +512,7 @@ module pmap_ctx_engine
   pmap_ctx_engine_store u_store (
       .clk                          (clk),
       .rst_n                        (rst_n),
+      .rst_n_sample                 (rst_n_sample),
       .pipe_en                      (pipe_en),
       .engine_store_slot            (slot),
       .engine_store_comp_final_s25  (comp_engine_final_s25.word),

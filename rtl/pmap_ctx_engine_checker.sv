@@ -29,7 +29,10 @@ module pmap_ctx_engine_checker
     input ctx_comp_result_t                       ctx_compress_result_s25,
     input logic                                   decomp_result_rebuild_s25,
     input logic                                   ctx_ctrl_readout_valid,
-    input logic                                   memory_write_s25
+    input logic                                   memory_write_s25,
+    input logic                                   rst_n_sample,
+    input logic                                   memory_write_any,
+    input ctx_word_t        [    STASH_DEPTH-1:0] stash_state
 );
 
   localparam int unsigned TAG_LSB = 336;
@@ -207,6 +210,38 @@ module pmap_ctx_engine_checker
   assert property (memory_write_s25 |-> pipe_en)
   else $error("pmap_ctx_engine: state memory written in a stalled cycle");
 
+  // No state write fires while the sampled reset is low, nor on the first two edges after the
+  // reset ends, because the write copies are cleared before the gate opens.
+  writes_shut_in_reset :
+  assert property (disable iff (1'b0) !rst_n_sample |-> !memory_write_any)
+  else $error("pmap_ctx_engine: state memory written under the sampled reset");
+
+  stash_kept_in_reset :
+  assert property (disable iff (1'b0) !rst_n_sample |=> $stable(stash_state))
+  else $error("pmap_ctx_engine: stash written under the sampled reset");
+
+  // A simulation starts from random flop values, so the checks on the end of reset start
+  // at the second edge.
+  bit clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+
+  writes_shut_after_reset :
+  assert property (disable iff (1'b0) clocked_q && $rose(
+      rst_n
+  ) |-> !memory_write_any ##1
+                   !memory_write_any)
+  else $error("pmap_ctx_engine: state memory written as the reset ended");
+
+  stash_kept_after_reset :
+  assert property (disable iff (1'b0) clocked_q && $rose(
+      rst_n
+  ) |=> $stable(
+      stash_state
+  ) ##1 $stable(
+      stash_state
+  ))
+  else $error("pmap_ctx_engine: stash written as the reset ended");
+
   readout_known :
   assert property (ctx_ctrl_readout_valid |-> pipe_en && (slot_s25.op == CTX_OP_READOUT))
   else $error("pmap_ctx_engine: readout outside its slot");
@@ -293,5 +328,8 @@ bind pmap_ctx_engine pmap_ctx_engine_checker u_pmap_ctx_engine_checker (
     .ctx_compress_result_s25  (ctx_compress_result_s25),
     .decomp_result_rebuild_s25(ctx_decomp_result_s25.rebuild),
     .ctx_ctrl_readout_valid   (ctx_ctrl_readout_valid),
-    .memory_write_s25         (u_store.memory_write_en[0])
+    .memory_write_s25         (u_store.memory_write_en[0]),
+    .rst_n_sample             (rst_n_sample),
+    .memory_write_any         (|u_store.memory_write_en),
+    .stash_state              (u_store.stash_state)
 );

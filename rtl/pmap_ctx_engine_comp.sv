@@ -11,6 +11,7 @@ module pmap_ctx_engine_comp
 (
     input  logic                                       clk,
     input  logic                                       rst_n,
+    input  logic                                       rst_n_sample,
     input  logic                                       pipe_en,
     // only the operation and learned bit of S23 and S24 are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -107,9 +108,10 @@ module pmap_ctx_engine_comp
   ctx_op_e    op_s25;
   logic       learned_s24;
 
+  // cleared by the sampled reset, because it reaches the state write pins
   (* keep *)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!rst_n_sample) begin
       operation_n <= '1;
     end else if (pipe_en) begin
       operation_n <= ~operation_t'{
@@ -229,7 +231,7 @@ module pmap_ctx_engine_comp
       .WAYS (OTHER_WAYS)
   ) u_other_pick (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n_sample    (rst_n_sample),
       .pipe_en         (pipe_en),
       .pick_select_next(other_select_s24),
       .pick_ways       ($bits(other_ways_s25)'(other_ways_s25)),
@@ -259,7 +261,7 @@ module pmap_ctx_engine_comp
       .WAYS (CTX_FORWARD_DEPTH + 1)
   ) u_forward_pick (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n_sample    (rst_n_sample),
       .pipe_en         (pipe_en),
       .pick_select_next(engine_comp_forward_s23),
       .pick_ways       ($bits(forward_ways_s24)'(forward_ways_s24)),
@@ -379,7 +381,7 @@ module pmap_ctx_engine_comp
       .WAYS (APPLIED_WAYS)
   ) u_applied_pick (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n_sample    (rst_n_sample),
       .pipe_en         (pipe_en),
       .pick_select_next(applied_select_s24),
       .pick_ways       ($bits(applied_ways_s24)'(applied_ways_s24)),
@@ -430,7 +432,7 @@ module pmap_ctx_engine_comp
       .WAYS (UNCHANGED_WAYS)
   ) u_unchanged_pick (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n_sample    (rst_n_sample),
       .pipe_en         (pipe_en),
       .pick_select_next(unchanged_select_s24),
       .pick_ways       ($bits(unchanged_ways_s24)'(unchanged_ways_s24)),
@@ -559,7 +561,7 @@ module pmap_ctx_engine_comp
       .WAYS (CTX_COMP_ROWS)
   ) u_found_typed_pick (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n_sample    (rst_n_sample),
       .pipe_en         (pipe_en),
       .pick_select_next(found_select_s24),
       .pick_ways       ($bits(typed_ways_s25)'(typed_ways_s25)),
@@ -571,7 +573,7 @@ module pmap_ctx_engine_comp
       .WAYS (CTX_COMP_ROWS)
   ) u_effective_typed_pick (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n_sample    (rst_n_sample),
       .pipe_en         (pipe_en),
       .pick_select_next(effective_select_s24),
       .pick_ways       ($bits(typed_ways_s25)'(typed_ways_s25)),
@@ -583,7 +585,7 @@ module pmap_ctx_engine_comp
       .WAYS (CTX_COMP_ROWS)
   ) u_effective_pick (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n_sample    (rst_n_sample),
       .pipe_en         (pipe_en),
       .pick_select_next(effective_select_s24),
       .pick_ways       ($bits(effective_ways_s25)'(effective_ways_s25)),
@@ -595,7 +597,7 @@ module pmap_ctx_engine_comp
       .WAYS (CTX_COMP_ROWS)
   ) u_found_body_pick (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n_sample    (rst_n_sample),
       .pipe_en         (pipe_en),
       .pick_select_next(found_select_s24),
       .pick_ways       ($bits(row_body_s25)'(row_body_s25)),
@@ -607,7 +609,7 @@ module pmap_ctx_engine_comp
       .WAYS (CTX_COMP_ROWS)
   ) u_effective_next_pick (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n_sample    (rst_n_sample),
       .pipe_en         (pipe_en),
       .pick_select_next(effective_select_s24),
       .pick_ways       ($bits(next_body_s25)'(next_body_s25)),
@@ -801,8 +803,9 @@ module pmap_ctx_engine_comp
     comp_engine_final_s25.ip_id_next = final_body.ip_id_next;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // cleared by the sampled reset, because it reaches the state write pins
+  always_ff @(posedge clk) begin
+    if (!rst_n_sample) begin
       ir_s26    <= 1'b0;
       typed_s26 <= '0;
     end else if (pipe_en) begin

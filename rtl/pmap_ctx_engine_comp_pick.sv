@@ -4,7 +4,7 @@ module pmap_ctx_engine_comp_pick #(
     parameter int unsigned LOADS = 32
 ) (
     input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                  rst_n_sample,
     input  logic                  pipe_en,
     input  logic [      WAYS-1:0] pick_select_next,
     input  logic [WAYS*WIDTH-1:0] pick_ways,
@@ -20,9 +20,10 @@ module pmap_ctx_engine_comp_pick #(
   logic [COPIES-1:0][WAYS-1:0] select_copy_n;
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    // cleared by the sampled reset, because the picks of S25 reach the state write pins
     (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk) begin
+      if (!rst_n_sample) begin
         select_copy_n[copy] <= '1;
       end else if (pipe_en) begin
         select_copy_n[copy] <= ~pick_select_next;

@@ -6,6 +6,7 @@ module pmap_ctx_engine_decomp
 (
     input  logic                                     clk,
     input  logic                                     rst_n,
+    input  logic                                     rst_n_sample,
     input  logic                                     pipe_en,
     // only the operation of S24 and the next operation of S23 are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -120,9 +121,10 @@ module pmap_ctx_engine_decomp
   ctx_op_e    op_s24;
   ctx_op_e    op_s25;
 
+  // cleared by the sampled reset, because it reaches the state write pins
   (* keep *)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!rst_n_sample) begin
       operation_n <= '1;
     end else if (pipe_en) begin
       operation_n <= ~operation_t'{
@@ -141,8 +143,9 @@ module pmap_ctx_engine_decomp
   logic refused_s24;
   logic refused_s25;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // cleared by the sampled reset, because it reaches the state write pins
+  always_ff @(posedge clk) begin
+    if (!rst_n_sample) begin
       refused_s24 <= 1'b0;
       refused_s25 <= 1'b0;
     end else if (pipe_en) begin
@@ -226,9 +229,10 @@ module pmap_ctx_engine_decomp
   end
 
   for (genvar copy = 0; copy < SELECT_COPIES; copy++) begin : g_select
+    // cleared by the sampled reset, because it reaches the state write pins
     (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk) begin
+      if (!rst_n_sample) begin
         select_s25[copy] <= KEEP_SELECT;
       end else if (pipe_en) begin
         select_s25[copy] <= select_next;

@@ -4,6 +4,7 @@ module pmap_ctx_engine_store
 (
     input  logic       clk,
     input  logic       rst_n,
+    input  logic       rst_n_sample,
     input  logic       pipe_en,
     // only the operation, context and key mode of S20, S21 and S24 are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -62,15 +63,10 @@ module pmap_ctx_engine_store
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        memory_read_n_s21[copy]  <= '1;
-        memory_write_n_s25[copy] <= '1;
+        memory_read_n_s21[copy] <= '1;
       end else if (pipe_en) begin
-        memory_read_n_s21[copy] <= ~memory_access(
-            engine_store_slot[CTX_FIRST_STAGE].ctx_id, engine_store_slot[CTX_FIRST_STAGE].read
-        );
-        memory_write_n_s25[copy] <= ~memory_access(
-            engine_store_slot[CTX_LOOP_STAGE].ctx_id, engine_store_slot[CTX_LOOP_STAGE].write
-        );
+        memory_read_n_s21[copy] <= ~memory_access(engine_store_slot[CTX_FIRST_STAGE].ctx_id,
+                                                  engine_store_slot[CTX_FIRST_STAGE].read);
       end
     end
   end
@@ -79,12 +75,39 @@ module pmap_ctx_engine_store
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        stash_read_n_s21[slice]  <= ~stash_select_t'(1);
+        stash_read_n_s21[slice] <= ~stash_select_t'(1);
+      end else if (pipe_en) begin
+        stash_read_n_s21[slice] <=
+            ~stash_select(engine_store_slot[CTX_FIRST_STAGE].ctx_id[STASH_W-1:0], 1'b1);
+      end
+    end
+  end
+
+  // write copies
+  // Every flop that reaches a write pin has no asynchronous reset and is cleared by the
+  // sampled reset instead, because a clear that lands inside the reset tree's skew would
+  // hand the macros a mixed enable, address and word. The S24 registers are still cleared
+  // at once, so the copies can take a mixed write on the edge after an assertion. The
+  // sampled reset shuts the write pins from the next edge on, which holds while it sees
+  // the reset no later than any clear pin of the pipeline.
+  for (genvar copy = 0; copy < MEMORY_COPIES; copy++) begin : g_memory_write_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n_sample) begin
+        memory_write_n_s25[copy] <= '1;
+      end else if (pipe_en) begin
+        memory_write_n_s25[copy] <= ~memory_access(engine_store_slot[CTX_LOOP_STAGE].ctx_id,
+                                                   engine_store_slot[CTX_LOOP_STAGE].write);
+      end
+    end
+  end
+
+  for (genvar slice = 0; slice < STASH_SLICES; slice++) begin : g_stash_write_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n_sample) begin
         stash_write_n_s25[slice] <= '1;
       end else if (pipe_en) begin
-        stash_read_n_s21[slice] <= ~stash_select(
-            engine_store_slot[CTX_FIRST_STAGE].ctx_id[STASH_W-1:0], 1'b1
-        );
         stash_write_n_s25[slice] <= ~stash_select(
             engine_store_slot[CTX_LOOP_STAGE].ctx_id[STASH_W-1:0],
             engine_store_slot[CTX_LOOP_STAGE].write && engine_store_slot[CTX_LOOP_STAGE].ctx_id[CTX_STASH_FLAG_BIT]
@@ -113,8 +136,8 @@ module pmap_ctx_engine_store
 
   for (genvar copy = 0; copy < DATA_COPIES; copy++) begin : g_data_copy
     (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk) begin
+      if (!rst_n_sample) begin
         memory_select_n_s25[copy] <= '1;
       end else if (pipe_en) begin
         memory_select_n_s25[copy] <= ~final_select(engine_store_slot[CTX_LOOP_STAGE]);
@@ -123,8 +146,8 @@ module pmap_ctx_engine_store
   end
 
   (* keep *)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!rst_n_sample) begin
       stash_select_n_s25 <= '1;
     end else if (pipe_en) begin
       stash_select_n_s25 <= ~final_select(engine_store_slot[CTX_LOOP_STAGE]);
@@ -154,7 +177,7 @@ module pmap_ctx_engine_store
     for (int unsigned copy = 0; copy < MEMORY_COPIES; copy++) begin
       memory_read_en[copy]        = !memory_read_n_s21[copy].enable;
       memory_read_location[copy]  = ~memory_read_n_s21[copy].location;
-      memory_write_en[copy]       = pipe_en && !memory_write_n_s25[copy].enable;
+      memory_write_en[copy]       = rst_n_sample && pipe_en && !memory_write_n_s25[copy].enable;
       memory_write_location[copy] = ~memory_write_n_s25[copy].location;
     end
   end
@@ -187,7 +210,7 @@ module pmap_ctx_engine_store
   for (genvar entry = 0; entry < STASH_DEPTH; entry++) begin : g_stash_entry
     for (genvar slice = 0; slice < STASH_SLICES; slice++) begin : g_slice
       always_ff @(posedge clk) begin
-        if (pipe_en && !stash_write_n_s25[slice][entry]) begin
+        if (rst_n_sample && pipe_en && !stash_write_n_s25[slice][entry]) begin
           stash_state[entry][slice*STASH_SLICE_W+:STASH_SLICE_W] <=
               stash_data_s25[slice*STASH_SLICE_W+:STASH_SLICE_W];
         end

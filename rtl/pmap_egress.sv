@@ -98,7 +98,8 @@ module pmap_egress
   // global enable, registered from the fill levels only and copied for fan-out
   logic [PIPE_EN_COPIES-1:0] pipe_en_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // cleared on the clock, because it reaches the context state write pins
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       pipe_en_q <= '1;
     end else begin

@@ -3,7 +3,8 @@ module pmap_reset_sync #(
 ) (
     input  logic clk,
     input  logic rst_n_in,
-    output logic rst_n_out
+    output logic rst_n_out,
+    output logic rst_n_sample
 );
 
   if (STAGES < 2) begin : g_stage_check
@@ -11,6 +12,7 @@ module pmap_reset_sync #(
   end
 
   logic [STAGES-1:0] sync_q;
+  logic              sample_q;
 
   always_ff @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
@@ -21,5 +23,15 @@ module pmap_reset_sync #(
   end
 
   assign rst_n_out = sync_q[STAGES-1];
+
+  // assertion sample
+  // The root of the reset tree is sampled on every edge by a flop with no reset, so an
+  // assertion is seen on the edge after it and never later than at any clear pin. It must
+  // be placed next to the last synchronizer stage, ahead of the tree's buffers.
+  always_ff @(posedge clk) begin
+    sample_q <= sync_q[STAGES-1];
+  end
+
+  assign rst_n_sample = sample_q;
 
 endmodule

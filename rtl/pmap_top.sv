@@ -92,6 +92,7 @@ module pmap_top
   localparam int unsigned ACTION_SELECT_STAGES = 9;
 
   logic rst_n_sync;
+  logic rst_n_sample;
 
   // global enable
   logic [PIPE_EN_COPIES-1:0] egress_pipe_en;
@@ -299,9 +300,10 @@ module pmap_top
 
   // reset synchronizer
   pmap_reset_sync u_reset_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(rst_n_sync)
+      .clk         (clk),
+      .rst_n_in    (rst_n),
+      .rst_n_out   (rst_n_sync),
+      .rst_n_sample(rst_n_sample)
   );
 
   // control plane
@@ -548,6 +550,7 @@ module pmap_top
   pmap_ctx_engine u_ctx_engine (
       .clk                           (clk),
       .rst_n                         (rst_n_sync),
+      .rst_n_sample                  (rst_n_sample),
       .pipe_en                       (egress_pipe_en[EN_MIDDLE]),
       .ctrl_profile_table            (ctrl_profile_table),
       .ctrl_format_table             (ctrl_format_table),

@@ -70,9 +70,17 @@ module pmap_ctx_engine_none_formal
     end
   end
 
+  // the reset as the top's reset wrapper samples it for the state writes, low from power-up
+  logic rst_n_sample = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n_sample <= rst_n;
+  end
+
   pmap_ctx_engine u_dut (
       .clk                           (clk),
       .rst_n                         (rst_n),
+      .rst_n_sample                  (rst_n_sample),
       .pipe_en                       (pipe_en),
       .ctrl_profile_table            (ctrl_profile_table),
       .ctrl_format_table             (ctrl_format_table),

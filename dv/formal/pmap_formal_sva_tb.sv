@@ -282,9 +282,15 @@ module pmap_formal_sva_tb;
     end
   end
 
+  // the reset as the top's reset wrapper samples it for the state writes
+  logic rst_n_sample;
+
+  always @(posedge clk) rst_n_sample <= rst_n;
+
   pmap_ctx_engine u_ctx_engine (
       .clk                           (clk),
       .rst_n                         (rst_n),
+      .rst_n_sample                  (rst_n_sample),
       .pipe_en                       (pipe_en),
       .ctrl_profile_table            (ctx_profile_table),
       .ctrl_format_table             (ctx_format_table),

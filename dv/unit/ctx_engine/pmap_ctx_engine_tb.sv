@@ -43,6 +43,7 @@ module pmap_ctx_engine_tb;
 
   logic                                                clk;
   logic                                                rst_n;
+  logic                                                rst_n_sample;
   logic                                                pipe_en;
   profile_raw_t                    [1:0][PROFILES-1:0] ctrl_profile_table;
   format_raw_t                     [1:0][ FORMATS-1:0] ctrl_format_table;
@@ -77,6 +78,7 @@ module pmap_ctx_engine_tb;
   pmap_ctx_engine u_dut (
       .clk                           (clk),
       .rst_n                         (rst_n),
+      .rst_n_sample                  (rst_n_sample),
       .pipe_en                       (pipe_en),
       .ctrl_profile_table            (ctrl_profile_table),
       .ctrl_format_table             (ctrl_format_table),
@@ -108,6 +110,9 @@ module pmap_ctx_engine_tb;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
+
+  // the reset as the top's reset wrapper samples it for the state writes
+  always @(posedge clk) rst_n_sample <= rst_n;
 
   // ---------------------------------------------------------------- configuration
 

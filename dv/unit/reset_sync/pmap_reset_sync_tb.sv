@@ -9,30 +9,36 @@ module pmap_reset_sync_tb;
 
   logic                clk;
   logic                clock_running;
+  /* verilator lint_off SYNCASYNCNET */
   logic                rst_n_in;
+  /* verilator lint_on SYNCASYNCNET */
   logic [VARIANTS-1:0] rst_n_out;
+  logic [VARIANTS-1:0] rst_n_sample;
 
   for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_variant
     pmap_reset_sync #(
         .STAGES(VARIANT_STAGES[variant])
     ) u_dut (
-        .clk      (clk),
-        .rst_n_in (rst_n_in),
-        .rst_n_out(rst_n_out[variant])
+        .clk         (clk),
+        .rst_n_in    (rst_n_in),
+        .rst_n_out   (rst_n_out[variant]),
+        .rst_n_sample(rst_n_sample[variant])
     );
   end
 
-  // reference model: edges seen since the last release
-  int unsigned     release_edges;
-  bit              checking;
+  // reference model: edges seen since the last release, and the output each edge saw
+  int unsigned                    release_edges;
+  logic            [VARIANTS-1:0] sample_model;
+  bit                             sample_known;
+  bit                             checking;
 
-  int unsigned     error_count;
-  int unsigned     check_count;
-  int unsigned     release_count;
-  int unsigned     early_assert_count;
-  int unsigned     stopped_clock_count;
+  int unsigned                    error_count;
+  int unsigned                    check_count;
+  int unsigned                    release_count;
+  int unsigned                    early_assert_count;
+  int unsigned                    stopped_clock_count;
 
-  longint unsigned random_state;
+  longint unsigned                random_state;
 
   function automatic longint unsigned next_random();
     random_state ^= random_state >> 12;
@@ -64,17 +70,27 @@ module pmap_reset_sync_tb;
     end
   end
 
+  // reset changes never land on a clock edge, so the two processes never race
+  /* verilator lint_off BLKSEQ */
   initial begin
     release_edges = 0;
-    forever begin
-      @(posedge clk or negedge rst_n_in);
-      if (!rst_n_in) begin
-        release_edges = 0;
-      end else if (clk) begin
-        release_edges++;
-      end
+    sample_known  = 1'b0;
+  end
+
+  always @(negedge rst_n_in) begin
+    release_edges = 0;
+  end
+
+  always @(posedge clk) begin
+    sample_model = expected_outputs();
+    sample_known = 1'b1;
+    if (!rst_n_in) begin
+      release_edges = 0;
+    end else begin
+      release_edges++;
     end
   end
+  /* verilator lint_on BLKSEQ */
 
   // sampling on the half nanosecond, never on a clock or reset edge
   initial begin
@@ -87,6 +103,12 @@ module pmap_reset_sync_tb;
           if (error_count <= 10) begin
             $display("reset_sync: at %0t out %b expected %b (in %b, edges %0d)", $time, rst_n_out,
                      expected_outputs(), rst_n_in, release_edges);
+          end
+        end
+        if (sample_known && rst_n_sample !== sample_model) begin
+          error_count++;
+          if (error_count <= 10) begin
+            $display("reset_sync: at %0t sample %b expected %b", $time, rst_n_sample, sample_model);
           end
         end
       end
