@@ -116,4 +116,111 @@ check -assert
 set cells [count_cells {t:*}]
 set flops [count_cells {t:$dff t:$adff t:$dffe t:$adffe t:$sdff t:$sdffe t:$aldff t:$dffsr}]
 set memory_ports [count_cells {t:$memrd* t:$memwr*}]
-puts "ELAB PASS top=$top file_list=$file_list cells=$cells flop_cells=$flops memory_ports=$memory_ports latches=0 undriven=0 x_operands=0 check=clean"
+
+# state writes under an asserted reset
+# Every flop that reaches a write pin of the state memory or the stash through logic alone
+# must have no asynchronous reset, and with the reset wrapper's sample flop tied low every
+# write enable must fold to zero. Cones are taken on whole wires, so they can only grow.
+proc select_list {args} {
+  return [tee -q -s result.string select -list {*}$args]
+}
+
+proc state_write_check {} {
+  set memory_id {\u_ctx_engine.u_store.u_state.g_flop.memory}
+  set stash_wire u_ctx_engine.u_store.stash_state
+  set gate_owner u_reset_sync
+  set stop_types {$dff $dffe $adff $adffe $aldff $aldffe $dffsr $dffsre $sdff $sdffe $sdffce}
+  lappend stop_types {$memrd} {$memrd_v2} {$memwr} {$memwr_v2}
+  set first_types {t:$dff t:$adff %u t:$aldff %u t:$dffsr %u t:$memrd* %u}
+  set async_types {t:$adff t:$aldff %u t:$dffsr %u}
+
+  flatten
+  opt_clean
+  select -set write_ports t:\$memwr* r:MEMID=$memory_id %i
+  select -set write_stash w:$stash_wire %ci1 t:\$dff %i
+  set port_count [llength [select_list @write_ports]]
+  set stash_count [llength [select_list @write_stash]]
+  if {$port_count == 0 || $stash_count == 0} {
+    error "elab: state write check found $port_count memory write ports and $stash_count stash flops"
+  }
+
+  # first flops behind the write pins
+  select -set write_inputs @write_ports @write_stash %u %ci1
+  select -set write_cone @write_inputs %ci*:-[join $stop_types ,]
+  select -set write_first @write_cone %ci1 {*}$first_types %i
+  set first_count [llength [select_list @write_first]]
+  set async_flops [select_list @write_first {*}$async_types %i]
+  if {[llength $async_flops] != 0} {
+    log "flops with an asynchronous reset that reach a state write pin:"
+    foreach cell [lrange $async_flops 0 199] {
+      log "  $cell"
+    }
+    error "elab: [llength $async_flops] of $first_count flops behind the state write pins have an asynchronous reset"
+  }
+
+  # sampled reset gate
+  select -set write_gate w:$gate_owner.* %ci1 t:\$dff %i
+  set gate_cells [select_list @write_gate]
+  if {[llength $gate_cells] != 1} {
+    error "elab: [llength $gate_cells] flops without reset in $gate_owner, one sampled reset expected"
+  }
+  set gate_wires [select_list @write_gate %co1:+\$dff\[Q\] w:* %i]
+  set gate_input [select_list @write_gate %ci1:+\$dff\[D\] w:* %i]
+  set gate_wire [lindex [split [lindex $gate_wires 0] /] 1]
+  delete @write_gate
+  connect -set $gate_wire 1'0
+  for {set pass 0} {$pass < 2} {incr pass} {
+    opt_expr -mux_undef
+    opt_clean
+  }
+  select -set write_ports t:\$memwr* r:MEMID=$memory_id %i
+  select -set write_stash w:$stash_wire %ci1 t:\$dff %i
+  set netlist [file join $::env(TMPDIR) "pmap_elab_gate_[pid].il"]
+  select @write_ports @write_stash %u
+  write_rtlil -selected $netlist
+  select -clear
+  set handle [open $netlist r]
+  set cell_type ""
+  set cell ""
+  set open_writes {}
+  array set pins {}
+  while {[gets $handle line] >= 0} {
+    set line [string trim $line]
+    if {[regexp {^cell (\S+) (\S+)} $line -> type name]} {
+      set cell_type $type
+      set cell $name
+      array unset pins
+    } elseif {$line eq "end" && $cell ne ""} {
+      if {[string match {$memwr*} $cell_type]} {
+        if {![regexp {^[0-9]+'0+$} $pins(EN)]} {
+          lappend open_writes "$cell EN $pins(EN)"
+        }
+      } elseif {$pins(D) ne $pins(Q)} {
+        lappend open_writes "$cell D $pins(D)"
+      }
+      set cell ""
+    } elseif {$cell ne "" && [regexp {^connect \\(\S+) (.*)$} $line -> port value]} {
+      set pins($port) $value
+    }
+  }
+  close $handle
+  file delete $netlist
+  if {[llength $open_writes] != 0} {
+    log "state writes left open with the sampled reset low:"
+    foreach entry [lrange $open_writes 0 49] {
+      log "  $entry"
+    }
+    error "elab: [llength $open_writes] state write pins do not pass the sampled reset [lindex $gate_wires 0]"
+  }
+  log "state writes: $port_count memory ports and $stash_count stash flops, $first_count first flops without asynchronous reset, shut by [lindex $gate_wires 0] from [join $gate_input]"
+  return "write_first_flops=$first_count write_async=0 write_gate=shut"
+}
+
+if {$top eq "pmap_top"} {
+  set write_result [state_write_check]
+} else {
+  set write_result "write_check=not_run_below_pmap_top"
+  log "state write check not run: $top holds no reset wrapper and context engine together"
+}
+
+puts "ELAB PASS top=$top file_list=$file_list cells=$cells flop_cells=$flops memory_ports=$memory_ports latches=0 undriven=0 x_operands=0 check=clean $write_result"
