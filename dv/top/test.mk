@@ -115,6 +115,7 @@ TOP_MODES_RUNS := \
   top_modes_loss_r:1 \
   top_modes_loss_r:2 \
   top_modes_r_changes:1 \
+  top_modes_r_changes:2 \
   top_modes_o_nack:1 \
   top_modes_o_repair:1 \
   top_modes_r_reuse:1 \
