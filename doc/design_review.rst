@@ -77,7 +77,7 @@ the test or run that covers it.
      - Missed requirement
      - A port lends its unused slot to the other port and the owner always wins its own. The
        bare-rate
-       band of 65 to 69 bytes with 64-byte growth is listed as a known limit.
+       miss at 65 and 66 bytes with 64-byte growth is listed as a known limit.
      - ``test-ingress``, ``top_shaping_lending``, ``top_lending_rate``, ``top_throughput`` and the
        full sweep of ``make throughput`` (pass-through), proof ``pmap_ingress`` (owner wins)
    * - 7

@@ -67,8 +67,10 @@ Built tests
        instance compresses of such flows, IRs first) follow. Their rate targets come from the
        ingress frames, each counted as at least 64 bytes, and the decompressed rate is also given
        against the Ethernet rate of the original size. Every frame must be compressed, or rebuilt
-       to its original byte for byte, with none lost. ``make throughput`` covers every size from
-       64 to 1,518 bytes in every mode. The CI run keeps sizes up to 256 bytes and every 16th above
+       to its original byte for byte, with none lost. A frame of a size listed as a known limit
+       (65 and 66 bytes with 64-byte growth) is held to its listed rate instead of the bare byte
+       rate, and in a mixed decompression point only such frames are. ``make throughput`` covers
+       every size from 64 to 1,518 bytes in every mode. The CI run keeps sizes up to 256 bytes and every 16th above
        for pass-through, and 16 sizes around the beat and window edges for the other modes. Frames
        of these flows are cut from scapy templates (``perf_flows``), and the lengths and checksums
        of each template rebuilt by the testbench must equal scapy's.

@@ -3,10 +3,13 @@
   localparam real LINK_BITS_PER_SECOND = 100.0e9;
   localparam int unsigned ETHERNET_OVERHEAD_BYTES = 20;
 
-  // the specification's known limit: the bare byte rate of 65 to 69-byte frames growing by 64
-  localparam int unsigned KNOWN_LIMIT_FIRST = 65;
-  localparam int unsigned KNOWN_LIMIT_LAST = 69;
+  // Sizes listed as missing the bare byte rate at a growth of 64, each held to the rate listed
+  // for it. The rates are listed to 0.1 Mpps, so a measurement that rounds to one meets it.
   localparam int unsigned KNOWN_LIMIT_GROWTH = 64;
+  localparam int unsigned KNOWN_LIMIT_SIZES = 2;
+  localparam int unsigned KNOWN_LIMIT_SIZE[KNOWN_LIMIT_SIZES] = '{65, 66};
+  localparam real KNOWN_LIMIT_MPPS[KNOWN_LIMIT_SIZES] = '{188.0, 188.7};
+  localparam real KNOWN_LIMIT_ROUNDING_MPPS = 0.05;
 
   // frames of a point: a few to settle, a span measured, a few left out while the next size starts
   localparam int unsigned RATE_WARM_FRAMES = 4;
@@ -24,8 +27,20 @@
     return LINK_BITS_PER_SECOND / (real'(size) * 8.0);
   endfunction
 
+  // the listed rate of a size in packets per second, zero where none is listed
+  function automatic real known_limit_rate(int unsigned size, int unsigned growth);
+    if (growth != KNOWN_LIMIT_GROWTH) return 0.0;
+    foreach (KNOWN_LIMIT_SIZE[i]) if (size == KNOWN_LIMIT_SIZE[i]) return KNOWN_LIMIT_MPPS[i] * 1.0e6;
+    return 0.0;
+  endfunction
+
   function automatic bit known_limit(int unsigned size, int unsigned growth);
-    return growth == KNOWN_LIMIT_GROWTH && size >= KNOWN_LIMIT_FIRST && size <= KNOWN_LIMIT_LAST;
+    return known_limit_rate(size, growth) != 0.0;
+  endfunction
+
+  // the lowest rate that meets the listed one
+  function automatic real known_limit_floor(int unsigned size, int unsigned growth);
+    return known_limit_rate(size, growth) - KNOWN_LIMIT_ROUNDING_MPPS * 1.0e6;
   endfunction
 
   function automatic int unsigned carrier_for(int port, int unsigned growth);
@@ -226,8 +241,16 @@
                          point.size, point.growth, p, point.packet_rate[p] / 1.0e6,
                          ethernet_rate(point.size) / 1.0e6));
         end else if (bare < 1.0 && known_limit(point.size, point.growth)) begin
-          verdict = "known limit";
-          limited++;
+          if (point.packet_rate[p] >= known_limit_floor(point.size, point.growth)) begin
+            verdict = "known limit";
+            limited++;
+          end else begin
+            verdict = "BELOW LISTED";
+            below_bare++;
+            fail($sformatf("%0d bytes growth %0d port %0d: %.2f Mpps, below the %.1f Mpps listed for it",
+                           point.size, point.growth, p, point.packet_rate[p] / 1.0e6,
+                           known_limit_rate(point.size, point.growth) / 1.0e6));
+          end
         end else if (bare < 1.0) begin
           verdict = "BELOW BARE";
           below_bare++;
@@ -249,8 +272,10 @@
                                          bare_rate(point.size) / 1.0e6);
           end
           if (known_limit(point.size, point.growth))
-            band = {band, $sformatf(" %0d/%0d %.1f/%.1f", point.size, p,
-                                    point.packet_rate[p] / 1.0e6, bare_rate(point.size) / 1.0e6)};
+            band = {band, $sformatf(" %0d/%0d %.1f/%.1f/%.1f", point.size, p,
+                                    point.packet_rate[p] / 1.0e6,
+                                    known_limit_rate(point.size, point.growth) / 1.0e6,
+                                    bare_rate(point.size) / 1.0e6)};
         end
         if (table_file != 0)
           $fwrite(table_file, "%6d %5d %4d %6d %9.4f %9.2f %9.2f %7.3f %9.2f %7.3f %7.2f %5d  %s\n",
@@ -268,7 +293,7 @@
       $display("INFO throughput growth %0d: lowest Ethernet ratio %.3f at %s; lowest bare ratio %.3f at %s",
                growths[g], worst_ethernet[g], worst_ethernet_at[g], worst_bare[g],
                worst_bare_at[g]);
-    $display("INFO throughput known limit band (size/port measured/bare Mpps):%s", band);
+    $display("INFO throughput known limit (size/port measured/listed/bare Mpps):%s", band);
     $display("INFO throughput: %0d points below the Ethernet rate, %0d below the bare rate outside the known limit, %0d in the known limit, %0d with losses",
              below_ethernet, below_bare, limited, lost);
 

@@ -160,42 +160,45 @@
 
   // Link time of the frames of a point behind its first measured one, at 100 Gb/s. A frame
   // under 64 bytes (a compressed header on a small payload) counts as 64, the shortest frame a
-  // link carries.
+  // link carries. The limit target gives a frame of a size listed as a known limit the time of
+  // its listed rate and every other frame its bare time.
   function automatic void perf_targets(pmap_rate_point point, ref real ethernet[PORTS],
-                                       ref real bare[PORTS], ref real ingress[PORTS]);
+                                       ref real bare[PORTS], ref real limit[PORTS],
+                                       ref int limited_frames[PORTS], ref real ingress[PORTS]);
     for (int p = 0; p < PORTS; p++) begin
       int from;
       int to;
       real ethernet_seconds;
       real bare_seconds;
+      real limit_seconds;
       longint bytes;
       from = point.first[p] + int'(RATE_WARM_FRAMES);
       to = point.first[p] + point.frames - 1 - int'(RATE_TAIL_FRAMES);
       ethernet_seconds = 0.0;
       bare_seconds = 0.0;
+      limit_seconds = 0.0;
+      limited_frames[p] = 0;
       bytes = 0;
       for (int i = from + 1; i <= to; i++) begin
         int length;
+        real seconds;
         length = admitted[p][i].frame.data.size();
         bytes += longint'(length);
         if (length < int'(PERF_MIN_ETHERNET_BYTES)) length = PERF_MIN_ETHERNET_BYTES;
         ethernet_seconds += real'(length + int'(ETHERNET_OVERHEAD_BYTES)) * 8.0 / LINK_BITS_PER_SECOND;
-        bare_seconds += real'(length) * 8.0 / LINK_BITS_PER_SECOND;
+        seconds = real'(length) * 8.0 / LINK_BITS_PER_SECOND;
+        bare_seconds += seconds;
+        if (known_limit(length, point.growth)) begin
+          seconds = 1.0 / known_limit_floor(length, point.growth);
+          limited_frames[p]++;
+        end
+        limit_seconds += seconds;
       end
       ethernet[p] = real'(to - from) / ethernet_seconds;
       bare[p] = real'(to - from) / bare_seconds;
+      limit[p] = real'(to - from) / limit_seconds;
       ingress[p] = real'(bytes) / real'(to - from);
     end
-  endfunction
-
-  // a frame of the decompressing ingress in the band the specification leaves at the bare rate
-  function automatic bit perf_in_limit_band(pmap_rate_point point, int port);
-    for (int i = point.first[port]; i < point.first[port] + point.frames; i++) begin
-      int length;
-      length = admitted[port][i].frame.data.size();
-      if (length >= int'(KNOWN_LIMIT_FIRST) && length <= int'(KNOWN_LIMIT_LAST)) return 1'b1;
-    end
-    return 1'b0;
   endfunction
 
   // One sweep of one mode on both ports, back to back. Compression sends the flows themselves on
@@ -375,11 +378,13 @@
       pmap_rate_point point;
       real ethernet_target[PORTS];
       real bare_target[PORTS];
+      real limit_target[PORTS];
+      int limited_frames[PORTS];
       real ingress[PORTS];
       point = points[n];
       measure_point(point);
       if (point.lost[0] == 0 && point.lost[1] == 0)
-        perf_targets(point, ethernet_target, bare_target, ingress);
+        perf_targets(point, ethernet_target, bare_target, limit_target, limited_frames, ingress);
       for (int p = 0; p < PORTS; p++) begin
         real ethernet;
         real bare;
@@ -399,18 +404,25 @@
         ethernet = point.packet_rate[p] / ethernet_target[p];
         bare = point.packet_rate[p] / bare_target[p];
         rebuilt = point.packet_rate[p] / ethernet_rate(point.size);
-        in_band = decompress ? perf_in_limit_band(point, p) : known_limit(point.size, point.growth);
+        in_band = limited_frames[p] != 0;
         if (ethernet < 1.0) begin
           verdict = "BELOW ETHERNET";
           below_ethernet++;
           fail($sformatf("%s %0d bytes port %0d: %.2f Mpps, the Ethernet rate of its frames is %.2f",
                          mode, point.size, p, point.packet_rate[p] / 1.0e6,
                          ethernet_target[p] / 1.0e6));
-        end else if (bare < 1.0 && in_band) begin
+        end else if (bare < 1.0 && in_band && point.packet_rate[p] >= limit_target[p]) begin
           verdict = "known limit";
           limited++;
-          band = {band, $sformatf(" %0d/%0d %.1f/%.1f", point.size, p,
-                                  point.packet_rate[p] / 1.0e6, bare_target[p] / 1.0e6)};
+          band = {band, $sformatf(" %0d/%0d/%0d %.1f/%.1f/%.1f", point.size, p, limited_frames[p],
+                                  point.packet_rate[p] / 1.0e6, limit_target[p] / 1.0e6,
+                                  bare_target[p] / 1.0e6)};
+        end else if (bare < 1.0 && in_band) begin
+          verdict = "BELOW LISTED";
+          below_bare++;
+          fail($sformatf("%s %0d bytes port %0d: %.2f Mpps, below the %.2f Mpps of %0d frames of listed sizes at their listed rates and the rest at the bare byte rate",
+                         mode, point.size, p, point.packet_rate[p] / 1.0e6, limit_target[p] / 1.0e6,
+                         limited_frames[p]));
         end else if (bare < 1.0) begin
           verdict = "BELOW BARE";
           below_bare++;
@@ -422,7 +434,7 @@
           worst_ethernet_at = $sformatf("%0d bytes port %0d (%.1f against %.1f Mpps)", point.size,
                                         p, point.packet_rate[p] / 1.0e6, ethernet_target[p] / 1.0e6);
         end
-        if (bare < worst_bare && !in_band) begin
+        if (bare < worst_bare && verdict != "known limit") begin
           worst_bare = bare;
           worst_bare_at = $sformatf("%0d bytes port %0d (%.1f against %.1f Mpps)", point.size, p,
                                     point.packet_rate[p] / 1.0e6, bare_target[p] / 1.0e6);
@@ -459,7 +471,7 @@
     $display("INFO throughput %s: admission delay mean %.2f, at most %0d enabled cycles", mode,
              delay_points == 0 ? 0.0 : delay_sum / real'(delay_points), delay_max);
     if (limited != 0)
-      $display("INFO throughput %s known limit band (size/port measured/bare Mpps):%s", mode, band);
+      $display("INFO throughput %s known limit (size/port/frames listed measured/limit/bare Mpps):%s", mode, band);
     $display("INFO throughput %s: %0d points below the Ethernet rate, %0d below the bare rate outside the known limit, %0d in the known limit, %0d with losses",
              mode, below_ethernet, below_bare, limited, lost);
   endfunction
