@@ -491,6 +491,7 @@
   `include "tb_top_rules.svh"
   `include "tb_top_feedback.svh"
   `include "tb_top_modes.svh"
+  `include "tb_top_long_frames.svh"
 
   // test selection
   initial begin : main
@@ -606,6 +607,8 @@
       "top_modes_o_repair", "top_modes_r_reuse", "top_modes_stale", "top_modes_r_cut",
       "top_modes_changes", "top_modes_meet", "top_modes_fifos":
       return 1'b1;
+      "top_long_frames":
+      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -690,6 +693,7 @@
   `PMAP_TOP_TEST("top_modes_changes", test_modes_changes)
   `PMAP_TOP_TEST("top_modes_meet", test_modes_meet)
   `PMAP_TOP_TEST("top_modes_fifos", test_modes_fifos)
+  `PMAP_TOP_TEST("top_long_frames", test_long_frames)
 
 `undef PMAP_TOP_TEST
 

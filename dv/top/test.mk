@@ -167,6 +167,7 @@ TESTS += test-top-ts-wide-jump test-top-lsb-widths test-top-ts-jumps test-top-de
 # single runs with a target of their own, each kept for coverage when it passes
 TOP_SINGLE_RUNS := top_ts_wide_jump:1 top_lsb_widths:1 top_ts_jumps:1 top_decomp_length:1 \
   top_decomp_flag:1 top_decomp_order:1 top_decomp_order:2
+TOP_SINGLE_RUNS += top_long_frames:1
 top_single_run = @COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) bash $(TOP_TB_DIR)/run_test.sh \
   $(TOP_TB_BINARY) $(TOP_TB_BUILD) $(1) 1
 
@@ -191,6 +192,13 @@ test-top-decomp-length: $(TOP_TB_BINARY)
 
 test-top-decomp-flag: $(TOP_TB_BINARY)
 	$(call top_single_run,top_decomp_flag)
+
+# IRs and rebuilt frames past 16,383 bytes, and frames whose length contradicts their header
+TESTS += test-top-long-frames
+
+.PHONY: test-top-long-frames
+test-top-long-frames: $(TOP_TB_BINARY)
+	$(call top_single_run,top_long_frames)
 
 # both seeds run whatever the first gives
 test-top-decomp-order: $(TOP_TB_BINARY)
