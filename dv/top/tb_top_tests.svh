@@ -493,6 +493,7 @@
   `include "tb_top_modes.svh"
   `include "tb_top_modes_ack.svh"
   `include "tb_top_modes_window.svh"
+  `include "tb_top_long_frames.svh"
 
   // test selection
   initial begin : main
@@ -612,6 +613,8 @@
       return 1'b1;
       "top_modes_window_commit", "top_modes_window_r_back":
       return 1'b1;
+      "top_long_frames":
+      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -701,6 +704,7 @@
   `PMAP_TOP_TEST("top_modes_ack_change_o", test_modes_ack_change_o)
   `PMAP_TOP_TEST("top_modes_window_commit", test_modes_window_commit)
   `PMAP_TOP_TEST("top_modes_window_r_back", test_modes_window_r_back)
+  `PMAP_TOP_TEST("top_long_frames", test_long_frames)
 
 `undef PMAP_TOP_TEST
 
