@@ -8,7 +8,7 @@
   localparam int unsigned KNOWN_LIMIT_GROWTH = 64;
   localparam int unsigned KNOWN_LIMIT_SIZES = 2;
   localparam int unsigned KNOWN_LIMIT_SIZE[KNOWN_LIMIT_SIZES] = '{65, 66};
-  localparam real KNOWN_LIMIT_MPPS[KNOWN_LIMIT_SIZES] = '{188.0, 188.7};
+  localparam real KNOWN_LIMIT_MPPS[KNOWN_LIMIT_SIZES] = '{187.3, 188.7};
   localparam real KNOWN_LIMIT_ROUNDING_MPPS = 0.05;
 
   // frames of a point: a few to settle, a span measured, a few left out while the next size starts
