@@ -16,6 +16,19 @@
   element per packet at S25 from profile word 2 (mode and ACK interval) and offers it at S26. Ten
   of the fifteen top-level runs of the modes fail and are listed as known issues.
 
+### Fixes
+
+- A compressor block closes at a count of `L` or more, so a count left above `L` by R or by a
+  commit that lowered `L` no longer wraps and drops the block.
+- A dynamic or offset change whose `SN` is not above the range high sets the pending `SN` to one
+  past it, and a confirming ACK rotates the blocks only when its `SN` lies in the current block and
+  above the previous one, so a late ACK after a backward `SN` step neither confirms a change the far
+  end never got nor drops the acknowledged packet from the range.
+- The expected egress length is 15 bits wide, so frames whose egress passes 16,383 bytes are no
+  longer flagged as a length mismatch.
+- The write pins of the context state memory and the stash come from flops without an asynchronous
+  reset and are gated by a sample of the reset, so an asserted reset no longer changes a state word.
+
 ### Changes
 
 - The context state word is 352 bits, read in eleven words, and the decompressor's failure count is
