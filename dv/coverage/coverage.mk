@@ -63,8 +63,9 @@ COVERAGE_UNIT_RUNS := \
   $(foreach config,$(FORMAL_SVA_CONFIGS),$(foreach seed,$(FORMAL_SVA_SEEDS),formal_sva-$(config).$(seed))) \
   $(foreach config,$(FORMAL_SVA_CONFIGS),$(foreach seed,$(FORMAL_SVA_SEEDS),formal_sva_ts_jumps-$(config).$(seed)))
 COVERAGE_TOP_RUNS := $(addprefix top.,$(subst :,.,$(filter-out $(TOP_TB_KNOWN) $(TOP_SINGLE_KNOWN) \
-  $(TOP_FB_KNOWN) $(TOP_MODES_KNOWN),$(TOP_TB_RUNS) $(TOP_REUSE_RUNS) $(TOP_TIMEOUT_RUNS) $(TOP_SINGLE_RUNS) \
-  $(TOP_FB_RUNS) $(TOP_MODES_RUNS))))
+  $(TOP_FB_KNOWN) $(TOP_MODES_KNOWN) $(TOP_MODES_ACK_KNOWN) $(TOP_WINDOW_KNOWN),$(TOP_TB_RUNS) \
+  $(TOP_REUSE_RUNS) $(TOP_TIMEOUT_RUNS) $(TOP_SINGLE_RUNS) $(TOP_FB_RUNS) $(TOP_MODES_RUNS) \
+  $(TOP_MODES_ACK_RUNS) $(TOP_WINDOW_RUNS))))
 COVERAGE_TOP_PROOF_RUNS := $(addprefix top-proof.,$(subst :,.,$(filter-out $(TOP_TB_KNOWN),$(TOP_PROOF_RUNS))))
 COVERAGE_TOP_MACROS_RUNS := $(addprefix top-macros.,$(subst :,.,$(TOP_MACROS_RUNS)))
 
@@ -106,7 +107,7 @@ $(foreach run,$(COVERAGE_TOP_MACROS_RUNS),$(eval $(call COVERAGE_TOP_RUN_RULE,$(
 # test-regs checks the register header and test-model the transaction model, and neither holds
 # design logic
 COVERAGE_TESTS := test-top test-top-reuse test-top-timeouts test-top-feedback test-top-modes test-top-proof \
-  test-top-macros test-regs test-model test-formal-sva \
+  test-top-modes-ack test-top-modes-window test-top-macros test-regs test-model test-formal-sva \
   test-formal-sva-ts-jumps $(sort $(foreach run,$(TOP_SINGLE_RUNS),$(call top_single_target,$(run)))) \
   $(sort $(foreach run,$(COVERAGE_UNIT_RUNS),test-$(firstword $(subst -, ,$(basename $(run))))))
 # a test target listed as a known failure leaves no data, because a failing run counts for nothing
