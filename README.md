@@ -117,6 +117,11 @@ uninstrumented. A passing test run keeps its coverage data in `build/coverage/da
 run leaves none. `make coverage` merges that data and first makes every run that has none, so it also
 works alone on a clean tree.
 
+`test-top-macros` builds the top-level testbench with the register-file macro form of
+`pmap_ram_1r1w` (`PMAP_ASAP7_MACROS`) and the simulation models of `dv/models`, at full size and
+compiled at `-O0`, and runs `top_ctx_loopback`, `top_random` and `top_reset_ctx` on it against the
+model. Every other top-level run uses the flop form.
+
 Every build goes through one compiler cache (`build/ccache`, used when `ccache` is installed). The
 generated C++ of a unit testbench is left in Verilator's own files rather than grouped, and a mutant
 copy is built with the flags of the test build, coverage included. A mutant therefore compiles only
@@ -196,7 +201,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | O loopback, bursts of 1 to 15 lost packets on the compressed path, every profile, elements delayed 16 to 3,000 cycles and 5% lost | at least 99% of the following packets rebuilt | 3,551 of 3,551 and 3,471 of 3,471 (100%), no header that passes its CRC different from its original, 1,088 and 1,059 ACKs sent, 14 mode changes per seed | `test` (`top_modes_loss_o`) |
 | R with the feedback path cut for 16,984 packets of one flow, then a burst of 150 | no wrong header | no compressed format after the 16,384th unacknowledged packet, 300 of 300 packets after the burst rebuilt | `test` (`top_modes_r_cut`) |
 | Elements and packets of one context on back-to-back cycles from both ports, elements for an empty location, a decompression entry, stash indices and reserved codes | sequential semantics | block and model equal on every packet, element and counter, two seeds | `test` (`top_modes_meet`) |
-| Throughput with an element waiting at every feedback slot, both ports loaded, 64 to 256 bytes and every 16 bytes to 1,518 | 100 Gb/s | lowest 1.805 times the Ethernet packet rate with growth 0 (1.873 without elements), 1.227 with growth 64 (1.274), 1.812 for compression and 1.505 for decompression traffic. The bare byte rate at 70 bytes with growth 64 falls to 1.007 of it (179.8 against 178.6 Mpps). The sweep of every size (`throughput-feedback`, about 90 minutes) has not been run | `top_throughput` with `+feedback_load` |
+| Throughput with an element waiting at every feedback slot, both ports loaded, 64 to 256 bytes and every 16 bytes to 1,518 | 100 Gb/s | lowest 1.805 times the Ethernet packet rate with growth 0 (1.873 without elements), 1.227 with growth 64 (1.274), 1.812 for compression and 1.505 for decompression traffic. The bare byte rate at 70 bytes with growth 64 falls to 1.007 of it (179.8 against 178.6 Mpps). The sweep of every size (`throughput-feedback`, 24 minutes) misses the bare byte rate on port 1 at 65 to 70 bytes with growth 64 (Known issues) | `top_throughput` with `+feedback_load` |
 | Proofs | | 48 SymbiYosys tasks in a clean-clone CI run on 8 cores, 47 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits with feedback elements, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (114 s); the compressor loop and the LSB round trip below. The decompressor loop against a sequential reference runs to depth 14 in the narrow proof configuration and times out at 300 s (known issue) | `formal` |
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | proved complete in 23 tasks by field and timestamp width (k-induction, depth 1, and 6 for the join of the two fits), 7 to 47 s each in the clean-clone CI run (`sn_rule` the longest); 5 of 5 covers reached in 13 s. Copies with one-line faults fail: the compressor's SN offset one too high (`join`), the decoder's select compare made strict (`sn_trip`) and the SN fit one bit wider (`sn_rule`) | `formal` (`lsb_roundtrip`) |
 | Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 78 s with yices. With UDP-RTP flows the same depth passes with bitwuzla in 695 s in the clean-clone CI run (1,342 s of wall time and 687 s of CPU time run alone on a loaded machine), where yices did not finish step 9 within 1,800 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 39 s. A copy that ignores the same-context result at S25 fails at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build). With feedback elements among the operations, run on a loaded machine, IP-only and UDP flows pass at depth 10 in 264 s with yices, UDP-RTP flows in 1,527 s with bitwuzla (1,309 s of CPU time), and a third cover (an element applied on a context of known tag) is reached at step 9 | `formal` (`ctx_engine_comp_forward`, run alone) |
@@ -404,13 +409,13 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
 
 ## Known issues
 
-- The O and R modes are not yet fit for use. Ten of the fifteen runs of `make test-top-modes` fail
-  and are listed in `dv/known_failures.txt`; `top_modes_loss_o`, `top_modes_meet` and
+- The O and R modes are not yet fit for use. Eleven of the sixteen runs of `make test-top-modes`
+  fail and are listed in `dv/known_failures.txt`; `top_modes_loss_o`, `top_modes_meet` and
   `top_modes_r_cut` pass. What each failing run shows:
   - `top_modes_loss_r:1,2` (R, bursts of 1 to 200): headers that pass a CRC-3 on the decompressor
     differ from their originals (seed 2), and the block and the model disagree on the elements
     offered and on whether some decompressed packets pass (seed 1).
-  - `top_modes_r_changes:1` (R, a dynamic or offset change inside a burst longer than `L`) and
+  - `top_modes_r_changes:1,2` (R, a dynamic or offset change inside a burst longer than `L`) and
     `top_modes_o_repair:1` (O, a second burst over the repair IR-DYNs): headers that pass their CRC
     differ from their originals. This is data corruption in R and O.
   - `top_modes_o_nack:1` (O with the first NACK of each failure run dropped): the block offers an
@@ -577,8 +582,28 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   tail of the CRC image with its own function. The format entry decode and the static part of the
   image are shared in `pmap_format_pkg`.
 - Frames of 65 and 66 bytes with a 64-byte growth allowance miss the bare byte rate of 100 Gb/s
-  (188.0 and 188.7 Mpps against 192.3 and 189.4), the band the specification lists as a known
-  limit. They meet the Ethernet packet rate. (`make throughput`)
+  (192.3 and 189.4 Mpps). The full sweep measures 188.0 and 188.7 Mpps (`make throughput`), and
+  the reduced sweep of the CI run 187.3 Mpps for 65 bytes on port 0 and 188.7 elsewhere
+  (`top_throughput:1`). The specification lists these two sizes as a known limit, and the
+  throughput checks hold each to the lowest rate listed here (187.3 and 188.7 Mpps), so a run
+  below it fails. They meet the Ethernet packet rate.
+- With an element waiting at every feedback slot, port 1 misses the bare byte rate at 65 to 70
+  bytes with a 64-byte growth allowance (181.1, 180.5, 178.5, 179.8, 180.5 and 178.5 Mpps against
+  192.3, 189.4, 186.6, 183.8, 181.2 and 178.6), and `make throughput-feedback` fails. Port 0 meets
+  it from 67 bytes on. That target runs outside CI.
+- No make target runs a top-level test on the synthesized netlist. The layout build's netlist has
+  2.3 million cells, and Icarus needs about 13 kB a cell. `test-top-macros` runs three top-level
+  tests on the macro form of the memories in zero-delay RTL simulation, which covers their tiling,
+  bank selects and read latency, but not the netlist.
+- The gate that keeps the state memory and the stash from being written under an asserted reset
+  relies on `rst_n_sample` seeing the reset no later than any asynchronous clear pin of the
+  pipeline (`doc/context_engine.rst`). No timing check enforces this. It holds when the sampling
+  flop sits beside the reset synchronizer, ahead of the reset buffer tree. `make elab` checks the
+  structure: every flop behind the write pins has no asynchronous reset, and the write enables are
+  shut when the sample is low.
+- The transaction model drops the state write of an operation that leaves S25 on the first edge
+  after a reset assertion, where the block now writes it whole. The specification allows either.
+  No run has met this case, which would show as a different incarnation tag at a reused location.
 - `top_fill` runs in the full build only. For the layout build (1,028 contexts) an outside Monte
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
