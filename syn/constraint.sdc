@@ -29,9 +29,11 @@ set_input_delay -clock clk -min $input_delay_min {*}$reference_args $data_inputs
 set_output_delay -clock clk -max $output_delay_max {*}$reference_args [all_outputs]
 set_output_delay -clock clk -min $output_delay_min {*}$reference_args [all_outputs]
 
-# rst_n only reaches the asynchronous clear of the reset synchronizer, whose
-# release is retimed inside, so no timing relation to clk exists on this port.
+# At the top, rst_n only reaches the asynchronous clear of the reset synchronizer,
+# whose release is retimed inside, so no timing relation to clk exists on that port.
+# A unit's rst_n comes from that synchronizer's register and keeps its input delay,
+# so its release is timed by the recovery and removal checks.
 set reset_port [get_ports -quiet rst_n]
-if {[llength $reset_port] > 0} {
+if {[llength $reset_port] > 0 && $::env(DESIGN_NAME) == "pmap_top"} {
   set_false_path -from $reset_port
 }
