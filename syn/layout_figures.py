@@ -6,9 +6,11 @@ import pathlib
 import re
 import sys
 
-from synth_figures import TARGET_PERIOD_NS, fail, fields, number, read_text, setup_path, single
+from synth_figures import TARGET_PERIOD_NS, all_paths, fail, fields, number, read_text, setup_path, single
 
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "recovery", "removal")
+ASYNC_CHECKS = ("recovery", "removal")
 AREA_KEYS = ("stage", "pins", "die_um", "core_area_um2", "cell_area_um2", "macro_area_um2")
 
 POWER_GROUP = re.compile(r"^(\w+)\s+((?:\S+\s+){3}\S+)\s+(\S+)%$")
@@ -93,23 +95,41 @@ def main():
     macro_area = number(area["macro_area_um2"][0], "macro area", False)
     utilization = 100.0 * (cell_area + macro_area) / core_area
 
-    # timing per corner
+    # timing per check and corner
     clock_file = report_dir / "clock.txt"
-    clock = key_values(clock_file, ("period", "setup_failing_endpoints", "hold_failing_endpoints"))
+    clock = key_values(clock_file, ("period", "max_failing_endpoints", "min_failing_endpoints"))
     period = number(clock["period"][0], "clock period")
-    failing = {
-        check: int(number(clock[f"{check}_failing_endpoints"][0], f"failing {check} endpoints", False))
-        for check in ("setup", "hold")
+    violations = {
+        min_max: int(number(clock[f"{min_max}_failing_endpoints"][0], f"failing {min_max} endpoints", False))
+        for min_max in ("max", "min")
     }
+    failing_file = report_dir / "failing_endpoints.txt"
+    failing_pins = {(check, corner): set() for check in CHECKS for corner in CORNERS}
+    for name, value in fields(failing_file):
+        if name not in CHECKS or len(value) != 3 or value[0] not in CORNERS:
+            fail(f"unparsed line in {failing_file}: {name} {' '.join(value)}")
+        if number(value[2], f"slack of {value[1]}", False) < 0:
+            failing_pins[name, value[0]].add(value[1])
     slack = {}
-    for check in ("setup", "hold"):
+    failing = {}
+    for check in CHECKS:
         for corner in CORNERS:
-            slack[check, corner] = setup_path(report_dir / f"{check}_{corner}.txt")
-        worst = min(slack[check, corner]["slack"] for corner in CORNERS)
-        if (worst < 0) != (failing[check] > 0):
-            fail(f"worst {check} slack {worst} and {failing[check]} failing endpoints disagree")
+            path_file = report_dir / f"{check}_{corner}.txt"
+            paths = all_paths(path_file)
+            if any((found["group"] == "asynchronous") != (check in ASYNC_CHECKS) for found in paths):
+                fail(f"a path of the wrong group in {path_file}")
+            slack[check, corner] = min(paths, key=lambda found: found["slack"])
+            corner_failing = len(failing_pins[check, corner])
+            if (slack[check, corner]["slack"] < 0) != (corner_failing > 0):
+                fail(f"{check} slack {slack[check, corner]['slack']} and {corner_failing} failing endpoints "
+                     f"disagree at {corner}")
+        failing[check] = len(set.union(*(failing_pins[check, corner] for corner in CORNERS)))
+    for min_max, checks in (("max", ("setup", "recovery")), ("min", ("hold", "removal"))):
+        if sum(failing[check] for check in checks) != violations[min_max]:
+            fail(f"{' and '.join(checks)} fail at {' and '.join(str(failing[check]) for check in checks)} "
+                 f"endpoints, the timer counts {violations[min_max]}")
     register = setup_path(report_dir / "register_path.txt")
-    met = failing["setup"] == 0 and failing["hold"] == 0 and abs(period / 1000.0 - TARGET_PERIOD_NS) < 1e-6
+    met = sum(violations.values()) == 0 and abs(period / 1000.0 - TARGET_PERIOD_NS) < 1e-6
 
     power_total = {corner: power(report_dir / f"power_{corner}.txt") for corner in CORNERS}
 
@@ -128,9 +148,11 @@ def main():
         f"utilization_percent {utilization:.1f}",
         f"clock_period_ns {period / 1000.0:.3f}",
     ]
-    for check in ("setup", "hold"):
+    for check in CHECKS:
         for corner in CORNERS:
             lines.append(f"{check}_slack_{corner}_ns {slack[check, corner]['slack'] / 1000.0:.3f}")
+        for corner in CORNERS:
+            lines.append(f"{check}_failing_endpoints_{corner} {len(failing_pins[check, corner])}")
         lines.append(f"{check}_failing_endpoints {failing[check]}")
     lines += [
         f"register_setup_slack_WC_ns {register['slack'] / 1000.0:.3f}",
@@ -138,6 +160,10 @@ def main():
         f"register_endpoint {register['endpoint']}",
         f"setup_startpoint_WC {slack['setup', 'WC']['startpoint']}",
         f"setup_endpoint_WC {slack['setup', 'WC']['endpoint']}",
+        f"recovery_startpoint_WC {slack['recovery', 'WC']['startpoint']}",
+        f"recovery_endpoint_WC {slack['recovery', 'WC']['endpoint']}",
+        f"removal_startpoint_BC {slack['removal', 'BC']['startpoint']}",
+        f"removal_endpoint_BC {slack['removal', 'BC']['endpoint']}",
         f"period_met {'yes' if met else 'no'}",
     ]
     lines += [f"power_{corner}_mw {power_total[corner] * 1000.0:.3f}" for corner in CORNERS]

@@ -61,23 +61,53 @@ puts $handle "macro_area_um2 [expr { $macro_area / $square }]"
 close $handle
 
 # worst paths per corner
-set clock [lindex [all_clocks] 0]
-set handle [open $report_dir/clock.txt w]
-puts $handle "period [get_property $clock period]"
-puts $handle "setup_failing_endpoints [sta::endpoint_violation_count max]"
-puts $handle "hold_failing_endpoints [sta::endpoint_violation_count min]"
-close $handle
-
+# The release of the reset is timed by the recovery and removal checks, which OpenSTA
+# puts in a path group of their own and counts with the setup and hold endpoints.
+set ::sta_recovery_removal_checks_enabled 1
+set data_groups [lsearch -all -inline -not -exact [sta::path_group_names] asynchronous]
 foreach corner $::env(CORNERS) {
-  report_checks -path_delay max -scenes $corner -group_path_count 1 \
+  report_checks -path_delay max -scenes $corner -group_path_count 1 -path_group $data_groups \
     -fields {slew capacitance fanout} -digits 3 > $report_dir/setup_$corner.txt
-  report_checks -path_delay min -scenes $corner -group_path_count 1 \
+  report_checks -path_delay min -scenes $corner -group_path_count 1 -path_group $data_groups \
     -fields {slew capacitance fanout} -digits 3 > $report_dir/hold_$corner.txt
+  report_checks -path_delay max -scenes $corner -group_path_count 1 -path_group asynchronous \
+    -fields {slew capacitance fanout} -digits 3 > $report_dir/recovery_$corner.txt
+  report_checks -path_delay min -scenes $corner -group_path_count 1 -path_group asynchronous \
+    -fields {slew capacitance fanout} -digits 3 > $report_dir/removal_$corner.txt
   report_power -scene $corner -digits 6 > $report_dir/power_$corner.txt
 }
 report_checks -path_delay max -scenes WC -group_path_count 1 \
   -from [all_registers -clock_pins] -to [all_registers -data_pins] \
   -fields {slew capacitance fanout} -digits 3 > $report_dir/register_path.txt
+
+# failing endpoints by check and corner
+set clock [lindex [all_clocks] 0]
+set handle [open $report_dir/clock.txt w]
+puts $handle "period [get_property $clock period]"
+foreach min_max {max min} {
+  set violations [sta::endpoint_violation_count $min_max]
+  puts $handle "${min_max}_failing_endpoints $violations"
+  set failing($min_max) [expr { max($violations, 1) }]
+}
+close $handle
+set handle [open $report_dir/failing_endpoints.txt w]
+foreach corner $::env(CORNERS) {
+  foreach min_max {max min} {
+    foreach path_end [find_timing_paths -path_delay $min_max -scenes $corner -slack_max 0 \
+      -group_path_count $failing($min_max) -endpoint_path_count 1 -unique_paths_to_endpoint] {
+      set role [$path_end check_role]
+      if { $role == "recovery" || $role == "removal" } {
+        set check $role
+      } elseif { $min_max == "max" } {
+        set check setup
+      } else {
+        set check hold
+      }
+      puts $handle "$check $corner [get_full_name [$path_end pin]] [sta::format_time [$path_end slack] 6]"
+    }
+  }
+}
+close $handle
 
 # The router's own antenna check runs before fill, so it is repeated on the final database.
 if { $stage == "routed" } {

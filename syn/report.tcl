@@ -1,9 +1,10 @@
-# Only data pins are timed. Before placement the reset net is not buffered, so
-# the data paths through it are cut at its driving cell as well, which is far
-# faster than a false path through the net on the full top. Returns the largest
-# reset fan-out.
+# Before placement the reset net is not buffered, so only data pins are timed and
+# the data paths through the net are cut at its driving cell, which is far faster
+# than a false path through the net on the full top. Returns the largest reset fan-out.
 proc cut_reset_nets { cut } {
-  set ::sta_recovery_removal_checks_enabled 0
+  if { $cut } {
+    set ::sta_recovery_removal_checks_enabled 0
+  }
   set reset_fanout 0
   set reset_nets [dict create]
   foreach pin [all_registers -async_pins] {

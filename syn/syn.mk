@@ -48,7 +48,8 @@ LAYOUT_FLOOR = $(if $(DIE_SIDE),CORE_UTILIZATION= DIE_AREA="0 0 $(DIE_SIDE) $(DI
 # A layout-size flow run to a placed or a routed design, its report, and the figures
 # read from it into report.txt in the work area. The flow's own metrics reports are
 # skipped, because on the compressor (75,000 cells) those of one stage took over 20
-# minutes, and the report below gives the figures once.
+# minutes. The report below times setup, hold, recovery and removal at both corners
+# in their place.
 # Arguments: work area, design name, file list, flow target, stage, the nickname
 # where it differs from the design name, and further flow variables.
 define LAYOUT_REPORT
