@@ -13,6 +13,7 @@ module pmap_ctx_engine_comp_formal_checker
 (
     input logic                                                clk,
     input logic                                                rst_n,
+    input logic                                                rst_n_sample,
     input logic                                                pipe_en,
     input profile_raw_t                    [1:0][PROFILES-1:0] ctrl_profile_table,
     input format_raw_t                     [1:0][ FORMATS-1:0] ctrl_format_table,
@@ -551,8 +552,10 @@ module pmap_ctx_engine_comp_formal_checker
   operation_t     [ CTX_WRITE_STAGE:CTX_READ_STAGE] op_r;
   ctx_comp_prep_t [ CTX_WRITE_STAGE:CTX_LOOP_STAGE] prep_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // The operation leaving S25 on the first edge after an assertion still writes its state, as
+  // the store does, so these stages clear on the sampled reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n_sample) begin
       op_r <= '0;
     end else if (pipe_en) begin
       op_r <= op_q[CTX_WRITE_STAGE-1:CTX_FIRST_STAGE];
@@ -575,7 +578,7 @@ module pmap_ctx_engine_comp_formal_checker
 
   assign op_s25      = op_q[CTX_WRITE_STAGE];
   assign prep_s25    = prep_q[CTX_WRITE_STAGE];
-  assign check_s25   = rst_n && pipe_en;
+  assign check_s25   = rst_n && rst_n_sample && pipe_en;
   assign comp_op_s25 = op_s25.compress && prep_s25.valid;
 
   // sequential compressor reference, one operation at a time at S25
@@ -752,6 +755,7 @@ endmodule
 bind pmap_ctx_engine pmap_ctx_engine_comp_formal_checker u_pmap_ctx_engine_comp_formal_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .rst_n_sample           (rst_n_sample),
     .pipe_en                (pipe_en),
     .ctrl_profile_table     (ctrl_profile_table),
     .ctrl_format_table      (ctrl_format_table),
