@@ -293,7 +293,14 @@ Every run ends with `syn/layout_figures.py`, which reads the flow's reports into
 run's work area (`build/route-unit/<module>`, `build/place-unit/<module>` or `build/pnr`) and fails
 on a missing section or an unparsed line. For a routed design it also reads the router's DRC report
 and an antenna check of the final database. Under `make pnr` it fails unless every net is routed, no
-DRC or antenna violation remains, and no setup or hold slack is negative at either corner.
+DRC or antenna violation remains, and no setup, hold, recovery or removal slack is negative at
+either corner. Recovery and removal time the release of the asynchronous reset at each flop's clear
+pin through the buffer tree that placement and clock tree synthesis build. A unit's `rst_n` keeps
+the input delay of its other ports, because at the top it is driven by the reset synchronizer's
+register, and only the top's own `rst_n` is cut, since it reaches the synchronizer's clear alone.
+Before placement (`make synth`, `synth-unit`) the reset net is not buffered, so recovery and removal
+are not timed there. Each placed or routed figure gives the worst slack per corner and the failing
+endpoints of each of the four checks.
 Utilization is the area of the standard cells and macros over the core area. Power is the flow's
 estimate with its default switching activity.
 
@@ -311,6 +318,8 @@ on all paths, port paths included. A placed figure is timed with an ideal clock.
 | `pmap_ctx_engine_decomp` | `place-unit UNIT=pmap_ctx_engine_decomp REMOVE_ABC_BUFFERS=1` | placed | 451,670 | 52,362 | 46.8% | -1.655 | 0.038 | no | not routed | not routed | 363.106 |
 | `pmap_ingress` | `place-unit UNIT=pmap_ingress DIE_SIDE=280 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0` | placed | 116,325 | not read | 15.7% | -1.363 | met | no | not routed | not routed | 53.2 |
 | `pmap_ctx_engine_store` | `place-unit UNIT=pmap_ctx_engine_store` | placed | 18,841 (40 `fakeregfile_128x64`) | 2,167 | 41.3% | 0.402 | 0.009 | yes | not routed | not routed | 133.420 |
+| `pmap_ctx_engine_store`, with recovery and removal | `place-unit UNIT=pmap_ctx_engine_store` | placed | 21,078 (48 `fakeregfile_128x64`) | 2,471 | 41.4% | 0.410 | 0.015 | yes | not routed | not routed | 160.162 |
+| `pmap_egress`, with recovery and removal | `place-unit UNIT=pmap_egress` | placed | 32,262 | 4,282 | 41.0% | 0.440 | 0.043 | yes | not routed | not routed | 18.232 |
 
 In the compressor (13,377 pins) the worst setup path runs from the `ctx_compress_result_s25` input
 to `u_pack.compress_crc_out_request_s26`. The worst register-to-register path, from
@@ -323,6 +332,13 @@ the slow corner has 0.886 ns of slack, and its worst setup path is a port path t
 The compressor's global placement was made under the earlier constraints, which timed port delays
 from the ideal clock edge. Its run was resumed at `repair_design` under the present ones, so the
 placement itself was not made again. Before the clock tree both forms give the same timing.
+
+Timed with recovery and removal, the state store and the egress meet every check at both corners
+with no failing endpoint. The store's worst recovery slack is 0.731 ns (WC) and removal 0.122 ns
+(BC), and the egress's 1.055 ns and 0.032 ns, each from `rst_n`. That store placement was made on
+the RTL before its write copies moved to the sampled reset, and the time base has not yet been
+routed again with the new checks. The rows above without recovery and removal were timed with those
+checks off.
 
 The context engine's state store (1,190 pins, 320-bit words in 40 macros at the layout size) meets
 the period after placement, with 0.793 ns of register-to-register slack at the slow corner from
