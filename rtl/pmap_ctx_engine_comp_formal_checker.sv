@@ -548,22 +548,32 @@ module pmap_ctx_engine_comp_formal_checker
   end
 
   // s20 to s25
-  operation_t     [CTX_WRITE_STAGE:CTX_FIRST_STAGE] op_q;
-  operation_t     [ CTX_WRITE_STAGE:CTX_READ_STAGE] op_r;
-  ctx_comp_prep_t [ CTX_WRITE_STAGE:CTX_LOOP_STAGE] prep_q;
+  operation_t [CTX_WRITE_STAGE:CTX_FIRST_STAGE] op_q;
+  operation_t [CTX_WRITE_STAGE-1:CTX_READ_STAGE] op_r;
+  operation_t op_write_r;
+  ctx_comp_prep_t [CTX_WRITE_STAGE:CTX_LOOP_STAGE] prep_q;
 
-  // The operation leaving S25 on the first edge after an assertion still writes its state, as
-  // the store does, so these stages clear on the sampled reset.
-  always_ff @(posedge clk) begin
-    if (!rst_n_sample) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       op_r <= '0;
     end else if (pipe_en) begin
-      op_r <= op_q[CTX_WRITE_STAGE-1:CTX_FIRST_STAGE];
+      op_r <= op_q[CTX_WRITE_STAGE-2:CTX_FIRST_STAGE];
+    end
+  end
+
+  // The operation leaving S25 on the first edge after an assertion still writes its state, as
+  // the store does, so its stage clears on the sampled reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n_sample) begin
+      op_write_r <= '0;
+    end else if (pipe_en) begin
+      op_write_r <= op_q[CTX_WRITE_STAGE-1];
     end
   end
 
   assign op_q[CTX_FIRST_STAGE] = op_s20;
-  assign op_q[CTX_WRITE_STAGE:CTX_READ_STAGE] = op_r;
+  assign op_q[CTX_WRITE_STAGE-1:CTX_READ_STAGE] = op_r;
+  assign op_q[CTX_WRITE_STAGE] = op_write_r;
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
