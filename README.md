@@ -537,10 +537,14 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   the 256-bit state word, where the engine before the copies gave 21.2 ns through one slot register
   of 513 loads. The store of the 320-bit word (640 macros) has been synthesized only as a partition
   of `make synth`, where no failing path ends in it.
-  `make synth-unit UNIT=pmap_ctx_engine_comp` with feedback elements, tags and the R rules gives
-  141,669 cells and 1.286 ns register to register (from a select copy of `u_forward_pick` to
-  `effective_ways_s25`, 25 cells), and 1.685 ns from the input `prep_comp_packet_s24` with its 30%
-  input delay. Before the elements it gave 132,801 cells and 1.238 ns, and 94,200 cells and
+  `make synth-unit UNIT=pmap_ctx_engine_comp` with the block close at `L` or more, the pending
+  `SN` past the range high and the rotation inside the current block gives 142,829 cells and
+  1.347 ns register to register (from a select copy of `u_other_pick` to `effective_ways_s25`),
+  and 1.716 ns from the input `engine_comp_final` with its 30% input delay. That run was made
+  before the pick select copies moved to the sampled reset, which adds one gate ahead of each of
+  their D pins. With feedback elements, tags and the earlier R rules it gave 141,669 cells and
+  1.286 ns (from a select copy of `u_forward_pick`), and 1.685 ns from the input
+  `prep_comp_packet_s24`. Before the elements it gave 132,801 cells and 1.238 ns, and 94,200 cells and
   1.080 ns with 16-bit timestamp windows. In
   `make synth` the worst path ending in the engine starts in the lookup (above), and its own worst
   path, from `forward_copy_s24` to `u_decomp/decoded_s25` (37 cells), is 1.748 ns.
