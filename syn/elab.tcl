@@ -10,8 +10,20 @@ proc env_or {name fallback} {
   return $fallback
 }
 
+proc select_list {args} {
+  return [tee -q -s result.string select -list {*}$args]
+}
+
 proc count_cells {pattern} {
-  return [llength [tee -q -s result.string select -list {*}$pattern]]
+  return [llength [select_list {*}$pattern]]
+}
+
+# a heading and the first entries of a list, ahead of the error that names its length
+proc log_entries {heading entries limit} {
+  log $heading
+  foreach entry [lrange $entries 0 [expr {$limit - 1}]] {
+    log "  $entry"
+  }
 }
 
 set file_list [env_or ELAB_F rtl/pmap_full.f]
@@ -94,17 +106,11 @@ while {[gets $handle line] >= 0} {
 close $handle
 file delete $netlist
 if {[llength $undriven] != 0} {
-  log "undriven bits (x constants):"
-  foreach entry [lrange $undriven 0 49] {
-    log "  $entry"
-  }
+  log_entries "undriven bits (x constants):" $undriven 50
   error "elab: [llength $undriven] undriven connections in $top"
 }
 if {[llength $x_operands] != 0} {
-  log "x constants into logic:"
-  foreach entry [lrange $x_operands 0 49] {
-    log "  $entry"
-  }
+  log_entries "x constants into logic:" $x_operands 50
   error "elab: [llength $x_operands] x operands in $top"
 }
 
@@ -121,10 +127,6 @@ set memory_ports [count_cells {t:$memrd* t:$memwr*}]
 # Every flop that reaches a write pin of the state memory or the stash through logic alone
 # must have no asynchronous reset, and with the reset wrapper's sample flop tied low every
 # write enable must fold to zero. Cones are taken on whole wires, so they can only grow.
-proc select_list {args} {
-  return [tee -q -s result.string select -list {*}$args]
-}
-
 proc state_write_check {} {
   set memory_id {\u_ctx_engine.u_store.u_state.g_flop.memory}
   set stash_wire u_ctx_engine.u_store.stash_state
@@ -151,10 +153,7 @@ proc state_write_check {} {
   set first_count [llength [select_list @write_first]]
   set async_flops [select_list @write_first {*}$async_types %i]
   if {[llength $async_flops] != 0} {
-    log "flops with an asynchronous reset that reach a state write pin:"
-    foreach cell [lrange $async_flops 0 199] {
-      log "  $cell"
-    }
+    log_entries "flops with an asynchronous reset that reach a state write pin:" $async_flops 200
     error "elab: [llength $async_flops] of $first_count flops behind the state write pins have an asynchronous reset"
   }
 
@@ -206,10 +205,7 @@ proc state_write_check {} {
   close $handle
   file delete $netlist
   if {[llength $open_writes] != 0} {
-    log "state writes left open with the sampled reset low:"
-    foreach entry [lrange $open_writes 0 49] {
-      log "  $entry"
-    }
+    log_entries "state writes left open with the sampled reset low:" $open_writes 50
     error "elab: [llength $open_writes] state write pins do not pass the sampled reset [lindex $gate_wires 0]"
   }
   log "state writes: $port_count memory ports and $stash_count stash flops, $first_count first flops without asynchronous reset, shut by [lindex $gate_wires 0] from [join $gate_input]"
