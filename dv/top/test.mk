@@ -73,14 +73,17 @@ $(TOP_TB_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP
 # runs listed as test:seed in dv/known_failures.txt are run and reported but do not fail the target
 TOP_TB_KNOWN := $(filter $(TOP_TB_RUNS),$(shell cat dv/known_failures.txt))
 
-# every run is independent, so they share the machine, and the known failures run among the others
+# Every run is independent, so they share the machine, and the known failures run among the others.
+# Arguments: the test:seed runs and those of them listed as known failures.
+top_known_runs = @printf '%s\n' $(1) | tr ':' ' ' | \
+  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
+  sh -c 'bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) "$$0" "$$1" || \
+    { case " $(2) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
+      *) exit 1 ;; esac; }'
+
 .PHONY: test-top
 test-top: $(TOP_TB_BINARY)
-	@printf '%s\n' $(TOP_TB_RUNS) | tr ':' ' ' | \
-	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
-	  sh -c 'bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) "$$0" "$$1" || \
-	    { case " $(TOP_TB_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
-	      *) exit 1 ;; esac; }'
+	$(call top_known_runs,$(TOP_TB_RUNS),$(TOP_TB_KNOWN))
 
 # feedback elements, a target of their own with its known failures run and reported
 TESTS += test-top-feedback
@@ -100,11 +103,7 @@ TOP_FB_KNOWN := $(filter $(TOP_FB_RUNS),$(shell cat dv/known_failures.txt))
 
 .PHONY: test-top-feedback
 test-top-feedback: $(TOP_TB_BINARY)
-	@printf '%s\n' $(TOP_FB_RUNS) | tr ':' ' ' | \
-	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
-	  sh -c 'bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) "$$0" "$$1" || \
-	    { case " $(TOP_FB_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
-	      *) exit 1 ;; esac; }'
+	$(call top_known_runs,$(TOP_FB_RUNS),$(TOP_FB_KNOWN))
 
 # bidirectional modes over the looped feedback channel, each run on two seeds where it is short
 TESTS += test-top-modes
@@ -131,11 +130,7 @@ TOP_MODES_KNOWN := $(filter $(TOP_MODES_RUNS),$(shell cat dv/known_failures.txt)
 
 .PHONY: test-top-modes
 test-top-modes: $(TOP_TB_BINARY)
-	@printf '%s\n' $(TOP_MODES_RUNS) | tr ':' ' ' | \
-	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
-	  sh -c 'bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) "$$0" "$$1" || \
-	    { case " $(TOP_MODES_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
-	      *) exit 1 ;; esac; }'
+	$(call top_known_runs,$(TOP_MODES_RUNS),$(TOP_MODES_KNOWN))
 
 # late ACKs after a backward SN step in R and O, a target of its own with its known failures run
 # and reported
@@ -150,11 +145,7 @@ TOP_MODES_ACK_KNOWN := $(filter $(TOP_MODES_ACK_RUNS),$(shell cat dv/known_failu
 
 .PHONY: test-top-modes-ack
 test-top-modes-ack: $(TOP_TB_BINARY)
-	@printf '%s\n' $(TOP_MODES_ACK_RUNS) | tr ':' ' ' | \
-	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
-	  sh -c 'bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) "$$0" "$$1" || \
-	    { case " $(TOP_MODES_ACK_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
-	      *) exit 1 ;; esac; }'
+	$(call top_known_runs,$(TOP_MODES_ACK_RUNS),$(TOP_MODES_ACK_KNOWN))
 
 # block counts at or above the loss window, the R runs on one seed for each L from 3 to 6
 TESTS += test-top-modes-window
@@ -170,11 +161,7 @@ TOP_WINDOW_KNOWN := $(filter $(TOP_WINDOW_RUNS),$(shell cat dv/known_failures.tx
 
 .PHONY: test-top-modes-window
 test-top-modes-window: $(TOP_TB_BINARY)
-	@printf '%s\n' $(TOP_WINDOW_RUNS) | tr ':' ' ' | \
-	  COVERAGE_PREFIX=$(COVERAGE_DATA_DIR)/top PYTHON=$(PYTHON) xargs -P $(TOP_TB_JOBS) -n 2 \
-	  sh -c 'bash $(TOP_TB_DIR)/run_test.sh $(TOP_TB_BINARY) $(TOP_TB_BUILD) "$$0" "$$1" || \
-	    { case " $(TOP_WINDOW_KNOWN) " in *" $$0:$$1 "*) echo "KNOWN-FAIL $$0:$$1 (listed in dv/known_failures.txt)" ;; \
-	      *) exit 1 ;; esac; }'
+	$(call top_known_runs,$(TOP_WINDOW_RUNS),$(TOP_WINDOW_KNOWN))
 
 # context reuse and reset, and the timeouts, each a target of its own so a known failure of one
 # leaves the others in the pass decision
