@@ -543,7 +543,7 @@ The latency invariant is that the packet admitted with tag ``T`` is released wit
 
 A testbench may also read the power-up contents of the context state once the first reset has
 ended and before any packet, operation or element has entered S0. These are
-``u_ctx_engine.u_store.u_state.g_flop.memory`` (one 352-bit word for each table location) and
+``u_ctx_engine.u_store.u_state.g_flop.memory`` (one 384-bit word for each table location) and
 ``u_ctx_engine.u_store.stash_state`` (one word for each stash entry). The tag of a context learned
 or inserted at a location that has not been written since power-up follows from that word
 (`Incarnation tag`_), so a model needs it. No later reset changes the contents.
@@ -1689,23 +1689,29 @@ first, every comparison below is made against the state the packet ahead left, a
 the element takes the state the element left.
 
 The pending ``SN`` marks the oldest packet whose ACK may confirm. The highest ``SN`` sent
-(``high``) is the highest ``SN`` of the conservative range as the packet or element finds it, so a
-single backward RTP step cannot widen what an ACK may confirm.
+(``high``) is a field of its own, apart from the conservative range. A packet that starts from the
+start state sets it to its own ``SN``, and every later packet of the context that joins the range
+moves it to its own ``SN`` when ``(SN - high - 1) mod 2^16`` is below ``2^15``. Neither a block
+rotation nor R's unacknowledged limit lowers it, so it stays above every packet sent before, also
+one that has left the range after a backward step of the ``SN``.
 
 A packet that starts from the start state sets the pending ``SN`` to its own ``SN``. A packet that
 carries a dynamic change or an offset change sets it to its own ``SN`` when
-``(SN - high - 1) mod 2^16`` is below ``2^15``, and otherwise to ``high + 1``. An ACK for a packet
-sent before the change therefore never confirms it, also after a backward step of the ``SN``, and
-such a change is confirmed only once the flow has sent a packet from ``high + 1`` on. A NACK or
-STATIC-NACK that acts on the context (O and R), a mode change and R's unacknowledged limit set it
-to ``high + 1``, which is the ``SN`` of the next packet in a sequence that moves by one. A confirming
-ACK in O or R moves it to the ACK's ``SN``.
+``(SN - high - 1) mod 2^16`` is below ``2^15``, and otherwise to ``high + 1``, with ``high`` as the
+packet finds it. An ACK for a packet sent before the change therefore never confirms it, and such a
+change is confirmed only once the flow has sent a packet from ``high + 1`` on. A NACK or
+STATIC-NACK that acts on the context (O and R) and a mode change set it to ``high + 1``, which is
+the ``SN`` of the next packet in a sequence that moves by one, and R's unacknowledged limit sets it
+to ``high + 1`` with ``high`` as the limit packet leaves it. A confirming ACK in O or R moves it to
+the ACK's ``SN``.
 
 An ACK confirms when its tag matches and both ``(sn - pending) mod 2^16`` and
 ``(high - sn) mod 2^16`` are below ``2^15``. While the pending ``SN`` lies past ``high`` no ACK
 confirms, until a packet with an ``SN`` from the pending one on has been sent. In O and R an
 ACK that does not confirm, and asks for no mode change, is ignored and counted in
-``GCNT_FB_IGNORE_STALE``.
+``GCNT_FB_IGNORE_STALE``. A forward step of ``2^15`` or more in a flow's ``SN`` reads as a backward
+step, so ``high`` stays where it was and no ACK confirms a later change until the flow's ``SN``
+passes ``high`` again.
 
 The unacknowledged count rises by one for every packet sent, up to 16,383. It returns to zero at the
 start state, at a confirming ACK in O or R, at every dynamic change, at every NACK and STATIC-NACK
@@ -1785,8 +1791,8 @@ interval that its own conservative range allows.
 The range of an R context must not span half the ``SN`` space. A full R context whose unacknowledged
 count is 16,383 when it sends a packet, which is then the 16,384th since the newest confirming ACK,
 moves to static-only after that packet. Both blocks of both fields are replaced by that packet's own
-values with the block count at zero, the update repeat becomes ``L``, the pending ``SN`` becomes one
-more than its ``SN``, and the count returns to zero. The packets that follow are IR-DYNs, and only
+values with the block count at zero, the update repeat becomes ``L``, the pending ``SN`` becomes
+``high + 1``, and the count returns to zero. The packets that follow are IR-DYNs, and only
 an ACK for one of them confirms. A static-only R context moves to none after the packet that brings
 its unacknowledged count to ``2L`` or more (IR refreshes among them), and sends IRs from then on
 until a confirming ACK. Its update repeat is not zero then, so such a packet does not restart the
@@ -1914,8 +1920,8 @@ IR and IR-DYN carry the compressor's mode and incarnation tag, and their CRC ima
 and to profile word 2, and widen the failure count. `Context state word`_ and `Table words`_ give
 every other field.
 
-The context state grows to 352 bits, returned by a readout in eleven words, so ``CTX_STATE`` is read
-with ``w`` from 0 to 10. The fields below are added or widened, and every other field keeps its
+The context state grows to 384 bits, returned by a readout in twelve words, so ``CTX_STATE`` is read
+with ``w`` from 0 to 11. The fields below are added or widened, and every other field keeps its
 place.
 
 .. list-table:: State word fields of the modes
@@ -1946,6 +1952,10 @@ place.
      - 10
      - 31:20
      - Unacknowledged count, bits 11:0.
+   * - Compressor
+     - 11
+     - 15:0
+     - Highest ``SN`` sent (`Compressor feedback`_).
    * - Decompressor
      - 0
      - 11:4
@@ -1963,7 +1973,7 @@ place.
      - 15:8
      - ACK count.
 
-Words 9 and 10 of a decompressor state are always zero. The 8-bit failure count follows the rule of
+Words 9 to 11 of a decompressor state are always zero. The 8-bit failure count follows the rule of
 `Decompressor feedback`_ in place of saturating at 15.
 
 .. list-table:: Profile word 2 in the modes
@@ -2184,7 +2194,7 @@ packets of a hit included. A touch writes the expiry epoch.
 Context state word
 ~~~~~~~~~~~~~~~~~~
 
-The state is 352 bits, returned by a readout in eleven words. Its layout depends on the key's mode.
+The state is 384 bits, returned by a readout in twelve words. Its layout depends on the key's mode.
 
 .. list-table:: Compressor state
    :header-rows: 1
@@ -2292,7 +2302,7 @@ The state is 352 bits, returned by a readout in eleven words. Its layout depends
      - 1:0, 7:4, 15:8
      - Compressor's mode and incarnation tag last seen, ACK count (`Decompressor feedback`_).
 
-Bits not listed read as zero, so words 9 and 10 of a decompressor state are always zero. Neither reset nor a timeout clears the state table, so the state of an
+Bits not listed read as zero, so words 9 to 11 of a decompressor state are always zero. Neither reset nor a timeout clears the state table, so the state of an
 entry whose valid bit is clear has no meaning.
 
 Timeouts and the sweep
