@@ -1690,10 +1690,10 @@ the element takes the state the element left.
 
 The pending ``SN`` marks the oldest packet whose ACK may confirm. The highest ``SN`` sent
 (``high``) is a field of its own, apart from the conservative range. A packet that starts from the
-start state sets it to its own ``SN``, and every later packet of the context that joins the range
-moves it to its own ``SN`` when ``(SN - high - 1) mod 2^16`` is below ``2^15``. Neither a block
-rotation nor R's unacknowledged limit lowers it, so it stays above every packet sent before, also
-one that has left the range after a backward step of the ``SN``.
+start state sets it to its own ``SN``, and every later packet of the context that updates its
+state, R's limit packet included, moves it to its own ``SN`` when ``(SN - high - 1) mod 2^16`` is
+below ``2^15``. Neither a block rotation nor R's unacknowledged limit lowers it, so it stays above
+a packet sent before, also one that has left the range after a backward step of the ``SN``.
 
 A packet that starts from the start state sets the pending ``SN`` to its own ``SN``. A packet that
 carries a dynamic change or an offset change sets it to its own ``SN`` when
@@ -1709,9 +1709,9 @@ An ACK confirms when its tag matches and both ``(sn - pending) mod 2^16`` and
 ``(high - sn) mod 2^16`` are below ``2^15``. While the pending ``SN`` lies past ``high`` no ACK
 confirms, until a packet with an ``SN`` from the pending one on has been sent. In O and R an
 ACK that does not confirm, and asks for no mode change, is ignored and counted in
-``GCNT_FB_IGNORE_STALE``. A forward step of ``2^15`` or more in a flow's ``SN`` reads as a backward
-step, so ``high`` stays where it was and no ACK confirms a later change until the flow's ``SN``
-passes ``high`` again.
+``GCNT_FB_IGNORE_STALE``. A forward step of more than ``2^15`` in a flow's ``SN`` reads as a
+backward step, so ``high`` stays where it was and no ACK confirms a later change until the flow's
+``SN`` passes ``high`` again.
 
 The unacknowledged count rises by one for every packet sent, up to 16,383. It returns to zero at the
 start state, at a confirming ACK in O or R, at every dynamic change, at every NACK and STATIC-NACK
@@ -1813,6 +1813,11 @@ leaves S25 in an enabled cycle. An element writes the state it leaves and reache
 R needs a round trip, from a packet leaving this block to its ACK being applied to the compressor
 context, of fewer than 16,384 packets of that flow. With a longer round trip an R flow falls back
 to IR-DYN and IR every 16,384 packets.
+
+An ACK is judged by its ``SN`` alone, so in O and R it must be applied before ``high`` has moved
+``2^15`` or more past the acknowledged packet's ``SN``. Later, ``high`` can have wrapped past it and
+the ACK can confirm a change that its packet never carried. A flow whose ``SN`` moves by one per
+packet meets this with a round trip of fewer than 32,768 packets, less its largest backward step.
 
 Decompressor feedback
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2542,7 +2547,7 @@ Register map
      - ``CTX_STATE``
      - RO
      - 0
-     - State word ``w`` (0 to 10) after a readout.
+     - State word ``w`` (0 to 11) after a readout.
    * - 0x0400 + 0x80 x p + 4 x i
      - ``PORT_COUNTER``
      - RC
