@@ -309,7 +309,7 @@ on all paths, port paths included. A placed figure is timed with an ideal clock.
 
 | Unit | Make target | Stage | Cells | Cell area (µm²) | Utilization | Setup slack WC (ns) | Hold slack BC (ns) | Period met | DRC | Antenna | Power WC (mW) |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `pmap_timebase` | `route-unit UNIT=pmap_timebase` | routed | 15,628 (8 `fakeregfile_128x64`) | 1,942 | 42.4% | 0.387 | 0.005 | yes | 0 | 0 | 33.922 |
+| `pmap_timebase`, with recovery and removal | `route-unit UNIT=pmap_timebase` | routed | 15,625 (8 `fakeregfile_128x64`) | 1,945 | 42.4% | 0.455 | 0.002 | yes | 0 | 0 | 33.937 |
 | `pmap_decompress_image` | `route-unit UNIT=pmap_decompress_image DIE_SIDE=55` | placed (stopped in clock tree synthesis, known issues) | 11,020 | 1,529 | 59.2% | 0.384 | 0.038 | yes | not routed | not routed | 2.075 |
 | `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed | 79,130 | 11,563 | 37.4% | 0.063 | 0.036 | yes | not routed | not routed | 20.867 |
 | `pmap_lookup` | `place-unit UNIT=pmap_lookup` | placed | 133,379 (56 `fakeregfile_128x64`) | 17,295 | 41.6% | -0.144 | 0.013 | no | not routed | not routed | 214.980 |
@@ -327,18 +327,18 @@ to `u_pack.compress_crc_out_request_s26`. The worst register-to-register path, f
 decompressor image's figures were read by `syn/layout_figures.py` from the placed design of its
 `route-unit` run. The time base is routed with every net connected, no DRC or antenna violation,
 and the period met at both corners with a propagated clock. Its worst register-to-register path at
-the slow corner has 0.886 ns of slack, and its worst setup path is a port path to
-`timebase_ingress_maint`.
+the slow corner has 0.904 ns of slack, and its worst setup path is a port path from `pipe_en` to
+`timebase_lookup_invalidate_ready`. The run took 64 minutes on two threads beside other work.
 The compressor's global placement was made under the earlier constraints, which timed port delays
 from the ideal clock edge. Its run was resumed at `repair_design` under the present ones, so the
 placement itself was not made again. Before the clock tree both forms give the same timing.
 
-Timed with recovery and removal, the state store and the egress meet every check at both corners
-with no failing endpoint. The store's worst recovery slack is 0.731 ns (WC) and removal 0.122 ns
-(BC), and the egress's 1.055 ns and 0.032 ns, each from `rst_n`. That store placement was made on
-the RTL before its write copies moved to the sampled reset, and the time base has not yet been
-routed again with the new checks. The rows above without recovery and removal were timed with those
-checks off.
+Timed with recovery and removal, the state store, the egress and the routed time base meet every
+check at both corners with no failing endpoint. The store's worst recovery slack is 0.731 ns (WC)
+and removal 0.122 ns (BC), the egress's 1.055 ns and 0.032 ns, and the time base's 1.004 ns and
+0.023 ns, each from `rst_n`. That store placement was made on the RTL before its write copies moved
+to the sampled reset. The rows above without recovery and removal were timed with those checks
+off.
 
 The context engine's state store (1,190 pins, 320-bit words in 40 macros at the layout size) meets
 the period after placement, with 0.793 ns of register-to-register slack at the slow corner from
@@ -407,7 +407,7 @@ the netlist, a missing netlist or a compile error. Data outputs are not checked.
 | Module | Netlist | Cells (macros) | Control outputs | Result | Icarus time and memory |
 |---|---|---|---|---|---|
 | `pmap_timebase` | layout build, synthesis of `netlist-reset` | 12,266 (8) | 8 | pass | 5 s, 0.14 GB |
-| `pmap_timebase` | layout build, routed (`6_final.v` of `route-unit`) | 14,265 (8) | 8 | pass | 5 s, 0.15 GB |
+| `pmap_timebase` | layout build, routed (`6_final.v` of `route-unit`) | 14,262 (8) | 8 | pass | 4 s, 0.15 GB |
 | `pmap_lookup` | layout build, synthesis of `netlist-reset` | 102,297 (56) | 9 | pass | 42 s, 1.2 GB |
 | `pmap_ingress` | layout build, synthesis of `netlist-reset` | 75,794 | 7 | pass | 99 s, 0.8 GB |
 | `pmap_egress` | layout build, synthesis of `netlist-reset` | 29,810 | 3 | pass | 13 s, 0.3 GB |
