@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 cases through it. Rows 1 to 10 are the faults of that review and rows 11 to 15 those of a second
 review of the fixed plan. Later rows come from later changes of the design. Rows 18 to 22 come from
 the review of the bidirectional modes and the feedback channel, made by a reviewer who had no part
-in that plan. Each row gives the failing case, its severity, the fix now in the specification and
+in that plan. Row 23 is a fault found in the compressor's ACK rule after it was built, and rows 24
+and 25 come from a review of its fix by a reviewer who had no part in it. Each row gives the failing case, its severity, the fix now in the specification and
 the test or run that covers it.
 
 .. list-table::
@@ -253,6 +254,36 @@ the test or run that covers it.
        of fewer than 16,384 packets of one flow.
      - ``top_modes_r_cut`` (the channel cut for 16,984 packets of one flow, then a burst of 150, no
        header rebuilt wrongly, no compressed format past the limit, 99% rebuilt after the burst)
+   * - 23
+     - O, ``L`` = 3, packets reordered upstream. Packet Y (``SN`` a) reaches the far end and its ACK
+       is delayed. Seven packets from a - 100 on rotate Y out of the range, whose high falls to
+       a - 94. A TOS change at a - 93 sets the pending ``SN`` to a - 93, and its first two IR-DYNs
+       (a - 93 and a + 1) are lost. The ACK for Y lies between pending and the range high, confirms
+       the change and ends its repeats, and the far end never learns the new TOS.
+     - Data corruption
+     - The highest ``SN`` sent is a state field of its own (word 11), which no block rotation or R
+       limit lowers. Every pending ``SN`` and the confirm window take it in place of the range high.
+     - ``top_modes_ack_range_o`` (the case above, every rebuilt header equal to its original),
+       ``test-ctx_engine`` (the late ACK after a backward step is stale), ``formal
+       ctx_engine_comp_forward``
+   * - 24
+     - O, ``L`` = 3, full. An IR refresh at ``SN`` 29,668 has its ACK delayed. The ``SN`` then steps
+       by 21,846 twice, so the highest ``SN`` sent wraps to 7,824, and a TOS change at 29,667 lies
+       above it. Its first two IR-DYNs are lost and the late ACK for 29,668 confirms the change. A
+       flow that moves by one per packet does the same with an ACK 65,536 packets late.
+     - Data corruption
+     - An ACK carries only its ``SN`` and tag, so the specification bounds the age of feedback in O
+       and R: it must be applied before the highest ``SN`` sent has moved ``2^15`` or more past the
+       acknowledged packet, as the round trip of R is already bounded. No change to the design.
+     - Stated limit (Compressor feedback), not tested
+   * - 25
+     - The specification read a forward step of exactly ``2^15`` as a backward step in its prose,
+       while its formula moves the highest ``SN`` sent on it, so two implementations differ in the
+       stale count and the state word.
+     - Ambiguity
+     - The prose follows the formula: a forward step of more than ``2^15`` reads as a backward step.
+     - None. The RTL, the transaction model and the formal reference follow the formula, and no test
+       takes a step of exactly ``2^15``
 
 Of the runs named in rows 18 to 22, ``top_modes_r_cut`` passes. ``top_modes_r_changes``,
 ``top_modes_o_nack``, ``top_modes_o_repair``, ``top_modes_r_reuse``, ``top_modes_stale`` and
