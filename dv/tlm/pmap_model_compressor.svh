@@ -30,6 +30,7 @@
       s.incarnation = incarnation;
       s.pending_sn = f.sn;
       s.unacknowledged = 0;
+      s.highest_sent = f.sn;
       return s;
     endfunction
 
@@ -75,14 +76,15 @@
       s.block_count = 0;
     endfunction
 
+    static function bit sn_past_highest(compressor_state_t s, bit [15:0] sn);
+      return 16'(sn - s.highest_sent - 16'h1) < 16'h8000;
+    endfunction
+
     // A change may come with an SN at or below the highest sent, so the pending SN never goes
     // back to a packet sent before the change.
     static function bit [15:0] change_pending_sn(compressor_state_t s, bit [15:0] sn);
-      bit [31:0] low;
-      bit [31:0] high;
-      conservative_range(s, 1'b0, low, high);
-      if (16'(sn - high[15:0] - 16'h1) < 16'h8000) return sn;
-      return 16'(high[15:0] + 16'h1);
+      if (sn_past_highest(s, sn)) return sn;
+      return 16'(s.highest_sent + 16'h1);
     endfunction
 
     static function void join_block(ref bit [31:0] low, ref bit [31:0] high,
@@ -383,6 +385,7 @@
         s.sn_high = sn_high[15:0];
       end
       join_block(s.ts_low, s.ts_high, f.ts_scaled, s.block_count == 0, 1'b1);
+      if (sn_past_highest(s, f.sn)) s.highest_sent = f.sn;
       if (!reliable) begin
         s.block_count++;
         if (s.block_count >= profile.loss_window) rotate_blocks(s);
@@ -423,7 +426,7 @@
         s.ts_high = f.ts_scaled;
         rotate_blocks(s);
         s.update_repeat = profile.loss_window;
-        s.pending_sn = 16'(f.sn + 1);
+        s.pending_sn = 16'(s.highest_sent + 16'h1);
         s.unacknowledged = 0;
       end else if (reliable && s.state == CONTEXT_STATIC &&
                    s.unacknowledged == 2 * profile.loss_window) begin

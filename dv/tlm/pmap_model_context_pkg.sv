@@ -70,7 +70,7 @@ package pmap_model_context_pkg;
 
     // context operation registers and the operation waiting for its maintenance slot
     logic        [31:0] operation_key  [CTX_KEY_WORDS];
-    logic        [31:0] operation_state[CTX_STATE_WORDS];
+    logic        [31:0] operation_state[STATE_WORDS];
     logic        [31:0] operation_id;
     int                 operation_pending;
     bit                 readout_done;
@@ -338,7 +338,7 @@ package pmap_model_context_pkg;
         result.data  = operation_key[offset/4];
       end
       offset = int'(address) - int'(REG_CTX_STATE_BASE);
-      if (offset >= 0 && offset < 4 * int'(CTX_STATE_WORDS) && offset % 4 == 0) begin
+      if (offset >= 0 && offset < 4 * int'(STATE_WORDS) && offset % 4 == 0) begin
         result.known = operation_pending == 0 && !operation_in_flight && readout_done;
         result.data  = operation_state[offset/4];
       end
@@ -602,7 +602,7 @@ package pmap_model_context_pkg;
           found = control_readout(ctx_id_t'(operation_id), key, state);
           if (found) begin
             for (int w = 0; w < int'(CTX_KEY_WORDS); w++) operation_key[w] = key[32*w+:32];
-            for (int w = 0; w < int'(CTX_STATE_WORDS); w++) operation_state[w] = state[32*w+:32];
+            for (int w = 0; w < int'(STATE_WORDS); w++) operation_state[w] = state[32*w+:32];
           end
           readout_done = 1'b1;
           operation_result = '0;

@@ -100,10 +100,7 @@
 
     // an ACK of this SN confirms the state
     static function bit ack_confirms(compressor_state_t s, bit [15:0] sn);
-      bit [31:0] low;
-      bit [31:0] high;
-      conservative_range(s, 1'b0, low, high);
-      return serial_before(s.pending_sn, sn) && serial_before(sn, high[15:0]);
+      return serial_before(s.pending_sn, sn) && serial_before(sn, s.highest_sent);
     endfunction
 
     // in the current block and past every SN of the previous one
@@ -113,10 +110,7 @@
     endfunction
 
     static function bit [15:0] next_after_high(compressor_state_t s);
-      bit [31:0] low;
-      bit [31:0] high;
-      conservative_range(s, 1'b0, low, high);
-      return 16'(high[15:0] + 16'h1);
+      return 16'(s.highest_sent + 16'h1);
     endfunction
 
     // The state after an element, in S0 order among the packets of its context. Counts stale

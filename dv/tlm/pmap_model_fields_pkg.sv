@@ -34,7 +34,7 @@ package pmap_model_fields_pkg;
   localparam int ACK_COUNT_TOP = 255;
 
   typedef logic [CTX_KEY_WORDS*32-1:0] key_word_t;
-  typedef logic [CTX_STATE_WORDS*32-1:0] state_word_t;
+  typedef logic [pmap_model_pkg::STATE_WORDS*32-1:0] state_word_t;
 
   // epoch and expiry width of the build
 `ifdef PMAP_PROOF
@@ -163,6 +163,7 @@ package pmap_model_fields_pkg;
     bit [3:0]  incarnation;
     bit [15:0] pending_sn;
     int        unacknowledged;
+    bit [15:0] highest_sent;
   } compressor_state_t;
 
   typedef struct {
@@ -568,6 +569,7 @@ package pmap_model_fields_pkg;
     word[256+:32] = {s.did, s.dts};
     word[288+:32] = {s.ttl, s.tos, s.residue_or_sn};
     word[320+:32] = {12'(s.unacknowledged), s.incarnation, s.pending_sn};
+    word[352+:16] = s.highest_sent;
     return word;
   endfunction
 
@@ -594,6 +596,7 @@ package pmap_model_fields_pkg;
     s.pending_sn = word[320+:16];
     s.incarnation = word[336+:4];
     s.unacknowledged = int'({word[21:20], word[340+:12]});
+    s.highest_sent = word[352+:16];
     return s;
   endfunction
 

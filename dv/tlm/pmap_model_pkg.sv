@@ -20,6 +20,9 @@ package pmap_model_pkg;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [AXIL_ADDR_W-1:0] CTX_RESULT_ADDRESS = 16'h020C;
 
+  // context state readout words
+  localparam int unsigned STATE_WORDS = 12;
+
   // next header values that start an IPv6 extension header
   function automatic bit ipv6_extension_header(logic [7:0] next_header);
     case (next_header)
@@ -331,7 +334,7 @@ package pmap_model_pkg;
     if (place.area != AREA_NONE) return place;
 
     context_words = in_range(offset, REG_CTX_KEY_BASE, CTX_KEY_WORDS * 4) ||
-        in_range(offset, REG_CTX_STATE_BASE, CTX_STATE_WORDS * 4);
+        in_range(offset, REG_CTX_STATE_BASE, STATE_WORDS * 4);
     if (in_range(offset, REG_CRC_BASE, CRC_WIDTHS * CRC_STRIDE))
       place_in(place, AREA_CRC, offset, REG_CRC_BASE, CRC_STRIDE, CRC_REG_WORDS);
     else if (context_words) place.area = AREA_CTX;

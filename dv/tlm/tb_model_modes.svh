@@ -51,9 +51,10 @@
 
   function automatic string state_text(compressor_state_t s);
     return $sformatf(
-        "state %0d mode %0d update %0d offset %0d blocks %0d sn %0d-%0d / %0d-%0d pending %0d unack %0d tag %0d",
+        "state %0d mode %0d update %0d offset %0d blocks %0d sn %0d-%0d / %0d-%0d sent %0d pending %0d unack %0d tag %0d",
         s.state, s.mode, s.update_repeat, s.offset_repeat, s.block_count, s.sn_low_previous,
-        s.sn_high_previous, s.sn_low, s.sn_high, s.pending_sn, s.unacknowledged, s.incarnation);
+        s.sn_high_previous, s.sn_low, s.sn_high, s.highest_sent, s.pending_sn, s.unacknowledged,
+        s.incarnation);
   endfunction
 
   function automatic string element_text(bit valid, fb_element_t element);
@@ -189,7 +190,7 @@
                     outcome.data[3], outcome.data[4], outcome.data[5]));
   endfunction
 
-  // a full context of loss window 4 with the ranges 100 to 103 and 104 to 105
+  // a full context of loss window 4 with the ranges 100 to 103 and 104 to 105, and 105 sent last
   function automatic compressor_state_t worked_state(int mode);
     compressor_state_t s;
     s = unpack_compressor('0);
@@ -201,6 +202,7 @@
     s.sn_high_previous = 16'd103;
     s.sn_low = 16'd104;
     s.sn_high = 16'd105;
+    s.highest_sent = 16'd105;
     s.pending_sn = 16'd100;
     s.incarnation = 4'd5;
     s.unacknowledged = 6;
@@ -306,7 +308,9 @@
     want.unacknowledged = 0;
     element_case("R ACK before the current block", given, element_of(0, FB_ACK, FB_MODE_R, 5, 102), want);
     given.block_count = 0;
+    given.highest_sent = 16'd103;
     want.block_count = 0;
+    want.highest_sent = 16'd103;
     want.pending_sn = 16'd103;
     element_case("R ACK with no current block", given, element_of(0, FB_ACK, FB_MODE_R, 5, 103), want);
     element_case("R ACK past the previous block alone", given,
@@ -335,6 +339,7 @@
     given.sn_high_previous = 16'hFFFA;
     given.sn_low = 16'hFFFB;
     given.sn_high = 16'h0005;
+    given.highest_sent = 16'h0005;
     given.block_count = 3;
     want = given;
     want.update_repeat = 0;
@@ -431,7 +436,8 @@
     send_and_check("R 16,384th packet", flow[19], PACKET_COMPRESSED, CONTEXT_STATIC, 0);
     s = model.compressor_of(id);
     check(s.pending_sn == 16'd20 && s.block_count == 0 && s.sn_low == 16'd19 &&
-          s.sn_high == 16'd19 && s.sn_low_previous == 16'd19 && s.sn_high_previous == 16'd19,
+          s.sn_high == 16'd19 && s.sn_low_previous == 16'd19 && s.sn_high_previous == 16'd19 &&
+          s.highest_sent == 16'd19,
           {"after the 16,384th packet: ", state_text(s)});
     send_and_check("R after the limit", flow[20], PACKET_IR_DYN, CONTEXT_STATIC, 1);
     stale = int'(model.global_counter[GCNT_FB_IGNORE_STALE]);
@@ -451,15 +457,20 @@
     check(model.global_counter[GCNT_MODE_CHANGES] == 2,
           $sformatf("%0d mode changes, expected 2", model.global_counter[GCNT_MODE_CHANGES]));
 
-    // eleven readout words
+    // twelve readout words, the highest SN sent in word 11
     void'(model.write_register(REG_CTX_ID, 32'(id)));
     void'(model.write_register(REG_CTX_CMD, 32'd3));
     model.run_pending_operation();
     model.operation_seen_done();
     check(model.read_register(REG_CTX_STATE_BASE + AXIL_ADDR_W'(40)).data ==
-          {12'd5, 4'd1, 16'd22} && model.read_register(REG_CTX_STATE_BASE).data[3:2] == 2'(MODE_U),
-          $sformatf("readout words 0 and 10: %08h %08h", model.read_register(REG_CTX_STATE_BASE).data,
-                    model.read_register(REG_CTX_STATE_BASE + AXIL_ADDR_W'(40)).data));
+          {12'd5, 4'd1, 16'd22} &&
+          model.read_register(REG_CTX_STATE_BASE).data[3:2] == 2'(MODE_U) &&
+          model.read_register(REG_CTX_STATE_BASE + AXIL_ADDR_W'(44)).data == 32'd26 &&
+          model.read_register(REG_CTX_STATE_BASE + AXIL_ADDR_W'(48)).resp == RESP_SLVERR,
+          $sformatf("readout words 0, 10 and 11: %08h %08h %08h",
+                    model.read_register(REG_CTX_STATE_BASE).data,
+                    model.read_register(REG_CTX_STATE_BASE + AXIL_ADDR_W'(40)).data,
+                    model.read_register(REG_CTX_STATE_BASE + AXIL_ADDR_W'(44)).data));
     s = model.compressor_of(id);
     s.unacknowledged = 'h2ABC;
     model.write_state(int'(id), pack_compressor(s));
@@ -828,9 +839,16 @@
           model.change_pending_sn(given, 16'd90) == 16'd106,
           "pending SN of a change against the range 100 to 105");
     given.block_count = 0;
+    given.highest_sent = 16'd103;
     check(model.change_pending_sn(given, 16'd104) == 16'd104 &&
           model.change_pending_sn(given, 16'd103) == 16'd104,
-          "pending SN of a change against the previous block 100 to 103 alone");
+          "pending SN of a change with 103 sent last");
+
+    // 105 sent before a backward step, and the range down to the previous block 100 to 103
+    given.highest_sent = 16'd105;
+    check(model.change_pending_sn(given, 16'd104) == 16'd106 &&
+          model.change_pending_sn(given, 16'd106) == 16'd106,
+          "pending SN of a change once 105 has left the range");
 
     // R ACKs that confirm, with and without a rotation
     given = worked_state(MODE_R);
@@ -857,7 +875,9 @@
     element_case("R ACK in the current block at the previous block's highest SN", given,
                  element_of(0, FB_ACK, FB_MODE_R, 5, 104), want);
     given.sn_high_previous = 16'd107;
+    given.highest_sent = 16'd107;
     want.sn_high_previous = 16'd107;
+    want.highest_sent = 16'd107;
     want.pending_sn = 16'd106;
     element_case("R ACK between the current block and the previous block's highest SN", given,
                  element_of(0, FB_ACK, FB_MODE_R, 5, 106), want);
@@ -901,10 +921,64 @@
                16'd9);
   endfunction
 
+  // SN 60 written as sent before a backward step, which the flow's own packets never reach, so
+  // a change that follows takes 61 as its pending SN and the late ACK of SN 60 is stale
+  function automatic void highest_sent_rules();
+    pmap_frame flow[$];
+    compressor_state_t s;
+    ctx_id_t id;
+    int stale;
+
+    loss_window = MODES_LOSS_WINDOW;
+    model = new();
+    program_tables();
+    udp_flow(flow);
+    if (flow.size() < 16) begin
+      check(1'b0, "model_flows holds too few UDP frames");
+      return;
+    end
+    for (int i = 14; i < flow.size(); i++) retouch(flow[i], 33, 0);
+
+    // four IRs, then O announced in four IR-DYNs
+    id = model.predict(flow[0], model.bank_active).meta.ctx_id;
+    for (int i = 1; i < 4; i++) void'(model.predict(flow[i], model.bank_active));
+    apply(id, FB_ACK, FB_MODE_O, 16'd3);
+    for (int i = 4; i < 8; i++) send_and_check("O IR-DYN", flow[i], PACKET_IR_DYN,
+                                               i < 7 ? CONTEXT_STATIC : CONTEXT_FULL, i - 3);
+    s = model.compressor_of(id);
+    check(s.highest_sent == 16'd7 && s.pending_sn == 16'd4, {"after SN 7: ", state_text(s)});
+
+    // blocks rotate below the highest SN sent and leave it
+    s.highest_sent = 16'd60;
+    model.write_state(int'(id), pack_compressor(s));
+    for (int i = 8; i < 14; i++) send_and_check("O below SN 60", flow[i], PACKET_COMPRESSED,
+                                                CONTEXT_FULL, i - 3);
+    s = model.compressor_of(id);
+    check(s.highest_sent == 16'd60 && s.sn_high == 16'd13 && s.sn_low_previous == 16'd8 &&
+          s.sn_high_previous == 16'd11, {"after SN 13: ", state_text(s)});
+
+    // the TTL change and the late ACKs
+    send_and_check("O TTL change", flow[14], PACKET_IR_DYN, CONTEXT_STATIC, 1);
+    s = model.compressor_of(id);
+    check(s.pending_sn == 16'd61 && s.highest_sent == 16'd60 && s.update_repeat == 3,
+          {"after the TTL change: ", state_text(s)});
+    stale = int'(model.global_counter[GCNT_FB_IGNORE_STALE]);
+    apply(id, FB_ACK, FB_MODE_O, 16'd60);
+    apply(id, FB_ACK, FB_MODE_O, 16'd14);
+    s = model.compressor_of(id);
+    check(int'(model.global_counter[GCNT_FB_IGNORE_STALE]) == stale + 2 &&
+          s.state == CONTEXT_STATIC && s.update_repeat == 3 && s.pending_sn == 16'd61,
+          {"after the ACKs of SN 60 and 14: ", state_text(s)});
+    apply(id, FB_NACK, FB_MODE_O, 16'd0);
+    s = model.compressor_of(id);
+    check(s.pending_sn == 16'd61 && s.update_repeat == 4, {"after a NACK: ", state_text(s)});
+  endfunction
+
   function automatic void modes_rules();
     tag_rules();
     compressor_events();
     window_rules();
+    highest_sent_rules();
     reliable_packets();
     reliable_changes();
     decompressor_events();

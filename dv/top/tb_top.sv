@@ -174,13 +174,16 @@ module tb_top;
     if (power_up_known) return;
     for (int i = 0; i < int'(TABLE_LOCATIONS); i++) begin
 `ifdef PMAP_ASAP7_MACROS
-      model.power_up_state(i, state_power_up[i][pmap_ctx_pkg::CTX_STATE_W-1:0]);
+      model.power_up_state(i, pmap_model_fields_pkg::state_word_t'(
+                           state_power_up[i][pmap_ctx_pkg::CTX_STATE_W-1:0]));
 `else
-      model.power_up_state(i, dut.u_ctx_engine.u_store.u_state.g_flop.memory[i]);
+      model.power_up_state(i, pmap_model_fields_pkg::state_word_t'(
+                           dut.u_ctx_engine.u_store.u_state.g_flop.memory[i]));
 `endif
     end
     for (int i = 0; i < int'(STASH_DEPTH); i++)
-      model.power_up_state(int'(TABLE_LOCATIONS) + i, dut.u_ctx_engine.u_store.stash_state[i]);
+      model.power_up_state(int'(TABLE_LOCATIONS) + i, pmap_model_fields_pkg::state_word_t'(
+                           dut.u_ctx_engine.u_store.stash_state[i]));
     power_up_known = 1'b1;
   endfunction
 

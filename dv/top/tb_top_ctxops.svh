@@ -248,7 +248,7 @@
         check(value == fresh_key[32*w+:32], $sformatf("readout key word %0d %08h, inserted %08h",
                                                       w, value, fresh_key[32*w+:32]));
     end
-    for (int w = 0; w < int'(CTX_STATE_WORDS); w++)
+    for (int w = 0; w < int'(STATE_WORDS); w++)
       axil_read(REG_CTX_STATE_BASE + AXIL_ADDR_W'(4 * w), value);
 
     // delete of the present key, then its next packet learns again
@@ -556,7 +556,7 @@
       wait_cycles(int'(rng.below(12)));
       context_operation(CTX_OP_READOUT, '0, id, result, status);
       axil_read(REG_CTX_KEY_BASE, value);
-      for (int w = 0; w < int'(CTX_STATE_WORDS); w++) begin
+      for (int w = 0; w < int'(STATE_WORDS); w++) begin
         axil_read(REG_CTX_STATE_BASE + AXIL_ADDR_W'(4 * w), value);
         if (w == 2) highest.push_back(value[31:16]);
       end

@@ -256,7 +256,7 @@
     words.delete();
     context_readout(id, key);
     for (int w = 0; w < int'(CTX_KEY_WORDS); w++) words.push_back(key[32*w+:32]);
-    for (int w = 0; w < int'(CTX_STATE_WORDS); w++) begin
+    for (int w = 0; w < int'(STATE_WORDS); w++) begin
       axil_read(REG_CTX_STATE_BASE + AXIL_ADDR_W'(4 * w), word);
       words.push_back(word);
     end
