@@ -24,6 +24,10 @@ gen_traffic.COMMAND = COMMAND
 ROTATE_SETTLE = 12
 CHANGE_SETTLE = 16
 
+# the backward step of the range case, long enough that packet Y leaves the range
+RANGE_BACK_STEP = 100
+RANGE_BEHIND = 7
+
 
 def send(case, flow, count):
     for _ in range(count):
@@ -57,12 +61,30 @@ def change_case():
     return case
 
 
+def range_case():
+    """Packet Y (SN a), then a - 100 to a - 94, then a TOS change from a - 93 on, sent with
+    a + 1 to a + 7."""
+    last_behind = RANGE_BACK_STEP - RANGE_BEHIND + 1
+    case = Case("modes_ack_range", 63,
+                f"voice flow of {CHANGE_SETTLE} packets, Y (SN a), then SN a - {RANGE_BACK_STEP} "
+                f"to a - {last_behind}, a - {last_behind - 1} with a new TOS and a + 1 to a + 7")
+    flow = RtpFlow(case.rng, CARRIER_COMPRESS, 0, 24, 160)
+    send(case, flow, CHANGE_SETTLE + 1)
+    flow.advance(-RANGE_BACK_STEP - 1)
+    send(case, flow, RANGE_BEHIND)
+    flow.tos ^= 0x20
+    send(case, flow, 1)
+    flow.advance(RANGE_BACK_STEP - RANGE_BEHIND)
+    send(case, flow, 7)
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", default="dv/tests/cases", help="output folder")
     options = parser.parse_args()
     os.makedirs(options.out, exist_ok=True)
-    for case in (rotate_case(), change_case()):
+    for case in (rotate_case(), change_case(), range_case()):
         path = case.write(options.out)
         print(f"{path}: {len(case.lines)} frames")
     return 0

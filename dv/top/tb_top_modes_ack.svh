@@ -7,6 +7,9 @@
   localparam int ACK_BACK_STEP = 3;
   localparam int ACK_FOLLOWING = 6;
   localparam longint ACK_PACKET_LIMIT = 20000;
+  localparam int ACK_RANGE_BACK_STEP = 100;
+  localparam int ACK_RANGE_BEHIND = 7;
+  localparam int ACK_RANGE_FOLLOWING = 6;
 
   // Every element leaving m_fb_axis is held here, and the test delivers or loses each one, so
   // it decides which ACK reaches the compressor and when.
@@ -274,4 +277,75 @@
 
   task automatic test_modes_ack_change_o();
     modes_ack_change(FB_MODE_O);
+  endtask
+
+  // O: packet Y (SN a) delivered with its ACK held, then a - 100 to a - 94, so Y's block has
+  // rotated out of the range before a TOS change from a - 93 on. The first two packets of the
+  // change (a - 93 and a + 1) are lost, then the ACK for Y is applied. Y was sent before the
+  // change, so its ACK must not confirm it, and a + 2 must leave as the third IR-DYN. Y is the
+  // flow's count refresh, because in O only an IR or IR-DYN draws an ACK.
+  task automatic test_modes_ack_range_o();
+    pmap_frame frames[$];
+    ctx_packet packets[$];
+    fb_element_t ack_y;
+    logic [31:0] stale_before;
+    logic [31:0] stale_after;
+    logic [31:0] crc_before;
+    string label;
+    int y;
+    int behind;
+    int change;
+    int first;
+    bit found;
+    label = "O change after Y left the range";
+    y = ACK_CHANGE_SETTLE;
+    behind = y + 1;
+    change = behind + ACK_RANGE_BEHIND;
+    first = change + 2;
+    ack_start("modes_ack_range", FB_MODE_O, ACK_CHANGE_SETTLE, frames);
+    if (frames.size() != first + ACK_RANGE_FOLLOWING ||
+        rtp_sequence(frames[behind]) != rtp_sequence(frames[y]) - 16'(ACK_RANGE_BACK_STEP) ||
+        rtp_sequence(frames[change]) != rtp_sequence(frames[change - 1]) + 16'd1 ||
+        rtp_sequence(frames[change + 1]) != rtp_sequence(frames[y]) + 16'd1 ||
+        frames[change - 1].data[1] != frames[y].data[1] ||
+        frames[change].data[1] == frames[y].data[1]) begin
+      fail($sformatf("modes_ack_range holds %0d frames, not the late-ACK range case",
+                     frames.size()));
+      return;
+    end
+
+    ack_settle_flow(frames, y, packets);
+    ack_send(frames, y, 1'b0, packets);
+    ack_expect_type(packets[y], MODES_TYPE_IR, "packet Y");
+    found = ack_take(FB_ACK, rtp_sequence(frames[y]), ack_y);
+    check(found, "packet Y drew no ACK");
+    if (!found) return;
+    ack_lose_held();
+
+    // behind Y, then the first two packets of the change lost
+    for (int i = behind; i < change; i++) begin
+      ack_send(frames, i, 1'b0, packets);
+      ack_lose_held();
+    end
+    for (int i = change; i < first; i++) begin
+      ack_send(frames, i, 1'b1, packets);
+      ack_expect_type(packets[i], MODES_TYPE_IR_DYN, "a lost packet of the change");
+    end
+    read_global_counter(GCNT_FB_IGNORE_STALE, stale_before);
+    ack_deliver(ack_y);
+    read_global_counter(GCNT_FB_IGNORE_STALE, stale_after);
+    check(stale_after == stale_before + 32'd1,
+          $sformatf("the late ACK for Y (SN %0d) added %0d to GCNT_FB_IGNORE_STALE, expected 1",
+                    rtp_sequence(frames[y]), stale_after - stale_before));
+
+    // nothing drawn after the late ACK comes back
+    read_port_counter(1, CNT_DROP_CRC, crc_before);
+    for (int i = first; i < first + ACK_RANGE_FOLLOWING; i++) begin
+      ack_send(frames, i, 1'b0, packets);
+      ack_lose_held();
+    end
+    ack_expect_type(packets[first], MODES_TYPE_IR_DYN, "the third packet of the change");
+    void'(ack_rebuilt({label, ", packets behind Y"}, packets, behind, ACK_RANGE_BEHIND));
+    void'(ack_rebuilt(label, packets, first, ACK_RANGE_FOLLOWING));
+    ack_finish(packets, crc_before, label);
   endtask

@@ -609,7 +609,8 @@
       "top_modes_o_repair", "top_modes_r_reuse", "top_modes_stale", "top_modes_r_cut",
       "top_modes_changes", "top_modes_meet", "top_modes_fifos":
       return 1'b1;
-      "top_modes_ack_rotate_r", "top_modes_ack_change_r", "top_modes_ack_change_o":
+      "top_modes_ack_rotate_r", "top_modes_ack_change_r", "top_modes_ack_change_o",
+      "top_modes_ack_range_o":
       return 1'b1;
       "top_modes_window_commit", "top_modes_window_r_back":
       return 1'b1;
@@ -702,6 +703,7 @@
   `PMAP_TOP_TEST("top_modes_ack_rotate_r", test_modes_ack_rotate_r)
   `PMAP_TOP_TEST("top_modes_ack_change_r", test_modes_ack_change_r)
   `PMAP_TOP_TEST("top_modes_ack_change_o", test_modes_ack_change_o)
+  `PMAP_TOP_TEST("top_modes_ack_range_o", test_modes_ack_range_o)
   `PMAP_TOP_TEST("top_modes_window_commit", test_modes_window_commit)
   `PMAP_TOP_TEST("top_modes_window_r_back", test_modes_window_r_back)
   `PMAP_TOP_TEST("top_long_frames", test_long_frames)

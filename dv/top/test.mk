@@ -139,7 +139,8 @@ TESTS += test-top-modes-ack
 TOP_MODES_ACK_RUNS := \
   top_modes_ack_rotate_r:1 \
   top_modes_ack_change_r:1 \
-  top_modes_ack_change_o:1
+  top_modes_ack_change_o:1 \
+  top_modes_ack_range_o:1
 
 TOP_MODES_ACK_KNOWN := $(filter $(TOP_MODES_ACK_RUNS),$(shell cat dv/known_failures.txt))
 
