@@ -162,7 +162,7 @@ module pmap_ctx_engine_comp
     body.refresh_count = '0;
     body.sn.current = '{high: sn, low: sn};
     body.sn.previous = '{high: sn, low: sn};
-    body.sn.gaps = '{sn_gap, sn_gap, sn_gap, sn_gap, sn_gap, sn_gap, '0, sn};
+    body.sn.gaps = '{sn_gap, sn_gap, sn_gap, sn_gap, sn_gap, sn_gap, '0};
     body.ts.current = '{high: packet.ts, low: packet.ts};
     body.ts.previous = '{high: packet.ts, low: packet.ts};
     body.ts.gaps = '{
@@ -172,8 +172,7 @@ module pmap_ctx_engine_comp
         packet.ts_negated,
         packet.ts_negated,
         packet.ts_negated,
-        '0,
-        packet.ts
+        '0
     };
     body.dts = packet.dts;
     body.did = packet.master ? packet.ip_id : packet.did;
@@ -185,6 +184,7 @@ module pmap_ctx_engine_comp
     body.tag = '0;
     body.pending = sn;
     body.unack = '0;
+    body.sent_high = sn;
     return body;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -113,17 +113,23 @@ module pmap_ctx_engine_comp_row
       (!dynamic_change && (row_body.unack >= CTX_UNACK_W'(packet.unconfirmed_last)));
   assign sn_after = packet.master ? row_body.residue + ctx_value_t'(2) : packet.sn + 1'b1;
 
-  // pending SN of a change, never at or below the range high the packet finds
+  // highest SN sent, and the pending SN of a change never at or below it
   logic       sn_past_high;
+  ctx_value_t sent_high_next;
+  ctx_value_t high_after;
   ctx_value_t pending_change;
+  ctx_value_t pending_limit;
 
-  // The master SN is the residue plus one, so its distance to high + 1 is the high gap.
+  // The master SN is the residue plus one, so its distance to high + 1 is residue - high.
   assign sn_past_high = packet.master ? above(
-      row_body.sn.gaps.high
+      row_body.residue - row_body.sent_high
   ) : above(
-      packet.sn + ~row_body.sn.gaps.top
+      packet.sn + ~row_body.sent_high
   );
-  assign pending_change = sn_past_high ? row_sn : row_body.sn.gaps.top + 1'b1;
+  assign sent_high_next = sn_past_high ? row_sn : row_body.sent_high;
+  assign high_after = row_body.sent_high + 1'b1;
+  assign pending_change = sn_past_high ? row_sn : high_after;
+  assign pending_limit = sn_past_high ? sn_after : high_after;
 
   // feedback element against the row
   logic     element_zero_nack;
@@ -149,7 +155,7 @@ module pmap_ctx_engine_comp_row
   assign in_range = above(
       packet.element_sn - row_body.pending
   ) && above(
-      row_body.sn.gaps.top - packet.element_sn
+      row_body.sent_high - packet.element_sn
   );
   assign confirm = element_applies && (packet.element_kind == FB_ACK) && bidirectional &&
       !mode_change && in_range;
@@ -176,7 +182,6 @@ module pmap_ctx_engine_comp_row
     sn_rotated.gaps.low           = row_body.sn.gaps.current_low;
     sn_rotated.gaps.high          = row_body.sn.gaps.current_high;
     sn_rotated.gaps.span          = row_body.sn.gaps.current_low - row_body.sn.gaps.current_high;
-    sn_rotated.gaps.top           = row_body.sn.current.high;
     ts_rotated                    = row_body.ts;
     ts_rotated.previous           = row_body.ts.current;
     ts_rotated.gaps.previous_low  = row_body.ts.gaps.current_low;
@@ -184,7 +189,6 @@ module pmap_ctx_engine_comp_row
     ts_rotated.gaps.low           = row_body.ts.gaps.current_low;
     ts_rotated.gaps.high          = row_body.ts.gaps.current_high;
     ts_rotated.gaps.span          = row_body.ts.gaps.current_low - row_body.ts.gaps.current_high;
-    ts_rotated.gaps.top           = row_body.ts.current.high;
   end
 
   // both blocks of a packet at the limit hold only its own values
@@ -203,8 +207,7 @@ module pmap_ctx_engine_comp_row
         previous_high: sn_own_gap,
         low: sn_own_gap,
         high: sn_own_gap,
-        span: '0,
-        top: row_sn
+        span: '0
     };
     ts_own.current = '{high: packet.ts, low: packet.ts};
     ts_own.previous = '{high: packet.ts, low: packet.ts};
@@ -215,8 +218,7 @@ module pmap_ctx_engine_comp_row
         previous_high: packet.ts_negated,
         low: packet.ts_negated,
         high: packet.ts_negated,
-        span: '0,
-        top: packet.ts
+        span: '0
     };
   end
 
@@ -232,7 +234,7 @@ module pmap_ctx_engine_comp_row
       if (confirm) begin
         row_next_body.pending = packet.element_sn;
       end else if (moved_down) begin
-        row_next_body.pending = row_body.sn.gaps.top + 1'b1;
+        row_next_body.pending = high_after;
       end
       if (confirm || moved_down) begin
         row_next_body.unack = '0;
@@ -260,8 +262,9 @@ module pmap_ctx_engine_comp_row
       row_next_body.tos = packet.tos;
       row_next_body.ttl = packet.ttl;
       row_next_body.ip_id_next = packet.ip_id_after;
+      row_next_body.sent_high = sent_high_next;
       if (limit) begin
-        row_next_body.pending = sn_after;
+        row_next_body.pending = pending_limit;
       end else if (dynamic_change || offset_change) begin
         row_next_body.pending = pending_change;
       end

@@ -16,14 +16,14 @@ module pmap_ctx_engine_store
 );
 
   // Every 512 locations of the state memory (16 register-file macros, whose address pins
-  // are a heavy load) have their own copy of the read and write access, and each 64 bits
+  // are a heavy load) have their own copy of the read and write access, and each 48 bits
   // of the stash their own entry selects, registered from the stage before, so no slot
   // register drives the whole array. The copies hold the complement, so that the slot
   // register with the same inputs cannot be merged into one of them.
   localparam int unsigned MEMORY_COPY_LOCATIONS = 512;
   localparam int unsigned MEMORY_COPIES =
       (TABLE_LOCATIONS + MEMORY_COPY_LOCATIONS - 1) / MEMORY_COPY_LOCATIONS;
-  localparam int unsigned STASH_SLICE_W = 44;
+  localparam int unsigned STASH_SLICE_W = 48;
   localparam int unsigned STASH_SLICES = CTX_STATE_W / STASH_SLICE_W;
 
   if (STASH_SLICES * STASH_SLICE_W != CTX_STATE_W) begin : g_slice_check

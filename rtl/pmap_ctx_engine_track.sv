@@ -193,7 +193,6 @@ module pmap_ctx_engine_track
     next_track.gaps.low           = end_gap(low_end);
     next_track.gaps.high          = end_gap(high_end);
     next_track.gaps.span          = end_span(high_end, low_end);
-    next_track.gaps.top           = end_value(high_end);
   end
 
 endmodule

@@ -161,7 +161,6 @@ package pmap_ctx_pkg;
     ctx_value_t low;
     ctx_value_t high;
     ctx_value_t span;
-    ctx_value_t top;
   } ctx_gaps_t;
 
   typedef struct packed {
@@ -184,7 +183,6 @@ package pmap_ctx_pkg;
     ctx_ts_t low;
     ctx_ts_t high;
     ctx_ts_t span;
-    ctx_ts_t top;
   } ctx_ts_gaps_t;
 
   typedef struct packed {
@@ -213,6 +211,7 @@ package pmap_ctx_pkg;
     logic [CTX_TAG_W-1:0] tag;
     ctx_value_t    pending;
     logic [CTX_UNACK_W-1:0] unack;
+    ctx_value_t    sent_high;
   } ctx_comp_body_t;
 
   // decompressor state word
@@ -421,6 +420,7 @@ package pmap_ctx_pkg;
     word[320+:16] = body.pending;
     word[336+:4]  = body.tag;
     word[340+:12] = body.unack[CTX_UNACK_W-3:0];
+    word[352+:16] = body.sent_high;
     return word;
   endfunction
 
@@ -455,7 +455,6 @@ package pmap_ctx_pkg;
     span_current       = current.high - current.low;
     gaps.low           = low_current ? gaps.current_low : gaps.previous_low;
     gaps.high          = high_current ? gaps.current_high : gaps.previous_high;
-    gaps.top           = high_current ? current.high : previous.high;
     if (high_current) begin
       gaps.span = low_current ? span_current : span_low_previous;
     end else begin
@@ -486,7 +485,6 @@ package pmap_ctx_pkg;
     span_current       = current.high - current.low;
     gaps.low           = low_current ? gaps.current_low : gaps.previous_low;
     gaps.high          = high_current ? gaps.current_high : gaps.previous_high;
-    gaps.top           = high_current ? current.high : previous.high;
     if (high_current) begin
       gaps.span = low_current ? span_current : span_low_previous;
     end else begin
@@ -519,6 +517,7 @@ package pmap_ctx_pkg;
     body.unack = {word[21:20], word[340+:12]};
     body.pending = word[320+:16];
     body.tag = word[336+:4];
+    body.sent_high = word[352+:16];
     body.sn.gaps = window_gaps(body.sn.current, body.sn.previous, master ? body.residue : '0,
                                body.block_count != '0);
     body.ts.gaps = ts_window_gaps(body.ts.current, body.ts.previous, body.block_count != '0);

@@ -105,7 +105,7 @@ package pmap_pkg;
 
   // context operation words
   localparam int unsigned CTX_KEY_WORDS = 16;
-  localparam int unsigned CTX_STATE_WORDS = 11;
+  localparam int unsigned CTX_STATE_WORDS = 12;
 
   // counters
   localparam int unsigned PORT_COUNTERS = 32;

@@ -65,7 +65,7 @@
 #define PMAP_REG_CTX_KEY_BASE 0x0240u
 #define PMAP_REG_CTX_STATE_BASE 0x0280u
 #define PMAP_CTX_KEY_WORDS 16u
-#define PMAP_CTX_STATE_WORDS 11u
+#define PMAP_CTX_STATE_WORDS 12u
 #define PMAP_REG_CTX_KEY(word) (PMAP_REG_CTX_KEY_BASE + 4u * (uint32_t)(word))
 #define PMAP_REG_CTX_STATE(word) (PMAP_REG_CTX_STATE_BASE + 4u * (uint32_t)(word))
 
