@@ -96,6 +96,7 @@ module pmap_ctx_engine_comp_formal_checker
     logic [3:0]  tag;
     logic [15:0] pending;
     logic [13:0] unack;
+    logic [15:0] sent_high;
   } held_t;
 
   typedef struct packed {
@@ -213,6 +214,7 @@ module pmap_ctx_engine_comp_formal_checker
     logic    [ FORMATS-1:0] fit;
     logic                   reliable;
     logic                   limit;
+    logic                   sent_past;
     logic    [        15:0] change_pending;
 
     rtp                    = prep.kind == COMP_KIND_RTP;
@@ -241,6 +243,7 @@ module pmap_ctx_engine_comp_formal_checker
     start.mode             = FB_MODE_U;
     start.tag              = next_tag(found.tag);
     start.pending          = rtp ? prep.sn : '0;
+    start.sent_high        = start.pending;
 
     held                   = found;
     if (learned || ((found.machine == MACHINE_NONE) && (found.update_repeat == '0))) begin
@@ -254,11 +257,11 @@ module pmap_ctx_engine_comp_formal_checker
     dts = rtp ? ts[15:0] - sn : '0;
     did = prep.ipv6 ? '0 : prep.ip_id - sn;
 
-    // changes, refresh and the packet type; a change sets the pending SN past the range high
+    // changes, refresh and the packet type; a change sets the pending SN past the highest SN sent
     sn_range = range_of(held.sn_current, held.sn_previous, held.block_count != '0, SN_WHOLE);
     ts_range = range_of(held.ts_current, held.ts_previous, held.block_count != '0, TS_WHOLE);
-    change_pending = above({16'd0, sn}, sn_range.high + 32'd1, SN_WHOLE) ? sn :
-        sn_range.high[15:0] + 16'd1;
+    sent_past = above({16'd0, sn}, {16'd0, held.sent_high + 16'd1}, SN_WHOLE);
+    change_pending = sent_past ? sn : held.sent_high + 16'd1;
     if ((prep.dynamic.tos != held.tos) || (prep.dynamic.ttl != held.ttl) ||
         (prep.dynamic.df != held.df) ||
         (prep.dynamic.checksum_present != held.checksum_present) ||
@@ -344,6 +347,9 @@ module pmap_ctx_engine_comp_formal_checker
     after.dts = dts;
     after.did = did;
     after.residue = residue;
+    if (sent_past) begin
+      after.sent_high = sn;
+    end
     if ((packets == '0) || ((17'(held.refresh_count) + 17'd1) >= 17'(packets))) begin
       after.refresh_count = '0;
     end else begin
@@ -372,7 +378,7 @@ module pmap_ctx_engine_comp_formal_checker
       after.ts_current    = '{high: ts, low: ts};
       after.ts_previous   = after.ts_current;
       after.block_count   = '0;
-      after.pending       = sn + 1'b1;
+      after.pending       = after.sent_high + 1'b1;
       after.unack         = '0;
     end
     if (reliable && (held.machine == MACHINE_STATIC) &&
@@ -394,20 +400,18 @@ module pmap_ctx_engine_comp_formal_checker
   // one feedback element
   function automatic step_t element_step(input held_t found, input fb_element_t element,
                                          input profile_raw_t profile);
-    step_t          step;
-    held_t          held;
-    logic    [ 4:0] loss_window;
-    logic           zero_nack;
-    logic    [ 1:0] asked;
-    logic           acting;
-    logic           confirm;
-    window_t        sn_range;
-    logic    [15:0] high;
+    step_t        step;
+    held_t        held;
+    logic  [ 4:0] loss_window;
+    logic         zero_nack;
+    logic  [ 1:0] asked;
+    logic         acting;
+    logic         confirm;
+    logic  [15:0] high;
     step = '0;
     held = found;
     loss_window = profile[PROFILE_LOSS_LSB+:5];
-    sn_range = range_of(held.sn_current, held.sn_previous, held.block_count != '0, SN_WHOLE);
-    high = sn_range.high[15:0];
+    high = held.sent_high;
     zero_nack = (element.kind == FB_STATIC_NACK) && (element.incarnation == '0);
     if ((element.incarnation != held.tag) && !zero_nack) begin
       step.stale = 1'b1;
@@ -500,6 +504,7 @@ module pmap_ctx_engine_comp_formal_checker
     word[335:320] = held.pending;
     word[339:336] = held.tag;
     word[351:340] = held.unack[11:0];
+    word[367:352] = held.sent_high;
     return word;
   endfunction
 
