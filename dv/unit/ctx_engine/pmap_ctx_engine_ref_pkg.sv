@@ -49,7 +49,7 @@ package pmap_ctx_engine_ref_pkg;
   localparam int END_BYTES = 12;
   localparam int PREFIX_MAX = 48;
 
-  typedef logic [351:0] word_t;
+  typedef logic [383:0] word_t;
   typedef byte unsigned byte_q[$];
 
   // ---------------------------------------------------------------- tables
@@ -227,6 +227,7 @@ package pmap_ctx_engine_ref_pkg;
     int tag;
     int pending;
     int unack;
+    int sent_high;
   } comp_state_t;
 
   function automatic word_t comp_pack(comp_state_t state);
@@ -260,6 +261,7 @@ package pmap_ctx_engine_ref_pkg;
     word[335:320] = 16'(state.pending);
     word[339:336] = 4'(state.tag);
     word[351:340] = 12'(state.unack);
+    word[367:352] = 16'(state.sent_high);
     return word;
   endfunction
 
@@ -294,6 +296,7 @@ package pmap_ctx_engine_ref_pkg;
     state.unack = int'({word[21:20], word[351:340]});
     state.pending = int'(word[335:320]);
     state.tag = int'(word[339:336]);
+    state.sent_high = int'(word[367:352]);
     return state;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -431,11 +434,7 @@ package pmap_ctx_engine_ref_pkg;
   function automatic word_t comp_element(word_t found_word, profile_t profile, element_t element,
                                          output element_outcome_t outcome);
     comp_state_t state;
-    // only the high end of the range is the element's
-    /* verilator lint_off UNUSEDSIGNAL */
-    bit [31:0]   sn_low;
-    /* verilator lint_on UNUSEDSIGNAL */
-    bit [31:0]   sn_high;
+    int          sn_high;
     bit          zero_nack;
     int          asked;
     bit          acting;
@@ -446,7 +445,7 @@ package pmap_ctx_engine_ref_pkg;
       outcome.stale = 1;
       return found_word;
     end
-    comp_range(state, 0, sn_low, sn_high);
+    sn_high = state.sent_high;
     asked = zero_nack ? state.mode : element.mode;
     if (asked != state.mode) begin
       outcome.mode_change = 1;
@@ -461,7 +460,7 @@ package pmap_ctx_engine_ref_pkg;
     case (element.kind)
       ELEMENT_ACK: begin
         outcome.confirm = below_half(element.sn - state.pending) &&
-            below_half(int'(sn_high) - element.sn);
+            below_half(sn_high - element.sn);
         if (outcome.confirm) begin
           state.state = STATE_FULL;
           state.update_repeat = 0;
@@ -524,6 +523,7 @@ package pmap_ctx_engine_ref_pkg;
     bit                 growth_ok;
     bit                 reliable;
     bit                 limit;
+    bit                 sent_past;
     int                 sent_state;
 
     rtp = profile.kind == PROFILE_RTP;
@@ -568,6 +568,7 @@ package pmap_ctx_engine_ref_pkg;
       state.tag = tag_after(found.tag);
       state.pending = sn;
       state.unack = 0;
+      state.sent_high = sn;
     end
     reliable = state.mode == MODE_R;
 
@@ -588,11 +589,12 @@ package pmap_ctx_engine_ref_pkg;
     offset_change = (dts != state.dts) || (did != state.did);
     if (offset_change) state.offset_repeat = profile.loss_window;
 
-    // range as found, and the pending SN of a change
+    // range as found, and the pending SN of a change against the highest SN sent
     comp_range(state, 0, sn_low, sn_high);
     comp_range(state, 1, ts_low, ts_high);
+    sent_past = below_half(sn - state.sent_high - 1);
     if (dynamic_change || offset_change) begin
-      state.pending = below_half(sn - int'(sn_high) - 1) ? sn : (int'(sn_high) + 1) & MASK16;
+      state.pending = sent_past ? sn : (state.sent_high + 1) & MASK16;
     end
 
     // a count at or past N is left by a commit that lowered N
@@ -721,6 +723,7 @@ package pmap_ctx_engine_ref_pkg;
     state.dts = dts;
     state.did = did;
     state.residue = rtp ? packet.residue : sn;
+    if (sent_past) state.sent_high = sn;
     if (profile.refresh_packets == 0) begin
       state.refresh_count = 0;
     end else begin
@@ -746,7 +749,7 @@ package pmap_ctx_engine_ref_pkg;
       state.ts_previous_low = ts;
       state.ts_previous_high = ts;
       state.block_count = 0;
-      state.pending = (sn + 1) & MASK16;
+      state.pending = (state.sent_high + 1) & MASK16;
       state.unack = 0;
     end
     if (reliable && (sent_state == STATE_STATIC) && (state.unack >= 2 * profile.loss_window)) begin

@@ -28,6 +28,9 @@ module pmap_ctx_engine_tb;
   localparam int OUTCOME_KEEP_INDEX = 6;
   localparam int OUTCOME_SENT_INDEX = 7;
   localparam int LIMIT_PACKETS = 16400;
+  localparam int LATE_ACK_PROFILE = PROFILE_RTP;
+  localparam bit LATE_ACK_BANK = 1'b1;
+  localparam int LATE_ACK_WINDOW = 3;
 
   typedef logic [POOL_W-1:0] pool_t;
 
@@ -1278,10 +1281,10 @@ module pmap_ctx_engine_tb;
     end
   endfunction
 
-  function automatic slot_c steady_slot(pool_t pool, bit learned);
+  function automatic slot_c steady_slot(pool_t pool, bit learned, bit bank = 1'b0);
     slot_c slot;
     slot = new_slot();
-    slot.ctrl.bank = 1'b0;
+    slot.ctrl.bank = bank;
     comp_slot(slot, pool, learned);
     slot.id = ID_POOL[pool];
     return slot;
@@ -1328,10 +1331,10 @@ module pmap_ctx_engine_tb;
     steady_phase = 0;
   endfunction
 
-  function automatic void push_element(pool_t pool, int kind, int mode, int sn);
+  function automatic void push_element(pool_t pool, int kind, int mode, int sn, bit bank = 1'b0);
     slot_c slot;
     slot = new_slot();
-    slot.ctrl.bank = 1'b0;
+    slot.ctrl.bank = bank;
     feedback_slot(slot, pool, kind, mode, sn, 1);
     slot.id = ID_POOL[pool];
     slots.push_back(slot);
@@ -1369,6 +1372,72 @@ module pmap_ctx_engine_tb;
     contexts[pool].ip_id = (contexts[pool].ip_id - 7) & MASK16;
     for (int index = 0; index < 3; index++) slots.push_back(steady_slot(pool, 0));
     push_element(pool, ELEMENT_ACK, MODE_R, sn_a);
+    steady_phase = 0;
+  endfunction
+
+  // An IPv4 UDP-RTP context in O with L = 3 sends Y at SN a, steps back to a - 100 and sends
+  // seven packets, so Y's block has left the range. A TOS change then goes out in IR-DYNs at
+  // a - 93 and a + 1. The late ACK of Y was sent for a packet ahead of the change and must not
+  // confirm it, so a + 2 is the third IR-DYN, and the ACK of a + 2 confirms.
+  function automatic void generate_late_ack_slots();
+    pool_t              pool;
+    comp_state_t        held;
+    bit          [31:0] range_low;
+    bit          [31:0] range_high;
+    int                 sn_y;
+    pool = 2;
+    steady_phase = 1;
+    forced_profile = LATE_ACK_PROFILE;
+    slots.push_back(steady_slot(pool, 1, LATE_ACK_BANK));
+    forced_profile = -1;
+    for (int index = 0; index < LATE_ACK_WINDOW; index++) begin
+      slots.push_back(steady_slot(pool, 0, LATE_ACK_BANK));
+    end
+    push_element(pool, ELEMENT_ACK, MODE_O, 0, LATE_ACK_BANK);
+    for (int index = 0; index < LATE_ACK_WINDOW; index++) begin
+      slots.push_back(steady_slot(pool, 0, LATE_ACK_BANK));
+    end
+
+    // Y, then seven packets from a - 100 with the offsets kept
+    slots.push_back(steady_slot(pool, 0, LATE_ACK_BANK));
+    sn_y = contexts[pool].sn;
+    contexts[pool].sn = (sn_y - 101) & MASK16;
+    contexts[pool].ts -= 32'd101;
+    contexts[pool].ip_id = (contexts[pool].ip_id - 101) & MASK16;
+    for (int index = 0; index < 7; index++) slots.push_back(steady_slot(pool, 0, LATE_ACK_BANK));
+    held = comp_unpack(contexts[pool].word);
+    comp_range(held, 0, range_low, range_high);
+    if ((held.mode != MODE_O) || (held.state != STATE_FULL) || !below_half(
+            sn_y - int'(range_high) - 1
+        )) begin
+      report_error(
+          $sformatf(
+          "late ACK case: context not full in O with Y above its range high %0d", range_high));
+    end
+
+    // the change at a - 93 and a + 1
+    contexts[pool].tos = (contexts[pool].tos + 1) & 8'hff;
+    slots.push_back(steady_slot(pool, 0, LATE_ACK_BANK));
+    contexts[pool].sn = sn_y;
+    contexts[pool].ts += 32'd93;
+    contexts[pool].ip_id = (contexts[pool].ip_id + 93) & MASK16;
+    slots.push_back(steady_slot(pool, 0, LATE_ACK_BANK));
+
+    push_element(pool, ELEMENT_ACK, MODE_O, sn_y, LATE_ACK_BANK);
+    held = comp_unpack(contexts[pool].word);
+    if (!slots[$].expect_fb_count[GCNT_FB_IGNORE_STALE] || (held.state != STATE_STATIC) ||
+        (held.update_repeat != 1)) begin
+      report_error($sformatf("late ACK case: the ACK of Y at %0d confirmed the TOS change", sn_y));
+    end
+    slots.push_back(steady_slot(pool, 0, LATE_ACK_BANK));
+    if (slots[$].comp.packet_type == TYPE_COMPRESSED) begin
+      report_error("late ACK case: a + 2 left compressed before the change was confirmed");
+    end
+    push_element(pool, ELEMENT_ACK, MODE_O, (sn_y + 2) & MASK16, LATE_ACK_BANK);
+    if (slots[$].expect_fb_count[GCNT_FB_IGNORE_STALE]) begin
+      report_error("late ACK case: the ACK of a + 2 did not confirm");
+    end
+    for (int index = 0; index < 4; index++) slots.push_back(steady_slot(pool, 0, LATE_ACK_BANK));
     steady_phase = 0;
   endfunction
 
@@ -1692,12 +1761,16 @@ module pmap_ctx_engine_tb;
       last_outcome[index] = 0;
     end
     make_tables();
+    profiles[LATE_ACK_BANK][LATE_ACK_PROFILE].loss_window = LATE_ACK_WINDOW;
+    ctrl_profile_table[LATE_ACK_BANK][LATE_ACK_PROFILE] =
+        profile_raw(profiles[LATE_ACK_BANK][LATE_ACK_PROFILE]);
     generate_clearing_slots();
     set_feedback_profiles();
     decomp_force = FORCE_NONE;
     generate_slots(slot_count);
     generate_feedback_slots();
     generate_rotation_slots();
+    generate_late_ack_slots();
     if (limit_run) generate_limit_slots();
     if (wide_count > 0) generate_wide_slots(wide_count);
 
