@@ -186,8 +186,8 @@ Memories
      - 256 x key word
    * - Context state
      - 1R1W
-     - 16,384 x 352, stash state in flops
-     - 1,024 x 352
+     - 16,384 x 384, stash state in flops
+     - 1,024 x 384
    * - Sweep copy (valid, expiry epoch), one per way
      - 1R1W
      - 4,096 x 25

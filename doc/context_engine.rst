@@ -4,7 +4,7 @@ Context engine
 The context engine (``pmap_ctx_engine``) holds the compressor and decompressor state of every
 context and updates it once per packet, in admission order, at a rate of one packet or maintenance
 operation per enabled cycle. It spans stages S20 to S28. The state word of a table location is read
-from a 1R1W memory (``pmap_ram_1r1w``, ``TABLE_LOCATIONS`` x 352) at S21, with the data at S23, and
+from a 1R1W memory (``pmap_ram_1r1w``, ``TABLE_LOCATIONS`` x 384) at S21, with the data at S23, and
 written at S25. The states of the stash entries are flops read and written with the same timing, so
 one forwarding window serves both. Every stage register is enabled by ``pipe_en``, and the memory
 and stash are written only in enabled cycles.
@@ -319,18 +319,21 @@ behind one of them takes its row A. Neither ever restarts. An insert of a compre
 the location for its tag alone and writes zeros with the next tag. An insert of a decompression key
 writes zeros and reads nothing.
 
-The mode, tag, pending SN and unacknowledged count are body fields, so every decision on them is
-made at S24 for each candidate row. For an element each row forms the tag match, the mode asked, the
-two serial differences of the confirm test against that row's pending SN and range high, the three
-of the rotation test against both ends of the current block and the high end of the previous one,
-and the next body (mode, pending SN, count and, for a rotating ACK in R, the previous block taken
-from the current one). Each row also carries the range high itself (``top`` in the gaps), picked
-from the window ends with the serial compares that already choose the gaps, and the span of the
-current block for a rotation. For a packet each row forms the R block rule, the count step, the
-block close at a count of ``L`` or more, the limit test, the ``2L`` test and the pending SN of a
-change. The block close compares the count with ``L`` and the count step with ``L``, so that no
-5-bit sum can wrap. The pending SN test subtracts ``top`` from the packet's SN, and for the master
-sequence number it is the sign of the row's high gap, because that gap is taken against the last SN.
+The mode, tag, pending SN, unacknowledged count and highest SN sent (word 11) are body fields, so
+every decision on them is made at S24 for each candidate row. For an element each row forms the tag
+match, the mode asked, the two serial differences of the confirm test against that row's pending SN
+and highest SN sent, the three of the rotation test against both ends of the current block and the
+high end of the previous one, and the next body (mode, pending SN, count and, for a rotating ACK in
+R, the previous block taken from the current one). Each row also carries the span of the current
+block for a rotation. For a packet each row forms the R block rule, the count step, the block close
+at a count of ``L`` or more, the limit test, the ``2L`` test and the test of its SN against the
+highest SN sent. The block close compares the count with ``L`` and the count step with ``L``, so
+that no 5-bit sum can wrap. The SN test is one add, the packet's SN plus the complement of the
+highest SN sent, and for the master sequence number the last SN minus the highest SN sent, because
+the packet's SN is the last SN plus one. Its sign moves the highest SN sent to the packet's SN and
+selects the pending SN of a change (the packet's SN or the highest SN sent plus one) and of the R
+limit (the packet's SN plus one or the highest SN sent plus one), each formed beside it, so none of
+them is deeper than the confirm test.
 The limit test takes the full state of the row before the packet ahead, which is exact because
 whatever changes the state of an R context also restarts its count. At S25 the element's kinds and
 the R rules only select the typed fields, as the packet steps do.
@@ -361,7 +364,7 @@ in place. A changed ``DTS`` needs no test of its own here, because an offset cha
 offset repeat, and a format without the timestamp is never chosen while that repeat is not zero.
 
 The windows of ``TS_scaled`` hold the whole 32-bit value, and the serial compares of its joins and
-range are 32-bit ones. Its four window ends fill words 4 to 7 of the 352-bit state word. The track
+range are 32-bit ones. Its four window ends fill words 4 to 7 of the 384-bit state word. The track
 and fit logic is the same for both fields, with the value, gap and track types as parameters of
 ``pmap_ctx_engine_track``.
 
@@ -707,7 +710,11 @@ that is O in one bank and R in the other each take an IR, 300 failing packets ba
 37th an IR-DYN) and 20 passing ones, so the failure count passes 16 and wraps from 255 to 240. The
 run fails unless every element kind is seen in O and in R, together with mismatch ACKs in U,
 interval ACKs in R, elements after a same-context packet of each outcome, NACKs past 16, the wrap,
-failures counted for refused packets and no-context elements.
+failures counted for refused packets and no-context elements. In a directed case an IPv4 UDP-RTP
+context in O with ``L`` = 3 sends a packet Y at SN ``a``, steps back to ``a - 100`` for seven
+packets, so that Y's block leaves the range, and then sends a TOS change at ``a - 93`` and
+``a + 1``. The late ACK of Y must be counted as stale and leave the change unconfirmed, so
+``a + 2`` is the third IR-DYN, and the ACK of ``a + 2`` must confirm.
 
 The bound checker also requires that an element is offered only in an enabled cycle, is held while
 the pipeline is frozen, belongs to a decompression packet or a no-context packet at S26 and never to

@@ -2542,7 +2542,7 @@ Register map
      - ``CTX_STATE``
      - RO
      - 0
-     - State word ``w`` (0 to 10) after a readout.
+     - State word ``w`` (0 to 11) after a readout.
    * - 0x0400 + 0x80 x p + 4 x i
      - ``PORT_COUNTER``
      - RC

@@ -65,12 +65,12 @@ The bidirectional modes run over their own feedback channel. The block has the `
 FIFO and 32-element output FIFO, and two feedback slots in the ingress frame. The lookup decides
 each element by its CID, and an element that applies is an operation of the compressor loop,
 forwarded like a packet of its context. Each compressor context holds its mode (U, O or R), a 4-bit
-incarnation tag taken at every learn or insert, a pending `SN` and an unacknowledged count, and
-follows the specification's rules for ACK, NACK, STATIC-NACK and mode changes in each mode. IR and
-IR-DYN carry the mode and tag inside their CRC image. Each decompressor context keeps the mode and
+incarnation tag taken at every learn or insert, a pending `SN`, the highest `SN` sent and an
+unacknowledged count, and follows the specification's rules for ACK, NACK, STATIC-NACK and mode
+changes in each mode. IR and IR-DYN carry the mode and tag inside their CRC image. Each decompressor context keeps the mode and
 tag it last saw, an ACK count and an 8-bit failure count, and decides at most one element per
 packet at S25 from its profile's mode and ACK interval (profile word 2). The element enters the
-output FIFO at S26. The context state word is 352 bits, read in eleven words. R needs a round trip
+output FIFO at S26. The context state word is 384 bits, read in twelve words. R needs a round trip
 of fewer than 16,384 packets of one flow, and each element is guaranteed one slot in 32.
 
 | Unit | RTL | Unit test | In the top |
