@@ -211,7 +211,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Units changed for the feedback channel, synthesized alone before placement, slow corner | 1.739 ns | `pmap_feedback` 12,932 cells (2,309 sequential), 0.499 ns register to register. `pmap_ingress` 78,650 cells, 1.058 ns register to register and 1.483 ns from the port `s_axis_tkeep[25]` (1.091 and 1.484 ns before the feedback slots, on the same path). `pmap_lookup` 239,357 cells (33,796 sequential, 896 `fakeregfile_128x64`), worst path 2.457 ns from the key-table read address copy `u_table.read_bucket_q` through its unbuffered inverter of 57 loads, and 1.769 ns from the S19 decision into `u_table.write_word_q` | `synth-unit UNIT=<module>` |
 | Units changed for the mode and tag of IR and IR-DYN, synthesized alone before placement, slow corner | 1.739 ns | `pmap_compress` 75,926 cells (75,328 before), worst path 1.612 ns (1.604 before) from the port `class_lookup_ctrl_s15` to `compress_lookup_fit_s15`, and 1.391 ns (1.380 before) from the port `ctx_compress_result_s25` (format index) to the S26 image request. `pmap_decompress_image` 9,857 cells (9,509 before), worst path 1.286 ns on the IR verdict as before, and 0.835 ns (0.851 before) from the port `lookup_decomp_result_s20` to the S21 base request | `synth-unit UNIT=<module>` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 2,493,337 cells (290,822 sequential), 1,792 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros, on the RTL with the 352-bit state word and the registered S20 decision but before the feedback rules of the context engine. Worst setup path 1.950 ns through the unbuffered inverter of 57 loads on the key-table write address, and 12,731 failing endpoints in two units, 12,544 of them behind the two unbuffered address nets (tables below). 1 h 47 min on two partitions at a time with one thread each, beside other work, and 11.0 GB at the link | `synth` |
-| Context engine parts with the feedback rules, synthesized alone before placement, slow corner | 1.739 ns | compressor part 141,669 cells, 1.286 ns register to register (1.685 ns from the input `prep_comp_packet_s24` with its 30% input delay). Decompressor part 372,176 cells, 1.653 ns register to register from the S25 row of the packet ahead to `decoded_s25`, the S24 decode path, and 2.172 ns from the input `engine_decomp_fields_s25` to the outputs `decomp_engine_feedback_s25` and `decomp_engine_final_s25`, a path that runs between two 30% budgets of the unit's own ports and is registered by the engine around it | `synth-unit UNIT=pmap_ctx_engine_comp`, `UNIT=pmap_ctx_engine_decomp` |
+| Context engine parts with the feedback rules, synthesized alone before placement, slow corner | 1.739 ns | compressor part 134,617 cells, 1.301 ns register to register (1.706 ns from the input `prep_comp_packet_s24` with its 30% input delay). Decompressor part 372,176 cells, 1.653 ns register to register from the S25 row of the packet ahead to `decoded_s25`, the S24 decode path, and 2.172 ns from the input `engine_decomp_fields_s25` to the outputs `decomp_engine_feedback_s25` and `decomp_engine_final_s25`, a path that runs between two 30% budgets of the unit's own ports and is registered by the engine around it | `synth-unit UNIT=pmap_ctx_engine_comp`, `UNIT=pmap_ctx_engine_decomp` |
 | Control outputs in and after reset, netlist started from unknown values in Icarus | every control output known after reset | known in the last six cycles of reset and 64 cycles after it for the time base (synthesized and routed), the lookup, the ingress, the egress and the control plane at the layout size (Netlist reset check below). The top has not been run | `netlist-reset UNIT=<module>` |
 
 Per unit, the worst setup path ending inside each instance of `pmap_top` and the worst
@@ -537,19 +537,14 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   the 256-bit state word, where the engine before the copies gave 21.2 ns through one slot register
   of 513 loads. The store of the 320-bit word (640 macros) has been synthesized only as a partition
   of `make synth`, where no failing path ends in it.
-  `make synth-unit UNIT=pmap_ctx_engine_comp` with the block close at `L` or more, the pending
-  `SN` past the range high and the rotation inside the current block gives 142,829 cells and
-  1.347 ns register to register (from a select copy of `u_other_pick` to `effective_ways_s25`),
-  and 1.716 ns from the input `engine_comp_final` with its 30% input delay. That run was made
-  before the pick select copies moved to the sampled reset, which adds one gate ahead of each of
-  their D pins. With feedback elements, tags and the earlier R rules it gave 141,669 cells and
-  1.286 ns (from a select copy of `u_forward_pick`), and 1.685 ns from the input
-  `prep_comp_packet_s24`. Before the elements it gave 132,801 cells and 1.238 ns, and 94,200 cells and
-  1.080 ns with 16-bit timestamp windows. In
+  `make synth-unit UNIT=pmap_ctx_engine_comp` gives 134,617 cells and 1.301 ns register to
+  register (from a select copy of `u_forward_pick` to `effective_ways_s25`), and 1.706 ns from the
+  input `prep_comp_packet_s24` to `applied_ways_s24` with its 30% input delay. In
   `make synth` the worst path ending in the engine starts in the lookup (above), and its own worst
   path, from `forward_copy_s24` to `u_decomp/decoded_s25` (37 cells), is 1.748 ns.
-  The compressor's path into the forwarded final state took 3.51 ns through a buffer of 137 loads
-  and now takes 1.065 ns, and the macro write data arrive at 1.264 ns. Those two figures come from
+  On an earlier RTL, before the feedback rules, the compressor's path into the forwarded final
+  state took 1.065 ns (3.51 ns before its buffer of 137 loads was split), and the macro write data
+  arrived at 1.264 ns. Those two figures come from
   `make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report step
   cannot read the black box, so its netlist was timed with OpenSTA outside the make targets. The
   state store and the compressor part have been placed (Layout above). The compressor part misses
