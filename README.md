@@ -542,7 +542,7 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   input `prep_comp_packet_s24` to `applied_ways_s24` with its 30% input delay. In
   `make synth` the worst path ending in the engine starts in the lookup (above), and its own worst
   path, from `forward_copy_s24` to `u_decomp/decoded_s25` (37 cells), is 1.748 ns.
-  On an earlier RTL, before the feedback rules, the compressor's path into the forwarded final
+  On an earlier RTL the compressor's path into the forwarded final
   state took 1.065 ns (3.51 ns before its buffer of 137 loads was split), and the macro write data
   arrived at 1.264 ns. Those two figures come from
   `make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report step
