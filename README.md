@@ -207,7 +207,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 78 s with yices. With the block close at `L` or more, the pending `SN` past the range high, the rotation inside the current block and the reset write gate, UDP-RTP flows pass at that depth with bitwuzla in 1,144 s in the clean-clone CI run and IP-only and UDP flows in about 120 s. Before those rules UDP-RTP flows passed in 695 s in a clean-clone CI run (1,342 s of wall time and 687 s of CPU time run alone on a loaded machine), where yices did not finish step 9 within 1,800 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 39 s. A copy that ignores the same-context result at S25 fails at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build). With feedback elements among the operations, run on a loaded machine, IP-only and UDP flows pass at depth 10 in 264 s with yices, UDP-RTP flows in 1,527 s with bitwuzla (1,309 s of CPU time), and a third cover (an element applied on a context of known tag) is reached at step 9 | `formal` (`ctx_engine_comp_forward`, run alone) |
 | Coverage | 90% of lines and branches | 99.2% of lines (1,040 of 1,048) and 99.8% of branches (1,232 of 1,234), every unit at or above 90% (`pmap_feedback` 100% of both), 40 of 40 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 69 drawn and 67 in the table (40 in control logic): 63 killed in the clean-clone CI run, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
-| Elaboration | no latch, loop, undriven or multiply driven net | clean, 88,418 generic cells before mapping | `elab` |
+| Elaboration | no latch, loop, undriven or multiply driven net | clean, 92,849 generic cells before mapping, 12,610 flops | `elab` |
 | Units changed for the feedback channel, synthesized alone before placement, slow corner | 1.739 ns | `pmap_feedback` 12,932 cells (2,309 sequential), 0.499 ns register to register. `pmap_ingress` 78,650 cells, 1.058 ns register to register and 1.483 ns from the port `s_axis_tkeep[25]` (1.091 and 1.484 ns before the feedback slots, on the same path). `pmap_lookup` 239,357 cells (33,796 sequential, 896 `fakeregfile_128x64`), worst path 2.457 ns from the key-table read address copy `u_table.read_bucket_q` through its unbuffered inverter of 57 loads, and 1.769 ns from the S19 decision into `u_table.write_word_q` | `synth-unit UNIT=<module>` |
 | Units changed for the mode and tag of IR and IR-DYN, synthesized alone before placement, slow corner | 1.739 ns | `pmap_compress` 75,926 cells (75,328 before), worst path 1.612 ns (1.604 before) from the port `class_lookup_ctrl_s15` to `compress_lookup_fit_s15`, and 1.391 ns (1.380 before) from the port `ctx_compress_result_s25` (format index) to the S26 image request. `pmap_decompress_image` 9,857 cells (9,509 before), worst path 1.286 ns on the IR verdict as before, and 0.835 ns (0.851 before) from the port `lookup_decomp_result_s20` to the S21 base request | `synth-unit UNIT=<module>` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 2,493,337 cells (290,822 sequential), 1,792 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros, on the RTL with the 352-bit state word and the registered S20 decision but before the feedback rules of the context engine. Worst setup path 1.950 ns through the unbuffered inverter of 57 loads on the key-table write address, and 12,731 failing endpoints in two units, 12,544 of them behind the two unbuffered address nets (tables below). 1 h 47 min on two partitions at a time with one thread each, beside other work, and 11.0 GB at the link | `synth` |
