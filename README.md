@@ -204,7 +204,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Throughput with an element waiting at every feedback slot, both ports loaded, 64 to 256 bytes and every 16 bytes to 1,518 | 100 Gb/s | lowest 1.805 times the Ethernet packet rate with growth 0 (1.873 without elements), 1.227 with growth 64 (1.274), 1.812 for compression and 1.505 for decompression traffic. The bare byte rate at 70 bytes with growth 64 falls to 1.007 of it (179.8 against 178.6 Mpps). The sweep of every size (`throughput-feedback`, 24 minutes) misses the bare byte rate on port 1 at 65 to 70 bytes with growth 64 (Known issues) | `top_throughput` with `+feedback_load` |
 | Proofs | | 48 SymbiYosys tasks in a clean-clone CI run on 8 cores, 47 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits with feedback elements, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (114 s); the compressor loop and the LSB round trip below. The decompressor loop against a sequential reference runs to depth 14 in the narrow proof configuration and times out at 300 s (known issue) | `formal` |
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | proved complete in 23 tasks by field and timestamp width (k-induction, depth 1, and 6 for the join of the two fits), 7 to 47 s each in the clean-clone CI run (`sn_rule` the longest); 5 of 5 covers reached in 13 s. Copies with one-line faults fail: the compressor's SN offset one too high (`join`), the decoder's select compare made strict (`sn_trip`) and the SN fit one bit wider (`sn_rule`) | `formal` (`lsb_roundtrip`) |
-| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 78 s with yices. With the block close at `L` or more, the pending `SN` past the range high, the rotation inside the current block and the reset write gate, UDP-RTP flows pass at that depth with bitwuzla in 1,144 s in the clean-clone CI run and IP-only and UDP flows in about 120 s. Before those rules UDP-RTP flows passed in 695 s in a clean-clone CI run (1,342 s of wall time and 687 s of CPU time run alone on a loaded machine), where yices did not finish step 9 within 1,800 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 39 s. A copy that ignores the same-context result at S25 fails at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build). With feedback elements among the operations, run on a loaded machine, IP-only and UDP flows pass at depth 10 in 264 s with yices, UDP-RTP flows in 1,527 s with bitwuzla (1,309 s of CPU time), and a third cover (an element applied on a context of known tag) is reached at step 9 | `formal` (`ctx_engine_comp_forward`, run alone) |
+| Compressor loop against a sequential model of compression, feedback elements among the operations | equal | At depth 10 (two operations back to back), with the highest `SN` sent kept apart from the range, IP-only and UDP flows pass in 165 s with yices and UDP-RTP flows in 1,083 s with bitwuzla, both on a loaded machine; yices did not finish step 9 of the UDP-RTP task within 1,800 s on an earlier RTL. The three covers (a compressed packet right behind one of its own context, a readout of a full context, an element applied on a context of known tag) are reached in 97 s. A copy that ignores the same-context result at S25 failed at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build), on an earlier RTL | `formal` (`ctx_engine_comp_forward`) |
 | Coverage | 90% of lines and branches | 99.2% of lines (1,040 of 1,048) and 99.8% of branches (1,232 of 1,234), every unit at or above 90% (`pmap_feedback` 100% of both), 40 of 40 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 69 drawn and 67 in the table (40 in control logic): 63 killed in the clean-clone CI run, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 92,849 generic cells before mapping, 12,610 flops | `elab` |
