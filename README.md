@@ -425,9 +425,9 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
 
 ## Known issues
 
-- The O and R modes are not yet fit for use. Eleven of the sixteen runs of `make test-top-modes`
-  fail and are listed in `dv/known_failures.txt`; `top_modes_loss_o`, `top_modes_meet` and
-  `top_modes_r_cut` pass. What each failing run shows:
+- The O and R modes are not yet fit for use. Ten of the sixteen runs of `make test-top-modes`
+  fail and are listed in `dv/known_failures.txt`; `top_modes_loss_o`, `top_modes_meet`,
+  `top_modes_r_cut` and `top_modes_changes` pass. What each failing run shows:
   - `top_modes_loss_r:1,2` (R, bursts of 1 to 200): headers that pass a CRC-3 on the decompressor
     differ from their originals (seed 2), and the block and the model disagree on the elements
     offered and on whether some decompressed packets pass (seed 1).
@@ -438,8 +438,6 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
     element the model does not hold, and decompressed packets are dropped that the model passes.
   - `top_modes_r_reuse:1,2` (R on a reused CID whose IRs are lost): every header is rebuilt and the
     flow recovers, but the element and stale counters read back differ from the model's.
-  - `top_modes_changes:1` (U to O to R to U by profile commits): after the commits the compressed
-    formats the block picks (IR byte 2) differ from the model's.
   - `top_modes_stale:1` (stale elements after a delete, a timeout and a reset): no wrong header, but
     the stale count and the count of elements sent differ from the model's after the reset.
   - `top_modes_fifos:1` (`m_fb_axis_tready` held low, input held full, reset with both FIFOs
