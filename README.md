@@ -313,8 +313,7 @@ on all paths, port paths included. A placed figure is timed with an ideal clock.
 | `pmap_decompress_image` | `route-unit UNIT=pmap_decompress_image DIE_SIDE=55` | placed (stopped in clock tree synthesis, known issues) | 11,020 | 1,529 | 59.2% | 0.384 | 0.038 | yes | not routed | not routed | 2.075 |
 | `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed | 79,130 | 11,563 | 37.4% | 0.063 | 0.036 | yes | not routed | not routed | 20.867 |
 | `pmap_lookup` | `place-unit UNIT=pmap_lookup` | placed | 133,379 (56 `fakeregfile_128x64`) | 17,295 | 41.6% | -0.144 | 0.013 | no | not routed | not routed | 214.980 |
-| `pmap_ctx_engine_comp` | `place-unit UNIT=pmap_ctx_engine_comp` | placed | 140,483 | 16,043 | 43.0% | -0.295 | 0.038 | no | not routed | not routed | 43.630 |
-| `pmap_ctx_engine_comp`, second run | `place-unit UNIT=pmap_ctx_engine_comp` | placed | 159,384 | 18,208 | 42.6% | -0.252 | 0.037 | no | not routed | not routed | 35.693 |
+| `pmap_ctx_engine_comp`, with recovery and removal | `place-unit UNIT=pmap_ctx_engine_comp` | placed | 151,330 | 17,236 | 43.5% | -0.419 | 0.038 | no | not routed | not routed | 22.828 |
 | `pmap_ctx_engine_decomp` | `place-unit UNIT=pmap_ctx_engine_decomp REMOVE_ABC_BUFFERS=1` | placed | 451,670 | 52,362 | 46.8% | -1.655 | 0.038 | no | not routed | not routed | 363.106 |
 | `pmap_ingress` | `place-unit UNIT=pmap_ingress DIE_SIDE=280 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0` | placed | 116,325 | not read | 15.7% | -1.363 | met | no | not routed | not routed | 53.2 |
 | `pmap_ctx_engine_store` | `place-unit UNIT=pmap_ctx_engine_store` | placed | 18,841 (40 `fakeregfile_128x64`) | 2,167 | 41.3% | 0.402 | 0.009 | yes | not routed | not routed | 133.420 |
@@ -355,15 +354,12 @@ register to register with 0.034 ns of slack (from `u_stash.write` into `u_table.
 missed by 0.049 ns from the input `class_lookup_ctrl_s15` to `u_table.read_bucket_q`. The run
 took 62 minutes on three threads beside other work.
 
-The context engine's compressor part (5,271 pins, 140,483 cells) misses the period after placement
-by 86 ps register to register, from the kept select copy `u_forward_pick.select_copy_n` to
-`effective_ways_s25`, the same path that leads its synthesis figure. Its worst setup path is a
-port path from the input `prep_comp_packet_s24` (-0.295 ns). It took 28 minutes on three threads.
-
-The compressor part's second placement, on the same RTL, misses by 110 ps register to register on
-the same path (`u_forward_pick.select_copy_n` to `effective_ways_s25`) and by 252 ps from the
-input `prep_comp_packet_s24`, with 1,740 failing endpoints. Its best register-to-register figure
-is therefore the first run's -0.086 ns.
+The context engine's compressor part (5,710 pins, 151,330 cells) misses the period after placement
+by 54 ps register to register, from the kept select copy `u_forward_pick.select_copy_n` to
+`effective_ways_s25`, the same path that leads its synthesis figure. Its worst setup path runs from
+the input `engine_comp_final` to the same registers (-0.419 ns), and 1,923 endpoints fail at the slow
+corner. Recovery (1.192 ns) and removal (0.029 ns) are met. It took 44 minutes on three threads
+beside other work.
 
 The context engine's decompressor part (12,338 pins, 451,670 cells) misses by 874 ps register to
 register, from `decoded_s25` of the packet ahead back into the S24 pick (`pick_s24`), and by
@@ -546,7 +542,7 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   `make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report step
   cannot read the black box, so its netlist was timed with OpenSTA outside the make targets. The
   state store and the compressor part have been placed (Layout above). The compressor part misses
-  by 86 ps register to register at best and the decompressor part by 874 ps (Layout above).
+  by 54 ps register to register and the decompressor part by 874 ps (Layout above).
 - `pmap_ingress` (1.484 ns from a port, 1.343 ns register to register) is within 15% of the period
   before placement in `make synth`, and misses after a placement made without timing (Layout above). Alone, with the feedback slots, it gives
   1.483 ns from a port and 1.058 ns register to register (`make synth-unit UNIT=pmap_ingress`).
@@ -572,12 +568,12 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   stopped in global routing.
 - Placed at the layout size (Layout above), the context engine's decompressor part misses by
   0.874 ns register to register (`decoded_s25` into `pick_s24`) and 1.655 ns on a port-to-port path,
-  the compressor part by 0.086 ns (best of two runs, 0.110 ns on the second), and the ingress by
-  0.957 ns register to register on a placement made without timing. These are the best figures of
-  two runs each, and the misses remain. The CRC lane has no placed figure (Layout above). The
+  the compressor part by 0.054 ns register to register and 0.419 ns from a port, and the ingress by
+  0.957 ns register to register on a placement made without timing. The decompressor part and the
+  ingress figures are the best of two runs each, and the misses remain. The CRC lane has no placed figure (Layout above). The
   figures below are from before those runs. The lookup (133,379 cells at the layout size) took 62 minutes on three
   threads from synthesis to `repair_design` beside other work, and the engine's compressor part
-  (140,483 cells) 28 minutes. The context engine (698,711 cells in `make synth`) is placed in its
+  (151,330 cells) 44 minutes. The context engine (698,711 cells in `make synth`) is placed in its
   three parts. The decompressor part has 12,186 pins (a `DIE_SIDE` of at least 147 µm) and about
   350,000 cells, far more than the others; its placed figure is in the Layout section above. The CRC lane (`pmap_crc_lane`) has 58,979 pins, nearly all of them its
   58,356-bit constant input, so it needs a `DIE_SIDE` of at least 708 µm for its 70,854 cells and
