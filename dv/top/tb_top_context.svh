@@ -252,6 +252,7 @@
   bit           ctx_tracking = 1'b0;
   bit           ctx_stream = 1'b0;
   bit           ctx_mixed = 1'b0;
+  bit           ctx_loop_ahead = 1'b0;
   ctx_packet    ctx_waiting[PORTS][$];
   ctx_packet    ctx_flying[PORTS][$];
   ctx_packet    ctx_leaving[PORTS][$];
@@ -267,6 +268,25 @@
     packet = new(frame, original);
     tx_queue[frame.port].push_back(frame);
     ctx_waiting[frame.port].push_back(packet);
+    return packet;
+  endfunction
+
+  // A far end answers while its own port still has frames to send, so a frame coming back goes
+  // out ahead of the frames not yet started on that port, behind others that came back before it.
+  function automatic ctx_packet ctx_send_ahead(pmap_frame frame, pmap_frame original);
+    ctx_packet packet;
+    int unsent;
+    int first;
+    int ahead;
+    packet = new(frame, original);
+    unsent = tx_queue[frame.port].size();
+    first = ctx_waiting[frame.port].size() - unsent;
+    ahead = 0;
+    while (ahead < unsent && ctx_waiting[frame.port][first+ahead].frame !=
+           ctx_waiting[frame.port][first+ahead].original)
+      ahead++;
+    tx_queue[frame.port].insert(ahead, frame);
+    ctx_waiting[frame.port].insert(first + ahead, packet);
     return packet;
   endfunction
 

@@ -153,7 +153,8 @@
     port = 1 - packet.frame.port;
     frame = new(port, mixed_loop_carrier(packet.original), port[0], 0, data,
                 packet.original.case_name, packet.original.case_index);
-    packet.peer = ctx_send(frame, packet.original);
+    packet.peer = ctx_loop_ahead ? ctx_send_ahead(frame, packet.original) :
+        ctx_send(frame, packet.original);
     ctx_fed.push_back(packet);
   endfunction
 

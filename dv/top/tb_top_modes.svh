@@ -101,6 +101,7 @@
     modes_clear();
     ctx_tracking = 1'b1;
     ctx_mixed = 1'b1;
+    ctx_loop_ahead = 1'b1;
     for (int p = 0; p < PORTS; p++) set_port_traffic(p, 10, 3, 70 + rng.below(25), 6);
   endtask
 
