@@ -512,6 +512,9 @@
     ctx_queue(first, first_packets);
     tx_enable = '{1'b1, 1'b1};
     drain(200000);
+
+    // the elements of flow A are placed before the delete, which the model would run first
+    modes_settle(value);
     location = int'(first_packets[0].meta.ctx_id);
     context_readout(32'(location), key);
     context_command(CTX_OP_DELETE);
@@ -608,6 +611,10 @@
     while (!(packets.size() > 4 && packets[4].released) && !finished) @(posedge clk);
     modes_send_stale(location, tag, packets);
     drain(400000);
+
+    // Elements behind the last packet are placed now, while the entry is live, rather than by
+    // the next round's first packet after the entry has timed out.
+    feedback_settle();
     check(packets[0].meta.ctx_id == ctx_id_t'(location),
           $sformatf("%s: flow learned context %0d, expected %0d", label, packets[0].meta.ctx_id,
                     location));
@@ -649,6 +656,9 @@
     ctx_queue(first, first_packets);
     tx_enable = '{1'b1, 1'b1};
     drain(200000);
+
+    // the elements of the first flow are placed before the delete, which the model would run first
+    modes_settle(value);
     location = int'(first_packets[0].meta.ctx_id);
     tag = modes_tag_of(first_packets[0]);
     modes_loop_cut = 1'b1;
