@@ -696,6 +696,7 @@
     ctx_clear();
     ctx_tracking = 1'b1;
     ctx_stream = 1'b1;
+    modes_channel_clear();
     modes_channel(8, 64, 0);
     modes_loop_cut = 1'b1;
     begin
