@@ -937,7 +937,9 @@
     end
     while (!packets[frames.size() / 8].released && !finished) @(posedge clk);
     for (int i = 0; i < 64; i++) queue_element(empty_id());
-    wait_cycles(200);
+    start = cycle;
+    while (!(fb_out_tvalid === 1'b1 && fb_in_tready === 1'b0) && cycle - start < 200 && !finished)
+      @(posedge clk);
     check(fb_out_tvalid === 1'b1 && fb_in_tready === 1'b0,
           "the FIFOs were not both holding elements before the reset");
     apply_reset(8);
