@@ -88,6 +88,19 @@
       s.failures = 0;
     endfunction
 
+    // an IR or IR-DYN sets the previous references and offsets to its own as well
+    static function void take_references(ref decompressor_state_t s, input fields_t f);
+      s.sn_ref = f.sn;
+      s.sn_ref_previous = f.sn;
+      s.ts_ref = f.ts_scaled;
+      s.ts_ref_previous = f.ts_scaled;
+      s.dts = f.dts;
+      s.dts_previous = f.dts;
+      s.did = f.did;
+      s.did_previous = f.did;
+      s.failures = 0;
+    endfunction
+
     static function void take_dynamic(ref decompressor_state_t s, input fields_t f);
       s.df = f.df;
       s.padding = f.padding;
@@ -210,14 +223,7 @@
       s = unpack_decompressor('0);
       s.state = CONTEXT_FULL;
       take_dynamic(s, f);
-      s.sn_ref = f.sn;
-      s.sn_ref_previous = f.sn;
-      s.ts_ref = f.ts_scaled;
-      s.ts_ref_previous = f.ts_scaled;
-      s.dts = f.dts;
-      s.dts_previous = f.dts;
-      s.did = f.did;
-      s.did_previous = f.did;
+      take_references(s, f);
       s.mode_seen = f.mode;
       s.incarnation_seen = f.incarnation;
       decide_pass(outcome, s, profile, 1'b1, f.sn, cid);
@@ -374,7 +380,7 @@
           return;
         end
         take_dynamic(s, f);
-        move_references(s, f);
+        take_references(s, f);
         s.state = CONTEXT_FULL;
         s.mode_seen = f.mode;
         s.incarnation_seen = f.incarnation;
