@@ -31,8 +31,8 @@ specification (Layout and Known issues):
 - The synthesized netlist has not run a top-level test. No make target simulates it with the
   top-level testbench, because the layout build's netlist has 2.3 million cells.
 - The netlist reset check has not been run on the top, only on five units.
-- The O and R modes are not fit for use. Some of their top-level runs fail, some with headers that
-  pass their CRC and differ from the original, which is known data corruption.
+- Two top-level runs of the O mode fail with headers that pass a CRC-3 and differ from the
+  original after a loss of `L` or more packets (Known issues).
 
 The whole pipeline runs end to end at the top level. The packet path has ingress with the slot
 frame, lending and beat-credit shaping, the six-layer parser, the classifier, the deparser with the
@@ -425,28 +425,19 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
 
 ## Known issues
 
-- The O and R modes are not yet fit for use. Eleven of the sixteen runs of `make test-top-modes`
-  fail and are listed in `dv/known_failures.txt`; `top_modes_loss_o`, `top_modes_meet` and
-  `top_modes_r_cut` pass. What each failing run shows:
-  - `top_modes_loss_r:1,2` (R, bursts of 1 to 200): headers that pass a CRC-3 on the decompressor
-    differ from their originals (seed 2), and the block and the model disagree on the elements
-    offered and on whether some decompressed packets pass (seed 1).
-  - `top_modes_r_changes:1,2` (R, a dynamic or offset change inside a burst longer than `L`) and
-    `top_modes_o_repair:1` (O, a second burst over the repair IR-DYNs): headers that pass their CRC
-    differ from their originals. This is data corruption in R and O.
-  - `top_modes_o_nack:1` (O with the first NACK of each failure run dropped): the block offers an
-    element the model does not hold, and decompressed packets are dropped that the model passes.
-  - `top_modes_r_reuse:1,2` (R on a reused CID whose IRs are lost): every header is rebuilt and the
-    flow recovers, but the element and stale counters read back differ from the model's.
-  - `top_modes_changes:1` (U to O to R to U by profile commits): after the commits the compressed
-    formats the block picks (IR byte 2) differ from the model's.
-  - `top_modes_stale:1` (stale elements after a delete, a timeout and a reset): no wrong header, but
-    the stale count and the count of elements sent differ from the model's after the reset.
-  - `top_modes_fifos:1` (`m_fb_axis_tready` held low, input held full, reset with both FIFOs
-    full): no element was dropped while the output was held, so the drop counter and `IRQ_FB_DROP`
-    stay clear, and later formats differ from the model's.
-  Whether the block or the model is wrong in each case has not been decided. U, the default, is
-  unaffected: every earlier test passes with the mode and tag bytes in IR and IR-DYN.
+- Two of the sixteen runs of `make test-top-modes` fail and are listed in
+  `dv/known_failures.txt`: `top_modes_o_nack:1` and `top_modes_o_repair:1` (O, `L` of 4, bursts of
+  `L + 2` to 15 packets, the first NACK of each failure run lost, and in the second the IR-DYNs
+  after each burst lost as well). In both, a loss of `L` or more packets of a flow hides a dynamic
+  or offset change, and the first compressed packet after it, in a CRC-3 format, passes on one of
+  its four candidates against the old context. Its header is rebuilt with the old TOS or offsets,
+  and the packets after it, decoded against its wrong `SN`, pass as well until an IR-DYN restores
+  the context. In `top_modes_o_repair:1` the rule that loses the IR-DYNs after a burst also takes
+  the `L` IR-DYNs of a later change when the burst drew none. The requirement asks for a header
+  equal to the original only where the context was intact, which such a loss does not leave, but
+  both tests count every such header as wrong. The R runs and the other O runs pass, with each
+  compressed frame looped back to the far end ahead of the frames not yet sent on its port, so
+  elements reach the compressor while the flow is still being compressed.
 - A new context whose IRs are all lost while the far end still holds the CID's previous occupant
   hears only elements with the old tag, which it ignores, so it stays in U until its count or time
   refresh gets an IR through (`doc/interface.rst`, "Incarnation tag"). `top_modes_r_reuse` runs with
