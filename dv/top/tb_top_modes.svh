@@ -101,6 +101,7 @@
     modes_clear();
     ctx_tracking = 1'b1;
     ctx_mixed = 1'b1;
+    ctx_loop_ahead = 1'b1;
     for (int p = 0; p < PORTS; p++) set_port_traffic(p, 10, 3, 70 + rng.below(25), 6);
   endtask
 
@@ -511,6 +512,9 @@
     ctx_queue(first, first_packets);
     tx_enable = '{1'b1, 1'b1};
     drain(200000);
+
+    // the elements of flow A are placed before the delete, which the model would run first
+    modes_settle(value);
     location = int'(first_packets[0].meta.ctx_id);
     context_readout(32'(location), key);
     context_command(CTX_OP_DELETE);
@@ -607,6 +611,10 @@
     while (!(packets.size() > 4 && packets[4].released) && !finished) @(posedge clk);
     modes_send_stale(location, tag, packets);
     drain(400000);
+
+    // Elements behind the last packet are placed now, while the entry is live, rather than by
+    // the next round's first packet after the entry has timed out.
+    feedback_settle();
     check(packets[0].meta.ctx_id == ctx_id_t'(location),
           $sformatf("%s: flow learned context %0d, expected %0d", label, packets[0].meta.ctx_id,
                     location));
@@ -648,6 +656,9 @@
     ctx_queue(first, first_packets);
     tx_enable = '{1'b1, 1'b1};
     drain(200000);
+
+    // the elements of the first flow are placed before the delete, which the model would run first
+    modes_settle(value);
     location = int'(first_packets[0].meta.ctx_id);
     tag = modes_tag_of(first_packets[0]);
     modes_loop_cut = 1'b1;
@@ -685,6 +696,7 @@
     ctx_clear();
     ctx_tracking = 1'b1;
     ctx_stream = 1'b1;
+    modes_channel_clear();
     modes_channel(8, 64, 0);
     modes_loop_cut = 1'b1;
     begin
@@ -925,7 +937,9 @@
     end
     while (!packets[frames.size() / 8].released && !finished) @(posedge clk);
     for (int i = 0; i < 64; i++) queue_element(empty_id());
-    wait_cycles(200);
+    start = cycle;
+    while (!(fb_out_tvalid === 1'b1 && fb_in_tready === 1'b0) && cycle - start < 200 && !finished)
+      @(posedge clk);
     check(fb_out_tvalid === 1'b1 && fb_in_tready === 1'b0,
           "the FIFOs were not both holding elements before the reset");
     apply_reset(8);
