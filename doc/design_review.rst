@@ -285,7 +285,7 @@ the test or run that covers it.
      - None. The RTL, the transaction model and the formal reference follow the formula, and no test
        takes a step of exactly ``2^15``
 
-Of the runs named in rows 18 to 22, ``top_modes_r_cut`` passes. ``top_modes_r_changes``,
-``top_modes_o_nack``, ``top_modes_o_repair``, ``top_modes_r_reuse``, ``top_modes_stale`` and
-``top_modes_loss_r`` fail today, so the fixes of rows 18 to 21 are built but not yet shown to hold. They are listed with
-what each run shows among the known issues of the README.
+Of the runs named in rows 18 to 22, all pass except ``top_modes_o_nack`` and
+``top_modes_o_repair`` of row 19. In both, a later loss of ``L`` or more packets hides a change
+and a CRC-3 format passes against the old context, which the README lists among its known issues,
+so the recovery of row 19 is built but not shown by a passing run.
