@@ -65,12 +65,12 @@ The bidirectional modes run over their own feedback channel. The block has the `
 FIFO and 32-element output FIFO, and two feedback slots in the ingress frame. The lookup decides
 each element by its CID, and an element that applies is an operation of the compressor loop,
 forwarded like a packet of its context. Each compressor context holds its mode (U, O or R), a 4-bit
-incarnation tag taken at every learn or insert, a pending `SN` and an unacknowledged count, and
-follows the specification's rules for ACK, NACK, STATIC-NACK and mode changes in each mode. IR and
-IR-DYN carry the mode and tag inside their CRC image. Each decompressor context keeps the mode and
+incarnation tag taken at every learn or insert, a pending `SN`, the highest `SN` sent and an
+unacknowledged count, and follows the specification's rules for ACK, NACK, STATIC-NACK and mode
+changes in each mode. IR and IR-DYN carry the mode and tag inside their CRC image. Each decompressor context keeps the mode and
 tag it last saw, an ACK count and an 8-bit failure count, and decides at most one element per
 packet at S25 from its profile's mode and ACK interval (profile word 2). The element enters the
-output FIFO at S26. The context state word is 352 bits, read in eleven words. R needs a round trip
+output FIFO at S26. The context state word is 384 bits, read in twelve words. R needs a round trip
 of fewer than 16,384 packets of one flow, and each element is guaranteed one slot in 32.
 
 | Unit | RTL | Unit test | In the top |
@@ -204,14 +204,14 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Throughput with an element waiting at every feedback slot, both ports loaded, 64 to 256 bytes and every 16 bytes to 1,518 | 100 Gb/s | lowest 1.805 times the Ethernet packet rate with growth 0 (1.873 without elements), 1.227 with growth 64 (1.274), 1.812 for compression and 1.505 for decompression traffic. The bare byte rate at 70 bytes with growth 64 falls to 1.007 of it (179.8 against 178.6 Mpps). The sweep of every size (`throughput-feedback`, 24 minutes) misses the bare byte rate on port 1 at 65 to 70 bytes with growth 64 (Known issues) | `top_throughput` with `+feedback_load` |
 | Proofs | | 48 SymbiYosys tasks in a clean-clone CI run on 8 cores, 47 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits with feedback elements, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (114 s); the compressor loop and the LSB round trip below. The decompressor loop against a sequential reference runs to depth 14 in the narrow proof configuration and times out at 300 s (known issue) | `formal` |
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | proved complete in 23 tasks by field and timestamp width (k-induction, depth 1, and 6 for the join of the two fits), 7 to 47 s each in the clean-clone CI run (`sn_rule` the longest); 5 of 5 covers reached in 13 s. Copies with one-line faults fail: the compressor's SN offset one too high (`join`), the decoder's select compare made strict (`sn_trip`) and the SN fit one bit wider (`sn_rule`) | `formal` (`lsb_roundtrip`) |
-| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 78 s with yices. With the block close at `L` or more, the pending `SN` past the range high, the rotation inside the current block and the reset write gate, UDP-RTP flows pass at that depth with bitwuzla in 1,144 s in the clean-clone CI run and IP-only and UDP flows in about 120 s. Before those rules UDP-RTP flows passed in 695 s in a clean-clone CI run (1,342 s of wall time and 687 s of CPU time run alone on a loaded machine), where yices did not finish step 9 within 1,800 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 39 s. A copy that ignores the same-context result at S25 fails at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build). With feedback elements among the operations, run on a loaded machine, IP-only and UDP flows pass at depth 10 in 264 s with yices, UDP-RTP flows in 1,527 s with bitwuzla (1,309 s of CPU time), and a third cover (an element applied on a context of known tag) is reached at step 9 | `formal` (`ctx_engine_comp_forward`, run alone) |
+| Compressor loop against a sequential model of compression, feedback elements among the operations | equal | At depth 10 (two operations back to back), with the highest `SN` sent kept apart from the range, IP-only and UDP flows pass in 165 s with yices and UDP-RTP flows in 1,083 s with bitwuzla, both on a loaded machine; yices did not finish step 9 of the UDP-RTP task within 1,800 s on an earlier RTL. The three covers (a compressed packet right behind one of its own context, a readout of a full context, an element applied on a context of known tag) are reached in 97 s. A copy that ignores the same-context result at S25 failed at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build), on an earlier RTL | `formal` (`ctx_engine_comp_forward`) |
 | Coverage | 90% of lines and branches | 99.2% of lines (1,040 of 1,048) and 99.8% of branches (1,232 of 1,234), every unit at or above 90% (`pmap_feedback` 100% of both), 40 of 40 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 69 drawn and 67 in the table (40 in control logic): 63 killed in the clean-clone CI run, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
-| Elaboration | no latch, loop, undriven or multiply driven net | clean, 88,418 generic cells before mapping | `elab` |
+| Elaboration | no latch, loop, undriven or multiply driven net | clean, 92,849 generic cells before mapping, 12,610 flops | `elab` |
 | Units changed for the feedback channel, synthesized alone before placement, slow corner | 1.739 ns | `pmap_feedback` 12,932 cells (2,309 sequential), 0.499 ns register to register. `pmap_ingress` 78,650 cells, 1.058 ns register to register and 1.483 ns from the port `s_axis_tkeep[25]` (1.091 and 1.484 ns before the feedback slots, on the same path). `pmap_lookup` 239,357 cells (33,796 sequential, 896 `fakeregfile_128x64`), worst path 2.457 ns from the key-table read address copy `u_table.read_bucket_q` through its unbuffered inverter of 57 loads, and 1.769 ns from the S19 decision into `u_table.write_word_q` | `synth-unit UNIT=<module>` |
 | Units changed for the mode and tag of IR and IR-DYN, synthesized alone before placement, slow corner | 1.739 ns | `pmap_compress` 75,926 cells (75,328 before), worst path 1.612 ns (1.604 before) from the port `class_lookup_ctrl_s15` to `compress_lookup_fit_s15`, and 1.391 ns (1.380 before) from the port `ctx_compress_result_s25` (format index) to the S26 image request. `pmap_decompress_image` 9,857 cells (9,509 before), worst path 1.286 ns on the IR verdict as before, and 0.835 ns (0.851 before) from the port `lookup_decomp_result_s20` to the S21 base request | `synth-unit UNIT=<module>` |
 | Full design synthesized and timed whole before placement, slow corner | 1.739 ns | 2,493,337 cells (290,822 sequential), 1,792 `fakeregfile_128x64` and 32 `fakeregfile_64x64` macros, on the RTL with the 352-bit state word and the registered S20 decision but before the feedback rules of the context engine. Worst setup path 1.950 ns through the unbuffered inverter of 57 loads on the key-table write address, and 12,731 failing endpoints in two units, 12,544 of them behind the two unbuffered address nets (tables below). 1 h 47 min on two partitions at a time with one thread each, beside other work, and 11.0 GB at the link | `synth` |
-| Context engine parts with the feedback rules, synthesized alone before placement, slow corner | 1.739 ns | compressor part 141,669 cells, 1.286 ns register to register (1.685 ns from the input `prep_comp_packet_s24` with its 30% input delay). Decompressor part 372,176 cells, 1.653 ns register to register from the S25 row of the packet ahead to `decoded_s25`, the S24 decode path, and 2.172 ns from the input `engine_decomp_fields_s25` to the outputs `decomp_engine_feedback_s25` and `decomp_engine_final_s25`, a path that runs between two 30% budgets of the unit's own ports and is registered by the engine around it | `synth-unit UNIT=pmap_ctx_engine_comp`, `UNIT=pmap_ctx_engine_decomp` |
+| Context engine parts with the feedback rules, synthesized alone before placement, slow corner | 1.739 ns | compressor part 134,617 cells, 1.301 ns register to register (1.706 ns from the input `prep_comp_packet_s24` with its 30% input delay). Decompressor part 372,176 cells, 1.653 ns register to register from the S25 row of the packet ahead to `decoded_s25`, the S24 decode path, and 2.172 ns from the input `engine_decomp_fields_s25` to the outputs `decomp_engine_feedback_s25` and `decomp_engine_final_s25`, a path that runs between two 30% budgets of the unit's own ports and is registered by the engine around it | `synth-unit UNIT=pmap_ctx_engine_comp`, `UNIT=pmap_ctx_engine_decomp` |
 | Control outputs in and after reset, netlist started from unknown values in Icarus | every control output known after reset | known in the last six cycles of reset and 64 cycles after it for the time base (synthesized and routed), the lookup, the ingress, the egress and the control plane at the layout size (Netlist reset check below). The top has not been run | `netlist-reset UNIT=<module>` |
 
 Per unit, the worst setup path ending inside each instance of `pmap_top` and the worst
@@ -309,12 +309,11 @@ on all paths, port paths included. A placed figure is timed with an ideal clock.
 
 | Unit | Make target | Stage | Cells | Cell area (µm²) | Utilization | Setup slack WC (ns) | Hold slack BC (ns) | Period met | DRC | Antenna | Power WC (mW) |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `pmap_timebase` | `route-unit UNIT=pmap_timebase` | routed | 15,628 (8 `fakeregfile_128x64`) | 1,942 | 42.4% | 0.387 | 0.005 | yes | 0 | 0 | 33.922 |
+| `pmap_timebase`, with recovery and removal | `route-unit UNIT=pmap_timebase` | routed | 15,625 (8 `fakeregfile_128x64`) | 1,945 | 42.4% | 0.455 | 0.002 | yes | 0 | 0 | 33.937 |
 | `pmap_decompress_image` | `route-unit UNIT=pmap_decompress_image DIE_SIDE=55` | placed (stopped in clock tree synthesis, known issues) | 11,020 | 1,529 | 59.2% | 0.384 | 0.038 | yes | not routed | not routed | 2.075 |
 | `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed | 79,130 | 11,563 | 37.4% | 0.063 | 0.036 | yes | not routed | not routed | 20.867 |
 | `pmap_lookup` | `place-unit UNIT=pmap_lookup` | placed | 133,379 (56 `fakeregfile_128x64`) | 17,295 | 41.6% | -0.144 | 0.013 | no | not routed | not routed | 214.980 |
-| `pmap_ctx_engine_comp` | `place-unit UNIT=pmap_ctx_engine_comp` | placed | 140,483 | 16,043 | 43.0% | -0.295 | 0.038 | no | not routed | not routed | 43.630 |
-| `pmap_ctx_engine_comp`, second run | `place-unit UNIT=pmap_ctx_engine_comp` | placed | 159,384 | 18,208 | 42.6% | -0.252 | 0.037 | no | not routed | not routed | 35.693 |
+| `pmap_ctx_engine_comp`, with recovery and removal | `place-unit UNIT=pmap_ctx_engine_comp` | placed | 151,330 | 17,236 | 43.5% | -0.419 | 0.038 | no | not routed | not routed | 22.828 |
 | `pmap_ctx_engine_decomp` | `place-unit UNIT=pmap_ctx_engine_decomp REMOVE_ABC_BUFFERS=1` | placed | 451,670 | 52,362 | 46.8% | -1.655 | 0.038 | no | not routed | not routed | 363.106 |
 | `pmap_ingress` | `place-unit UNIT=pmap_ingress DIE_SIDE=280 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0` | placed | 116,325 | not read | 15.7% | -1.363 | met | no | not routed | not routed | 53.2 |
 | `pmap_ctx_engine_store` | `place-unit UNIT=pmap_ctx_engine_store` | placed | 18,841 (40 `fakeregfile_128x64`) | 2,167 | 41.3% | 0.402 | 0.009 | yes | not routed | not routed | 133.420 |
@@ -327,18 +326,18 @@ to `u_pack.compress_crc_out_request_s26`. The worst register-to-register path, f
 decompressor image's figures were read by `syn/layout_figures.py` from the placed design of its
 `route-unit` run. The time base is routed with every net connected, no DRC or antenna violation,
 and the period met at both corners with a propagated clock. Its worst register-to-register path at
-the slow corner has 0.886 ns of slack, and its worst setup path is a port path to
-`timebase_ingress_maint`.
+the slow corner has 0.904 ns of slack, and its worst setup path is a port path from `pipe_en` to
+`timebase_lookup_invalidate_ready`. The run took 64 minutes on two threads beside other work.
 The compressor's global placement was made under the earlier constraints, which timed port delays
 from the ideal clock edge. Its run was resumed at `repair_design` under the present ones, so the
 placement itself was not made again. Before the clock tree both forms give the same timing.
 
-Timed with recovery and removal, the state store and the egress meet every check at both corners
-with no failing endpoint. The store's worst recovery slack is 0.731 ns (WC) and removal 0.122 ns
-(BC), and the egress's 1.055 ns and 0.032 ns, each from `rst_n`. That store placement was made on
-the RTL before its write copies moved to the sampled reset, and the time base has not yet been
-routed again with the new checks. The rows above without recovery and removal were timed with those
-checks off.
+Timed with recovery and removal, the state store, the egress and the routed time base meet every
+check at both corners with no failing endpoint. The store's worst recovery slack is 0.731 ns (WC)
+and removal 0.122 ns (BC), the egress's 1.055 ns and 0.032 ns, and the time base's 1.004 ns and
+0.023 ns, each from `rst_n`. That store placement was made on the RTL before its write copies moved
+to the sampled reset. The rows above without recovery and removal were timed with those checks
+off.
 
 The context engine's state store (1,190 pins, 320-bit words in 40 macros at the layout size) meets
 the period after placement, with 0.793 ns of register-to-register slack at the slow corner from
@@ -355,15 +354,12 @@ register to register with 0.034 ns of slack (from `u_stash.write` into `u_table.
 missed by 0.049 ns from the input `class_lookup_ctrl_s15` to `u_table.read_bucket_q`. The run
 took 62 minutes on three threads beside other work.
 
-The context engine's compressor part (5,271 pins, 140,483 cells) misses the period after placement
-by 86 ps register to register, from the kept select copy `u_forward_pick.select_copy_n` to
-`effective_ways_s25`, the same path that leads its synthesis figure. Its worst setup path is a
-port path from the input `prep_comp_packet_s24` (-0.295 ns). It took 28 minutes on three threads.
-
-The compressor part's second placement, on the same RTL, misses by 110 ps register to register on
-the same path (`u_forward_pick.select_copy_n` to `effective_ways_s25`) and by 252 ps from the
-input `prep_comp_packet_s24`, with 1,740 failing endpoints. Its best register-to-register figure
-is therefore the first run's -0.086 ns.
+The context engine's compressor part (5,710 pins, 151,330 cells) misses the period after placement
+by 54 ps register to register, from the kept select copy `u_forward_pick.select_copy_n` to
+`effective_ways_s25`, the same path that leads its synthesis figure. Its worst setup path runs from
+the input `engine_comp_final` to the same registers (-0.419 ns), and 1,923 endpoints fail at the slow
+corner. Recovery (1.192 ns) and removal (0.029 ns) are met. It took 44 minutes on three threads
+beside other work.
 
 The context engine's decompressor part (12,338 pins, 451,670 cells) misses by 874 ps register to
 register, from `decoded_s25` of the packet ahead back into the S24 pick (`pick_s24`), and by
@@ -407,7 +403,7 @@ the netlist, a missing netlist or a compile error. Data outputs are not checked.
 | Module | Netlist | Cells (macros) | Control outputs | Result | Icarus time and memory |
 |---|---|---|---|---|---|
 | `pmap_timebase` | layout build, synthesis of `netlist-reset` | 12,266 (8) | 8 | pass | 5 s, 0.14 GB |
-| `pmap_timebase` | layout build, routed (`6_final.v` of `route-unit`) | 14,265 (8) | 8 | pass | 5 s, 0.15 GB |
+| `pmap_timebase` | layout build, routed (`6_final.v` of `route-unit`) | 14,262 (8) | 8 | pass | 4 s, 0.15 GB |
 | `pmap_lookup` | layout build, synthesis of `netlist-reset` | 102,297 (56) | 9 | pass | 42 s, 1.2 GB |
 | `pmap_ingress` | layout build, synthesis of `netlist-reset` | 75,794 | 7 | pass | 99 s, 0.8 GB |
 | `pmap_egress` | layout build, synthesis of `netlist-reset` | 29,810 | 3 | pass | 13 s, 0.3 GB |
@@ -528,23 +524,18 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   the 256-bit state word, where the engine before the copies gave 21.2 ns through one slot register
   of 513 loads. The store of the 320-bit word (640 macros) has been synthesized only as a partition
   of `make synth`, where no failing path ends in it.
-  `make synth-unit UNIT=pmap_ctx_engine_comp` with the block close at `L` or more, the pending
-  `SN` past the range high and the rotation inside the current block gives 142,829 cells and
-  1.347 ns register to register (from a select copy of `u_other_pick` to `effective_ways_s25`),
-  and 1.716 ns from the input `engine_comp_final` with its 30% input delay. That run was made
-  before the pick select copies moved to the sampled reset, which adds one gate ahead of each of
-  their D pins. With feedback elements, tags and the earlier R rules it gave 141,669 cells and
-  1.286 ns (from a select copy of `u_forward_pick`), and 1.685 ns from the input
-  `prep_comp_packet_s24`. Before the elements it gave 132,801 cells and 1.238 ns, and 94,200 cells and
-  1.080 ns with 16-bit timestamp windows. In
+  `make synth-unit UNIT=pmap_ctx_engine_comp` gives 134,617 cells and 1.301 ns register to
+  register (from a select copy of `u_forward_pick` to `effective_ways_s25`), and 1.706 ns from the
+  input `prep_comp_packet_s24` to `applied_ways_s24` with its 30% input delay. In
   `make synth` the worst path ending in the engine starts in the lookup (above), and its own worst
   path, from `forward_copy_s24` to `u_decomp/decoded_s25` (37 cells), is 1.748 ns.
-  The compressor's path into the forwarded final state took 3.51 ns through a buffer of 137 loads
-  and now takes 1.065 ns, and the macro write data arrive at 1.264 ns. Those two figures come from
+  On an earlier RTL the compressor's path into the forwarded final
+  state took 1.065 ns (3.51 ns before its buffer of 137 loads was split), and the macro write data
+  arrived at 1.264 ns. Those two figures come from
   `make synth-unit UNIT=pmap_ctx_engine SYNTH_BLACKBOXES=pmap_ctx_engine_decomp`, whose report step
   cannot read the black box, so its netlist was timed with OpenSTA outside the make targets. The
   state store and the compressor part have been placed (Layout above). The compressor part misses
-  by 86 ps register to register at best and the decompressor part by 874 ps (Layout above).
+  by 54 ps register to register and the decompressor part by 874 ps (Layout above).
 - `pmap_ingress` (1.484 ns from a port, 1.343 ns register to register) is within 15% of the period
   before placement in `make synth`, and misses after a placement made without timing (Layout above). Alone, with the feedback slots, it gives
   1.483 ns from a port and 1.058 ns register to register (`make synth-unit UNIT=pmap_ingress`).
@@ -570,12 +561,12 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   stopped in global routing.
 - Placed at the layout size (Layout above), the context engine's decompressor part misses by
   0.874 ns register to register (`decoded_s25` into `pick_s24`) and 1.655 ns on a port-to-port path,
-  the compressor part by 0.086 ns (best of two runs, 0.110 ns on the second), and the ingress by
-  0.957 ns register to register on a placement made without timing. These are the best figures of
-  two runs each, and the misses remain. The CRC lane has no placed figure (Layout above). The
+  the compressor part by 0.054 ns register to register and 0.419 ns from a port, and the ingress by
+  0.957 ns register to register on a placement made without timing. The decompressor part and the
+  ingress figures are the best of two runs each, and the misses remain. The CRC lane has no placed figure (Layout above). The
   figures below are from before those runs. The lookup (133,379 cells at the layout size) took 62 minutes on three
   threads from synthesis to `repair_design` beside other work, and the engine's compressor part
-  (140,483 cells) 28 minutes. The context engine (698,711 cells in `make synth`) is placed in its
+  (151,330 cells) 44 minutes. The context engine (698,711 cells in `make synth`) is placed in its
   three parts. The decompressor part has 12,186 pins (a `DIE_SIDE` of at least 147 µm) and about
   350,000 cells, far more than the others; its placed figure is in the Layout section above. The CRC lane (`pmap_crc_lane`) has 58,979 pins, nearly all of them its
   58,356-bit constant input, so it needs a `DIE_SIDE` of at least 708 µm for its 70,854 cells and
