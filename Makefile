@@ -4,7 +4,8 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
 # A run of a model compiled at -O0 takes five times as long, so the fast path is compiled at -O1.
-# The runtime library is compiled once, by ccache, and gets -O2.
+# The runtime library is compiled once, by ccache, and gets -O2. Testbench processes are compiled
+# at -O0 (dv/common/verilated_opt.mk).
 BUILD_JOBS ?= 2
 
 # Generated C++ is left in Verilator's own files rather than grouped, so a mutant copy compiles only
@@ -15,7 +16,7 @@ VERILATOR_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 VFLAGS_COMMON = -Wall -Wno-fatal --timescale 1ns/1ps
 VFLAGS_BUILD = $(VFLAGS_COMMON) --binary --timing --assert --x-assign unique --x-initial unique -O2 \
   --build-jobs $(BUILD_JOBS) --verilate-jobs $(BUILD_JOBS) --output-groups $(OUTPUT_GROUPS) \
-  -MAKEFLAGS "$(VERILATOR_OPT)"
+  -MAKEFLAGS "$(VERILATOR_OPT) MAKEFILES=$(CURDIR)/dv/common/verilated_opt.mk"
 VFLAGS_LINT = -Wall --lint-only --timing
 
 # Every testbench is built once, with coverage of the RTL, so the test runs give the data that
@@ -33,6 +34,9 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR := 1
+# Every build makes its own precompiled header, which ccache hashes only with these settings, so
+# without them no generated file of a mutant copy is ever found in the cache.
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
 TESTS :=

@@ -9,7 +9,9 @@ kind: mode prove
 kind: depth 2
 cover: mode cover
 cover: depth 40
-timeout 120
+# pdr passes in about 30 s alone and took over 120 s on a loaded machine, because abc retries an
+# output past its own time limit in a later pass
+timeout 600
 
 [engines]
 pdr: abc pdr

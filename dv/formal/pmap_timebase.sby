@@ -11,7 +11,8 @@ kind: mode prove
 kind: depth 3
 cover: mode cover
 cover: depth 16
-timeout 120
+# layout_pdr took 75 s on a loaded machine, too close to a limit of 120 s
+timeout 600
 
 [engines]
 pdr: abc pdr

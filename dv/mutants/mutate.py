@@ -208,7 +208,8 @@ def run_one(row, timeout, make_args):
     environment = dict(os.environ)
     if shutil.which("ccache"):
         environment.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(ROOT, "build", "ccache"),
-                           CCACHE_BASEDIR=ROOT, CCACHE_NOHASHDIR="1")
+                           CCACHE_BASEDIR=ROOT, CCACHE_NOHASHDIR="1",
+                           CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
     # A test fails when any of its runs fails, so a fault that the first run of the first build
     # catches is killed without the others. A fault that survives it runs the whole test.
     first = first_run(row)

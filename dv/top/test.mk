@@ -249,11 +249,11 @@ TOP_PROOF_BINARY := $(TOP_PROOF_BUILD)/Vtb_top
 TOP_PROOF_RUNS := \
   top_epoch_wrap:1
 
-# The two top-level builds run ahead of the tests, with four groups of generated C++ on any machine.
-# The proof build makes a single short run, so its model is compiled at -O0, which takes a quarter
-# of the compile time.
+# The two top-level builds run ahead of the tests. The proof build, in four groups of generated
+# C++, makes a single short run, so its model is compiled at -O0, which takes a quarter of the
+# compile time. The flop build is left ungrouped, so its testbench processes go to -O0 alone.
 $(TOP_TB_BINARY) $(TOP_PROOF_BINARY): BUILD_JOBS = $(JOBS)
-$(TOP_TB_BINARY) $(TOP_PROOF_BINARY): OUTPUT_GROUPS = 4
+$(TOP_PROOF_BINARY): OUTPUT_GROUPS = 4
 $(TOP_PROOF_BINARY): VERILATOR_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
 $(TOP_PROOF_BINARY): rtl/pmap_full.f rtl/pmap_checkers.f $(wildcard rtl/*.sv) $(TOP_TB_SOURCES) \
