@@ -16,7 +16,8 @@ VERILATOR_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 VFLAGS_COMMON = -Wall -Wno-fatal --timescale 1ns/1ps
 VFLAGS_BUILD = $(VFLAGS_COMMON) --binary --timing --assert --x-assign unique --x-initial unique -O2 \
   --build-jobs $(BUILD_JOBS) --verilate-jobs $(BUILD_JOBS) --output-groups $(OUTPUT_GROUPS) \
-  -MAKEFLAGS "$(VERILATOR_OPT) MAKEFILES=$(CURDIR)/dv/common/verilated_opt.mk"
+  -MAKEFLAGS "$(VERILATOR_OPT) MAKEFILES=$(VERILATED_OPT_MK)"
+VERILATED_OPT_MK = $(CURDIR)/dv/common/verilated_opt.mk
 VFLAGS_LINT = -Wall --lint-only --timing
 
 # Every testbench is built once, with coverage of the RTL, so the test runs give the data that
@@ -60,6 +61,10 @@ TEST_JOBS ?= $(JOBS)
 # compiled at -O0.
 $(DECOMPRESS_IMAGE_BUILD)/Vpmap_decompress_image_tb $(CRC_BUILD)/Vpmap_crc_tb: \
   VERILATOR_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+
+# The processes of these testbenches drive and check every cycle, and at -O0 their runs took more
+# CPU time than the compile saves, so they keep -O1.
+$(REALIGNER_BUILD)/Vpmap_realigner_tb $(FORMAL_SVA_BUILD)/%/Vpmap_formal_sva_tb: VERILATED_OPT_MK =
 
 # each test runs in its own make, so one failure does not stop the others
 run-%:
