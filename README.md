@@ -123,18 +123,21 @@ compiled at `-O0`, and runs `top_ctx_loopback`, `top_random` and `top_reset_ctx`
 model. Every other top-level run uses the flop form.
 
 Every build goes through one compiler cache (`build/ccache`, used when `ccache` is installed). The
-generated C++ of a unit testbench is left in Verilator's own files rather than grouped, and a mutant
-copy is built with the flags of the test build, coverage included. A mutant therefore compiles only
-the files its fault changed and takes the Verilator runtime and the rest of its unit from the cache
-that `make test` filled. Its first run is the first seed of the first build of its test, and a fault
+generated C++ of a unit testbench and of the flop build of `tb_top` is left in Verilator's own files
+rather than grouped. A file that holds testbench processes (coroutines) and no evaluation of the
+design is compiled at `-O0` (`dv/common/verilated_opt.mk`), because gcc takes about four times as
+long over them at `-O1` and the runs spend little time there. A mutant copy is built with the flags
+of the test build, coverage included, and ccache is set to accept the precompiled header that every
+build makes. A mutant therefore compiles only the files its fault changed and takes the Verilator
+runtime and the rest of its unit from the cache that `make test` filled. Its first run is the first seed of the first build of its test, and a fault
 that survives it runs the whole test. The four lint runs go side by side.
 
 | Variable | Default | Use |
 |---|---|---|
 | `JOBS` | `nproc` | parallel test targets, top-level runs, proofs, mutants and coverage runs |
 | `BUILD_JOBS` | 2 | compile jobs of one testbench build |
-| `OUTPUT_GROUPS` | 0 | groups of generated C++ in a unit testbench build (the top-level builds take 4) |
-| `VERILATOR_OPT` | `OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2` | C++ optimization of the testbenches (the proof build of `tb_top` and the `test-decompress_image` and `test-crc` testbenches, whose runs are short, are compiled at `-O0`) |
+| `OUTPUT_GROUPS` | 0 | groups of generated C++ in a testbench build (the proof and macro builds of `tb_top` take 4) |
+| `VERILATOR_OPT` | `OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2` | C++ optimization of the testbenches (the proof and macro builds of `tb_top` and the `test-decompress_image` and `test-crc` testbenches, whose runs are short, are compiled at `-O0`, and so are testbench processes everywhere) |
 
 `.ci/run` installs ccache and scapy, runs the test command and prints its own wall time and CPU time
 (user and system time of every process it started) at the end.
@@ -204,7 +207,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | Throughput with an element waiting at every feedback slot, both ports loaded, 64 to 256 bytes and every 16 bytes to 1,518 | 100 Gb/s | lowest 1.805 times the Ethernet packet rate with growth 0 (1.873 without elements), 1.227 with growth 64 (1.274), 1.812 for compression and 1.505 for decompression traffic. The bare byte rate at 70 bytes with growth 64 falls to 1.007 of it (179.8 against 178.6 Mpps). The sweep of every size (`throughput-feedback`, 24 minutes) misses the bare byte rate on port 1 at 65 to 70 bytes with growth 64 (Known issues) | `top_throughput` with `+feedback_load` |
 | Proofs | | 48 SymbiYosys tasks in a clean-clone CI run on 8 cores, 47 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits with feedback elements, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (114 s); the compressor loop and the LSB round trip below. The decompressor loop against a sequential reference runs to depth 14 in the narrow proof configuration and times out at 300 s (known issue) | `formal` |
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | proved complete in 23 tasks by field and timestamp width (k-induction, depth 1, and 6 for the join of the two fits), 7 to 47 s each in the clean-clone CI run (`sn_rule` the longest); 5 of 5 covers reached in 13 s. Copies with one-line faults fail: the compressor's SN offset one too high (`join`), the decoder's select compare made strict (`sn_trip`) and the SN fit one bit wider (`sn_rule`) | `formal` (`lsb_roundtrip`) |
-| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 78 s with yices. With the block close at `L` or more, the pending `SN` past the range high, the rotation inside the current block and the reset write gate, UDP-RTP flows pass at that depth with bitwuzla in 1,144 s in the clean-clone CI run and IP-only and UDP flows in about 120 s. Before those rules UDP-RTP flows passed in 695 s in a clean-clone CI run (1,342 s of wall time and 687 s of CPU time run alone on a loaded machine), where yices did not finish step 9 within 1,800 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 39 s. A copy that ignores the same-context result at S25 fails at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build). With feedback elements among the operations, run on a loaded machine, IP-only and UDP flows pass at depth 10 in 264 s with yices, UDP-RTP flows in 1,527 s with bitwuzla (1,309 s of CPU time), and a third cover (an element applied on a context of known tag) is reached at step 9 | `formal` (`ctx_engine_comp_forward`, run alone) |
+| Compressor loop against a sequential model of compression | equal | IP-only and UDP flows pass at depth 10 (two operations back to back) in 78 s with yices. With the block close at `L` or more, the pending `SN` past the range high, the rotation inside the current block and the reset write gate, UDP-RTP flows pass at that depth with bitwuzla in 1,135 s in the clean-clone CI run and IP-only and UDP flows in about 120 s. Before those rules UDP-RTP flows passed in 695 s in a clean-clone CI run (1,342 s of wall time and 687 s of CPU time run alone on a loaded machine), where yices did not finish step 9 within 1,800 s. Its two covers (a compressed packet right behind one of its own context, a readout of a full context) are reached in 39 s. A copy that ignores the same-context result at S25 fails at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build). With feedback elements among the operations, run on a loaded machine, IP-only and UDP flows pass at depth 10 in 264 s with yices, UDP-RTP flows in 1,527 s with bitwuzla (1,309 s of CPU time), and a third cover (an element applied on a context of known tag) is reached at step 9 | `formal` (`ctx_engine_comp_forward`, run alone) |
 | Coverage | 90% of lines and branches | 99.2% of lines (1,040 of 1,048) and 99.8% of branches (1,232 of 1,234), every unit at or above 90% (`pmap_feedback` 100% of both), 40 of 40 cover points hit, 48 points excluded with reasons | `coverage` |
 | Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 69 drawn and 67 in the table (40 in control logic): 63 killed in the clean-clone CI run, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 88,418 generic cells before mapping | `elab` |
@@ -628,14 +631,11 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
-- The CI run misses its aims of 45 minutes of wall time and 150 minutes of CPU time. The last
-  clean-clone `.ci/run` with an empty HOME on the 8-core machine passed lint, test (37 targets),
-  elab and formal in 42 min 1 s of wall time and 151 min 33 s of CPU time (user 8,775 s, system
-  319 s). Its mutants step was stopped from outside, so `make mutants coverage` was run again in
-  the same clone and passed in 12 min 7 s of wall time and 90 min 42 s of CPU time (user 4,955 s,
-  system 487 s): 74 mutants killed, 2 proved equivalent, 2 waived, 0 not killed, and 99.3% of
-  lines, 99.8% of branches and 43 of 43 cover points. The whole command therefore took about
-  54 minutes of wall time and 242 minutes of CPU time, which on two cores is about two hours. The
-  three top-level testbench builds (the `-O1` flop build, the proof build and the macro build)
-  and the mutant copies take most of it. The UDP-RTP compressor proof took 1,144 s of its 2,700 s
-  limit and starts first among the proofs.
+- The CI run misses its CPU limit of 150 minutes. A clean-clone `.ci/run` with an empty HOME and
+  three jobs (`JOBS=3`) on the 8-core machine, shared with other work, passed in 81 min 0 s of
+  wall time and 203 min 33 s of CPU time (user 11,501 s, system 712 s): 37 test targets, every
+  proof task but the listed one, 74 mutants killed, 2 proved equivalent, 2 waived, and 99.3% of
+  lines, 99.8% of branches and 43 of 43 cover points. Measured the same way target by target,
+  `lint` took 49 s of CPU time, `test` 5,294 s and `elab` 376 s. The three top-level testbench
+  builds (875, 489 and 547 s), the proofs (about 2,100 s, of which the UDP-RTP compressor proof
+  1,135 s of its 2,700 s limit) and the Verilator runs of the mutant copies take most of it.
