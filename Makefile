@@ -4,7 +4,8 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
 # A run of a model compiled at -O0 takes five times as long, so the fast path is compiled at -O1.
-# The runtime library is compiled once, by ccache, and gets -O2.
+# The runtime library is compiled once, by ccache, and gets -O2. Testbench processes are compiled
+# at -O0 (dv/common/verilated_opt.mk).
 BUILD_JOBS ?= 2
 
 # Generated C++ is left in Verilator's own files rather than grouped, so a mutant copy compiles only
@@ -15,7 +16,8 @@ VERILATOR_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 VFLAGS_COMMON = -Wall -Wno-fatal --timescale 1ns/1ps
 VFLAGS_BUILD = $(VFLAGS_COMMON) --binary --timing --assert --x-assign unique --x-initial unique -O2 \
   --build-jobs $(BUILD_JOBS) --verilate-jobs $(BUILD_JOBS) --output-groups $(OUTPUT_GROUPS) \
-  -MAKEFLAGS "$(VERILATOR_OPT)"
+  -MAKEFLAGS "$(VERILATOR_OPT) MAKEFILES=$(VERILATED_OPT_MK)"
+VERILATED_OPT_MK = $(CURDIR)/dv/common/verilated_opt.mk
 VFLAGS_LINT = -Wall --lint-only --timing
 
 # Every testbench is built once, with coverage of the RTL, so the test runs give the data that
@@ -33,6 +35,9 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR := 1
+# Every build makes its own precompiled header, which ccache hashes only with these settings, so
+# without them no generated file of a mutant copy is ever found in the cache.
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
 TESTS :=
@@ -56,6 +61,10 @@ TEST_JOBS ?= $(JOBS)
 # compiled at -O0.
 $(DECOMPRESS_IMAGE_BUILD)/Vpmap_decompress_image_tb $(CRC_BUILD)/Vpmap_crc_tb: \
   VERILATOR_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+
+# The processes of these testbenches drive and check every cycle, and at -O0 their runs took more
+# CPU time than the compile saves, so they keep -O1.
+$(REALIGNER_BUILD)/Vpmap_realigner_tb $(FORMAL_SVA_BUILD)/%/Vpmap_formal_sva_tb: VERILATED_OPT_MK =
 
 # each test runs in its own make, so one failure does not stop the others
 run-%:

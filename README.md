@@ -123,18 +123,21 @@ compiled at `-O0`, and runs `top_ctx_loopback`, `top_random` and `top_reset_ctx`
 model. Every other top-level run uses the flop form.
 
 Every build goes through one compiler cache (`build/ccache`, used when `ccache` is installed). The
-generated C++ of a unit testbench is left in Verilator's own files rather than grouped, and a mutant
-copy is built with the flags of the test build, coverage included. A mutant therefore compiles only
-the files its fault changed and takes the Verilator runtime and the rest of its unit from the cache
-that `make test` filled. Its first run is the first seed of the first build of its test, and a fault
+generated C++ of a unit testbench and of the flop build of `tb_top` is left in Verilator's own files
+rather than grouped. A file that holds testbench processes (coroutines) and no evaluation of the
+design is compiled at `-O0` (`dv/common/verilated_opt.mk`), because gcc takes about four times as
+long over them at `-O1` and the runs spend little time there. A mutant copy is built with the flags
+of the test build, coverage included, and ccache is set to accept the precompiled header that every
+build makes. A mutant therefore compiles only the files its fault changed and takes the Verilator
+runtime and the rest of its unit from the cache that `make test` filled. Its first run is the first seed of the first build of its test, and a fault
 that survives it runs the whole test. The four lint runs go side by side.
 
 | Variable | Default | Use |
 |---|---|---|
 | `JOBS` | `nproc` | parallel test targets, top-level runs, proofs, mutants and coverage runs |
 | `BUILD_JOBS` | 2 | compile jobs of one testbench build |
-| `OUTPUT_GROUPS` | 0 | groups of generated C++ in a unit testbench build (the top-level builds take 4) |
-| `VERILATOR_OPT` | `OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2` | C++ optimization of the testbenches (the proof build of `tb_top` and the `test-decompress_image` and `test-crc` testbenches, whose runs are short, are compiled at `-O0`) |
+| `OUTPUT_GROUPS` | 0 | groups of generated C++ in a testbench build (the proof and macro builds of `tb_top` take 4) |
+| `VERILATOR_OPT` | `OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2` | C++ optimization of the testbenches (the proof and macro builds of `tb_top` and the `test-decompress_image` and `test-crc` testbenches, whose runs are short, are compiled at `-O0`, and so are testbench processes everywhere) |
 
 `.ci/run` installs ccache and scapy, runs the test command and prints its own wall time and CPU time
 (user and system time of every process it started) at the end.
@@ -610,14 +613,11 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
-- The CI run misses its aims of 45 minutes of wall time and 150 minutes of CPU time. The last
-  clean-clone `.ci/run` with an empty HOME on the 8-core machine passed lint, test (37 targets),
-  elab and formal in 42 min 1 s of wall time and 151 min 33 s of CPU time (user 8,775 s, system
-  319 s). Its mutants step was stopped from outside, so `make mutants coverage` was run again in
-  the same clone and passed in 12 min 7 s of wall time and 90 min 42 s of CPU time (user 4,955 s,
-  system 487 s): 74 mutants killed, 2 proved equivalent, 2 waived, 0 not killed, and 99.3% of
-  lines, 99.8% of branches and 43 of 43 cover points. The whole command therefore took about
-  54 minutes of wall time and 242 minutes of CPU time, which on two cores is about two hours. The
-  three top-level testbench builds (the `-O1` flop build, the proof build and the macro build)
-  and the mutant copies take most of it. The UDP-RTP compressor proof took 1,144 s of its 2,700 s
-  limit and starts first among the proofs.
+- The CI run misses its CPU limit of 150 minutes. A clean-clone `.ci/run` with an empty HOME and
+  three jobs (`JOBS=3`) on the 8-core machine, shared with other work, passed in 81 min 0 s of
+  wall time and 203 min 33 s of CPU time (user 11,501 s, system 712 s): 37 test targets, every
+  proof task but the listed one, 74 mutants killed, 2 proved equivalent, 2 waived, and 99.3% of
+  lines, 99.8% of branches and 43 of 43 cover points. Measured the same way target by target,
+  `lint` took 49 s of CPU time, `test` 5,294 s and `elab` 376 s. The three top-level testbench
+  builds (875, 489 and 547 s), the proofs (about 2,100 s, of which the UDP-RTP compressor proof
+  1,135 s of its 2,700 s limit) and the Verilator runs of the mutant copies take most of it.
