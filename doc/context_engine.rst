@@ -535,7 +535,7 @@ engine behaves exactly as with one register.
      - Address, enable and bank decode of those macros, through the ``COPIES`` ports of
        ``pmap_ram_1r1w``
    * - Stash entry selects for the read (S21) and the write (S25), decoded one-hot
-     - One per 64 bits of the state word
+     - One per 48 bits of the state word
      - Stash read AND-OR and write enables of those bits
    * - Readout selects (S25): the read bit, and the read bit with ``pred_same``
      - One per 64 bits of the key and of the state
