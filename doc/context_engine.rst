@@ -531,7 +531,7 @@ engine behaves exactly as with one register.
      - Copies
      - Consumers
    * - State memory read enable and location (S21), write enable and location (S25)
-     - One per 512 locations (20 macros of the full build)
+     - One per 512 locations (24 macros of the full build)
      - Address, enable and bank decode of those macros, through the ``COPIES`` ports of
        ``pmap_ram_1r1w``
    * - Stash entry selects for the read (S21) and the write (S25), decoded one-hot

@@ -15,7 +15,7 @@ module pmap_ctx_engine_store
     output ctx_word_t  store_engine_word_s23
 );
 
-  // Every 512 locations of the state memory (16 register-file macros, whose address pins
+  // Every 512 locations of the state memory (24 register-file macros, whose address pins
   // are a heavy load) have their own copy of the read and write access, and each 48 bits
   // of the stash their own entry selects, registered from the stage before, so no slot
   // register drives the whole array. The copies hold the complement, so that the slot
