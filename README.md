@@ -205,11 +205,11 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | R with the feedback path cut for 16,984 packets of one flow, then a burst of 150 | no wrong header | no compressed format after the 16,384th unacknowledged packet, 300 of 300 packets after the burst rebuilt | `test` (`top_modes_r_cut`) |
 | Elements and packets of one context on back-to-back cycles from both ports, elements for an empty location, a decompression entry, stash indices and reserved codes | sequential semantics | block and model equal on every packet, element and counter, two seeds | `test` (`top_modes_meet`) |
 | Throughput with an element waiting at every feedback slot, both ports loaded, 64 to 256 bytes and every 16 bytes to 1,518 | 100 Gb/s | lowest 1.805 times the Ethernet packet rate with growth 0 (1.873 without elements), 1.227 with growth 64 (1.274), 1.812 for compression and 1.505 for decompression traffic. The bare byte rate at 70 bytes with growth 64 falls to 1.007 of it (179.8 against 178.6 Mpps). The sweep of every size (`throughput-feedback`, 24 minutes) misses the bare byte rate on port 1 at 65 to 70 bytes with growth 64 (Known issues) | `top_throughput` with `+feedback_load` |
-| Proofs | | 48 SymbiYosys tasks in a clean-clone CI run on 8 cores, 47 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits with feedback elements, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (114 s); the compressor loop and the LSB round trip below. The decompressor loop against a sequential reference runs to depth 14 in the narrow proof configuration and times out at 300 s (known issue) | `formal` |
+| Proofs | | 48 SymbiYosys tasks in a clean-clone CI run on 8 cores, 47 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits with feedback elements, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (180 s); the compressor loop and the LSB round trip below. The decompressor loop against a sequential reference runs to depth 14 in the narrow proof configuration and times out at 300 s (known issue) | `formal` |
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | proved complete in 23 tasks by field and timestamp width (k-induction, depth 1, and 6 for the join of the two fits), 7 to 47 s each in the clean-clone CI run (`sn_rule` the longest); 5 of 5 covers reached in 13 s. Copies with one-line faults fail: the compressor's SN offset one too high (`join`), the decoder's select compare made strict (`sn_trip`) and the SN fit one bit wider (`sn_rule`) | `formal` (`lsb_roundtrip`) |
 | Compressor loop against a sequential model of compression, feedback elements among the operations | equal | At depth 10 (two operations back to back), with the highest `SN` sent kept apart from the range, IP-only and UDP flows pass in 165 s with yices and UDP-RTP flows in 1,083 s with bitwuzla, both on a loaded machine; yices did not finish step 9 of the UDP-RTP task within 1,800 s on an earlier RTL. The three covers (a compressed packet right behind one of its own context, a readout of a full context, an element applied on a context of known tag) are reached in 97 s. A copy that ignores the same-context result at S25 failed at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build), on an earlier RTL | `formal` (`ctx_engine_comp_forward`) |
-| Coverage | 90% of lines and branches | 99.2% of lines (1,040 of 1,048) and 99.8% of branches (1,232 of 1,234), every unit at or above 90% (`pmap_feedback` 100% of both), 40 of 40 cover points hit, 48 points excluded with reasons | `coverage` |
-| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 69 drawn and 67 in the table (40 in control logic): 63 killed in the clean-clone CI run, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
+| Coverage | 90% of lines and branches | 99.3% of lines (1,077 of 1,085) and 99.8% of branches (1,314 of 1,316) in the clean-clone CI run, every unit at or above 90% (`pmap_feedback` 100% of both), 43 of 43 cover points hit, 48 points excluded with reasons | `coverage` |
+| Deliberate test bugs (one-line faults applied to copies) | 30 in all, half in control logic | 78 rows in the table: 74 killed in the clean-clone CI run, 2 proved equivalent on every run (by eqy, or by identical elaborated netlists), 2 waived as equivalent with reasons in `dv/mutants/mutants.tsv`. Two drawn rows left the table, one whose line went with the 16-bit timestamp fit, and one (an out-of-range copy loop in the compressor's pick) that slang refuses to build | `mutants` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean, 92,849 generic cells before mapping, 12,610 flops | `elab` |
 | Units changed for the feedback channel, synthesized alone before placement, slow corner | 1.739 ns | `pmap_feedback` 12,932 cells (2,309 sequential), 0.499 ns register to register. `pmap_ingress` 78,650 cells, 1.058 ns register to register and 1.483 ns from the port `s_axis_tkeep[25]` (1.091 and 1.484 ns before the feedback slots, on the same path). `pmap_lookup` 239,357 cells (33,796 sequential, 896 `fakeregfile_128x64`), worst path 2.457 ns from the key-table read address copy `u_table.read_bucket_q` through its unbuffered inverter of 57 loads, and 1.769 ns from the S19 decision into `u_table.write_word_q` | `synth-unit UNIT=<module>` |
 | Units changed for the mode and tag of IR and IR-DYN, synthesized alone before placement, slow corner | 1.739 ns | `pmap_compress` 75,926 cells (75,328 before), worst path 1.612 ns (1.604 before) from the port `class_lookup_ctrl_s15` to `compress_lookup_fit_s15`, and 1.391 ns (1.380 before) from the port `ctx_compress_result_s25` (format index) to the S26 image request. `pmap_decompress_image` 9,857 cells (9,509 before), worst path 1.286 ns on the IR verdict as before, and 0.835 ns (0.851 before) from the port `lookup_decomp_result_s20` to the S21 base request | `synth-unit UNIT=<module>` |
@@ -613,11 +613,12 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   Carlo gives 59.8% as the expected fill; the block has not been measured there.
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
-- The CI run misses its CPU limit of 150 minutes. A clean-clone `.ci/run` with an empty HOME and
-  three jobs (`JOBS=3`) on the 8-core machine, shared with other work, passed in 81 min 0 s of
-  wall time and 203 min 33 s of CPU time (user 11,501 s, system 712 s): 37 test targets, every
-  proof task but the listed one, 74 mutants killed, 2 proved equivalent, 2 waived, and 99.3% of
-  lines, 99.8% of branches and 43 of 43 cover points. Measured the same way target by target,
-  `lint` took 49 s of CPU time, `test` 5,294 s and `elab` 376 s. The three top-level testbench
-  builds (875, 489 and 547 s), the proofs (about 2,100 s, of which the UDP-RTP compressor proof
-  1,135 s of its 2,700 s limit) and the Verilator runs of the mutant copies take most of it.
+- The CI run misses its CPU limit of 150 minutes. A clean-clone `.ci/run` with an empty HOME on
+  the 8-core machine passed in 41 min 50 s of wall time and 213 min 38 s of CPU time (user
+  12,084 s, system 735 s): lint, 37 test targets, elab, every proof task but the listed one, 74
+  mutants killed, 2 proved equivalent, 2 waived, and 99.3% of lines, 99.8% of branches and 43 of 43
+  cover points. The best figure, with three jobs (`JOBS=3`) on the RTL before the highest `SN` sent,
+  was 203 min 33 s. Measured target by target with three jobs, `lint` took 49 s of CPU time, `test`
+  5,294 s and `elab` 376 s. The three top-level testbench builds (875, 489 and 547 s), the proofs
+  (about 2,100 s, of which the UDP-RTP compressor proof took 834 s of its 2,700 s limit in the
+  8-core run) and the Verilator runs of the mutant copies take most of it.
