@@ -71,7 +71,11 @@ changes in each mode. IR and IR-DYN carry the mode and tag inside their CRC imag
 tag it last saw, an ACK count and an 8-bit failure count, and decides at most one element per
 packet at S25 from its profile's mode and ACK interval (profile word 2). The element enters the
 output FIFO at S26. The context state word is 384 bits, read in twelve words. R needs a round trip
-of fewer than 16,384 packets of one flow, and each element is guaranteed one slot in 32.
+of fewer than 16,384 packets of one flow, and each element is guaranteed one slot in 32. An ACK is
+judged by its `SN` alone, so in O and R it must arrive before the highest `SN` sent has moved
+`2^15` past the acknowledged packet, and after a forward `SN` step of more than `2^15` no ACK
+confirms a change until the flow passes its highest `SN` sent again (specification, Compressor
+feedback).
 
 | Unit | RTL | Unit test | In the top |
 |---|---|---|---|
