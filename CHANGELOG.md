@@ -13,8 +13,8 @@
   `IRQ_FB_DROP` interrupt.
 - The optimistic and reliable modes. The compressor loop applies elements with a per-context mode,
   incarnation tag, pending `SN` and unacknowledged count, and the decompressor decides at most one
-  element per packet at S25 from profile word 2 (mode and ACK interval) and offers it at S26. Ten
-  of the fifteen top-level runs of the modes fail and are listed as known issues.
+  element per packet at S25 from profile word 2 (mode and ACK interval) and offers it at S26. Two
+  of the sixteen top-level runs of the modes fail and are listed as known issues.
 
 ### Fixes
 
@@ -24,6 +24,10 @@
   past it, and a confirming ACK rotates the blocks only when its `SN` lies in the current block and
   above the previous one, so a late ACK after a backward `SN` step neither confirms a change the far
   end never got nor drops the acknowledged packet from the range.
+- The compressor keeps the highest `SN` sent in a field of its own (state word 11, which grows the
+  state to 384 bits and twelve readout words), and every pending `SN` and ACK confirm takes it in
+  place of the range high, so a late ACK for a packet that has left the range after a backward
+  `SN` step no longer confirms a later change.
 - The expected egress length is 15 bits wide, so frames whose egress passes 16,383 bytes are no
   longer flagged as a length mismatch.
 - The write pins of the context state memory and the stash come from flops without an asynchronous
