@@ -1679,10 +1679,10 @@ after it applies.
 Compressor feedback
 ~~~~~~~~~~~~~~~~~~~
 
-The compressor state adds its mode, its tag, a pending ``SN`` and an unacknowledged count to the
-fields of `Compressor`_ (`Layouts for the modes`_). The start state has mode U, the packet's own
-``SN`` as pending ``SN``, an unacknowledged count of zero and the next tag after the location's
-previous one (`Incarnation tag`_).
+The compressor state adds its mode, its tag, a pending ``SN``, the highest ``SN`` sent and an
+unacknowledged count to the fields of `Compressor`_ (`Layouts for the modes`_). The start state has
+mode U, the packet's own ``SN`` as pending ``SN``, an unacknowledged count of zero and the next tag
+after the location's previous one (`Incarnation tag`_).
 
 An applied element is processed in S0 order between the packets of its context. Its tag is checked
 first, every comparison below is made against the state the packet ahead left, and a packet behind

@@ -12,9 +12,10 @@
 - Global counters for received, ignored, sent and dropped elements and mode changes, and the
   `IRQ_FB_DROP` interrupt.
 - The optimistic and reliable modes. The compressor loop applies elements with a per-context mode,
-  incarnation tag, pending `SN` and unacknowledged count, and the decompressor decides at most one
-  element per packet at S25 from profile word 2 (mode and ACK interval) and offers it at S26. Two
-  of the sixteen top-level runs of the modes fail and are listed as known issues.
+  incarnation tag, pending `SN`, highest `SN` sent and unacknowledged count, and the decompressor
+  decides at most one element per packet at S25 from profile word 2 (mode and ACK interval) and
+  offers it at S26. Two of the sixteen top-level runs of the modes fail and are listed as known
+  issues.
 
 ### Fixes
 
