@@ -967,7 +967,7 @@
     modes_settle(value);
   endtask
 
-  // Elements at their guaranteed rate beside the throughput sweep, from the moment the slot frame
+  // An element offered in every cycle beside the throughput sweep, from the moment the slot frame
   // has been found, because an element in a slot would hide it. Every element names the last
   // table location, so it takes its slot and at most asks a context for the mode it has.
   initial modes_element_load = $test$plusargs("feedback_load") != 0;

@@ -17,8 +17,7 @@ throughput: $(TOP_TB_BINARY)
 	 grep '^INFO throughput' $(THROUGHPUT_BUILD)/top_throughput.seed1.log; \
 	 exit $$status
 
-# the same sweep with an element waiting at the input FIFO from the slot frame search on, so
-# every feedback slot is taken
+# the same sweep with a feedback element offered in every cycle from the slot frame search on
 THROUGHPUT_FB_BUILD := build/perf-feedback
 THROUGHPUT_FB_TABLE := $(THROUGHPUT_FB_BUILD)/throughput.txt
 

@@ -208,7 +208,7 @@ The register header for software is `sw/pmap_regs.h`; `test-regs` checks it agai
 | O loopback, bursts of 1 to 15 lost packets on the compressed path, every profile, elements delayed 16 to 3,000 cycles and 5% lost | at least 99% of the following packets rebuilt | 3,551 of 3,551 and 3,471 of 3,471 (100%), no header that passes its CRC different from its original, 1,088 and 1,059 ACKs sent, 14 mode changes per seed | `test` (`top_modes_loss_o`) |
 | R with the feedback path cut for 16,984 packets of one flow, then a burst of 150 | no wrong header | no compressed format after the 16,384th unacknowledged packet, 300 of 300 packets after the burst rebuilt | `test` (`top_modes_r_cut`) |
 | Elements and packets of one context on back-to-back cycles from both ports, elements for an empty location, a decompression entry, stash indices and reserved codes | sequential semantics | block and model equal on every packet, element and counter, two seeds | `test` (`top_modes_meet`) |
-| Throughput with an element waiting at every feedback slot, both ports loaded, 64 to 256 bytes and every 16 bytes to 1,518 | 100 Gb/s | lowest 1.805 times the Ethernet packet rate with growth 0 (1.873 without elements), 1.227 with growth 64 (1.274), 1.812 for compression and 1.505 for decompression traffic. The bare byte rate at 70 bytes with growth 64 falls to 1.007 of it (179.8 against 178.6 Mpps). The sweep of every size (`throughput-feedback`, 24 minutes) misses the bare byte rate on port 1 at 65 to 70 bytes with growth 64 (Known issues) | `top_throughput` with `+feedback_load` |
+| Throughput with a feedback element offered in every cycle, both ports loaded, 64 to 256 bytes and every 16 bytes to 1,518 | 100 Gb/s | lowest 1.811 times the Ethernet packet rate with growth 0 (1.870 without elements), 1.222 with growth 64 (1.282), 1.813 for compression and 1.475 for decompression traffic. With growth 64 port 1 is admitted in 20 of every 64 cycles at 65 to 70 bytes (179.7 Mpps), below the bare byte rate up to 69 bytes (Known issues) | `top_throughput` with `+feedback_load +span=1260`, and with `+span=1260` alone for the figures in parentheses |
 | Proofs | | 48 SymbiYosys tasks in a clean-clone CI run on 8 cores, 47 passing: unbounded (abc pdr or k-induction) for the pipeline delay, egress, slot frame and credits with feedback elements, the time base and the LSB round trip; bounded to depth 13 for the context engine, where nothing is compressed from the none state (180 s); the compressor loop and the LSB round trip below. The decompressor loop against a sequential reference runs to depth 14 in the narrow proof configuration and times out at 300 s (known issue) | `formal` |
 | LSB round trip, every width, offset, window and reference in the range | every accepted value decodes back | proved complete in 23 tasks by field and timestamp width (k-induction, depth 1, and 6 for the join of the two fits), 7 to 47 s each in the clean-clone CI run (`sn_rule` the longest); 5 of 5 covers reached in 13 s. Copies with one-line faults fail: the compressor's SN offset one too high (`join`), the decoder's select compare made strict (`sn_trip`) and the SN fit one bit wider (`sn_rule`) | `formal` (`lsb_roundtrip`) |
 | Compressor loop against a sequential model of compression, feedback elements among the operations | equal | At depth 10 (two operations back to back), with the highest `SN` sent kept apart from the range, IP-only and UDP flows pass in 165 s with yices and UDP-RTP flows in 1,083 s with bitwuzla, both on a loaded machine; yices did not finish step 9 of the UDP-RTP task within 1,800 s on an earlier RTL. The three covers (a compressed packet right behind one of its own context, a readout of a full context, an element applied on a context of known tag) are reached in 97 s. A copy that ignores the same-context result at S25 failed at depth 10, and with UDP-RTP flows at step 9 (138 s with the model build), on an earlier RTL | `formal` (`ctx_engine_comp_forward`) |
@@ -596,10 +596,25 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   (`top_throughput:1`). The specification lists these two sizes as a known limit, and the
   throughput checks hold each to the lowest rate listed here (187.3 and 188.7 Mpps), so a run
   below it fails. They meet the Ethernet packet rate.
-- With an element waiting at every feedback slot, port 1 misses the bare byte rate at 65 to 70
-  bytes with a 64-byte growth allowance (181.1, 180.5, 178.5, 179.8, 180.5 and 178.5 Mpps against
-  192.3, 189.4, 186.6, 183.8, 181.2 and 178.6), and `make throughput-feedback` fails. Port 0 meets
-  it from 67 bytes on. That target runs outside CI.
+- With a feedback element offered in every cycle, port 1 is admitted in 20 of every 64 cycles at
+  65 to 70 bytes with a 64-byte growth allowance (179.7 Mpps). This is below the bare byte rate at
+  65 to 69 bytes (192.3 to 181.2 Mpps) and above it at 70 bytes (178.6). Port 0 is admitted in 21
+  (188.7 Mpps) and meets the bare byte rate from 67 bytes on. Port 0 keeps its feedback slot,
+  because the element that took the free slot before it does not yet wait there (one element every
+  two cycles, above). `top_throughput` with `+feedback_load +span=1260` gives these rates at every
+  size of the band. `make throughput-feedback` fails on port 1 at these sizes and runs outside CI.
+- The throughput sweeps measure each point over `+span` reserved egress beats, 256 by default, which
+  at 65 to 70 bytes is a little more than four slot frames, so a point there reads up to 0.8% off
+  the rate of whole frames. `make throughput-feedback` reads 178.5 Mpps for port 1 at 70 bytes with
+  growth 64 and fails there as well. The 187.3 Mpps listed above for 65 bytes in the CI run is such
+  a reading where whole frames give 188.7, so the known-limit check there lets a loss of 0.8% pass.
+  With `+span=1260` a point of three-beat frames spans 420 admissions, a whole number of frames at
+  20 and at 21 admissions a frame.
+- Each port of the throughput sweeps works through its own queue of points. With a feedback element
+  offered in every cycle port 0 finishes each point of three-beat frames sooner than port 1, so
+  port 1's points at 126 to 128 bytes with growth 64 are measured beside port 0's four-beat frames
+  of 129 bytes and more, and read 143.8 Mpps, still above the bare byte rate. At 65 to 70 bytes
+  port 0 is less than one point ahead, on frames of the same beat count.
 - No make target runs a top-level test on the synthesized netlist. The layout build's netlist has
   2.3 million cells, and Icarus needs about 13 kB a cell. `test-top-macros` runs three top-level
   tests on the macro form of the memories in zero-delay RTL simulation, which covers their tiling,
