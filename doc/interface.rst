@@ -450,7 +450,7 @@ waiting. Its reservation limits it further to 575 M egress beats per second. The
 64 bytes need three egress beats each. At the bare byte rate of 100 Gb/s they arrive at 181 to 192
 Mpps, which at three beats each comes close to or above the 575 M beats per second one port can send
 (577 M for 65-byte frames). Those of 65 and 66 bytes are listed as a known limit of the
-specification. With an element waiting at every feedback slot, frames of 65 to 70 bytes that may
+specification. With an element waiting at every feedback slot, frames of 65 to 69 bytes that may
 grow by 64 bytes are a known limit as well. At every other frame size from 64 bytes up the block is specified to carry 100 Gb/s
 per port with no drops.
 

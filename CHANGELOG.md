@@ -36,7 +36,7 @@
 
 ### Changes
 
-- The context state word is 352 bits, read in eleven words, and the decompressor's failure count is
+- The context state word is 384 bits, read in twelve words, and the decompressor's failure count is
   8 bits wide.
 - IR and IR-DYN carry the compressor's mode and incarnation tag (IR byte 2 bits 5:4 and byte 3
   bits 3:0, IR-DYN byte 7), and their CRC image gains one byte with both after the IP length

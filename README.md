@@ -599,22 +599,22 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
 - With a feedback element offered in every cycle, port 1 is admitted in 20 of every 64 cycles at
   65 to 70 bytes with a 64-byte growth allowance (179.7 Mpps). This is below the bare byte rate at
   65 to 69 bytes (192.3 to 181.2 Mpps) and above it at 70 bytes (178.6). Port 0 is admitted in 21
-  (188.7 Mpps) and meets the bare byte rate from 67 bytes on. Port 0 keeps its feedback slot,
-  because the element that took the free slot before it does not yet wait there (one element every
-  two cycles, above). `top_throughput` with `+feedback_load +span=1260` gives these rates at every
-  size of the band. `make throughput-feedback` fails on port 1 at these sizes and runs outside CI.
-- The throughput sweeps measure each point over `+span` reserved egress beats, 256 by default, which
-  at 65 to 70 bytes is a little more than four slot frames, so a point there reads up to 0.8% off
-  the rate of whole frames. `make throughput-feedback` reads 178.5 Mpps for port 1 at 70 bytes with
-  growth 64 and fails there as well. The 187.3 Mpps listed above for 65 bytes in the CI run is such
-  a reading where whole frames give 188.7, so the known-limit check there lets a loss of 0.8% pass.
-  With `+span=1260` a point of three-beat frames spans 420 admissions, a whole number of frames at
-  20 and at 21 admissions a frame.
-- Each port of the throughput sweeps works through its own queue of points. With a feedback element
-  offered in every cycle port 0 finishes each point of three-beat frames sooner than port 1, so
-  port 1's points at 126 to 128 bytes with growth 64 are measured beside port 0's four-beat frames
-  of 129 bytes and more, and read 143.8 Mpps, still above the bare byte rate. At 65 to 70 bytes
-  port 0 is less than one point ahead, on frames of the same beat count.
+  (188.7 Mpps) and meets the bare byte rate from 67 bytes on. Port 0's extra admission is its
+  feedback slot at count 62, which no element claims under this load, because an element takes
+  the free slot at count 61 and the ingress takes at most one element every two cycles.
+  `top_throughput` with `+feedback_load +span=1260` gives these rates at every size of the band.
+  `make throughput-feedback` fails on port 1 at 65 to 69 bytes, and at 70 bytes as well, where its
+  shorter points read 178.5 Mpps (next item). It runs outside CI.
+- The throughput sweeps measure each point over `+span` reserved egress beats, 256 by default. At
+  65 to 70 bytes that is a little more than four slot frames, and a point reads up to 0.8% off the
+  rate of whole frames. The 187.3 Mpps the CI run's known-limit check allows for 65 bytes (above)
+  is such a reading. The same sweep with `+span=1260` gives 188.7 there, and the check lets a loss
+  of 0.7% pass. With `+span=1260` a point of three-beat frames spans 420 admissions, a whole number
+  of frames at 20 and at 21 admissions a frame.
+- Each port of the throughput sweeps works through its own queue of points, and with a feedback
+  element offered in every cycle port 0 runs ahead. Port 1's points at 126 to 128 bytes with growth
+  64 are then measured beside port 0's four-beat frames and read 143.8 Mpps. This is above the
+  bare byte rate, but it is not the rate with both ports on these sizes.
 - No make target runs a top-level test on the synthesized netlist. The layout build's netlist has
   2.3 million cells, and Icarus needs about 13 kB a cell. `test-top-macros` runs three top-level
   tests on the macro form of the memories in zero-delay RTL simulation, which covers their tiling,
