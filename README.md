@@ -633,11 +633,11 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
 - The CI run misses its CPU limit of 150 minutes. A clean-clone `.ci/run` with an empty HOME on
-  the 8-core machine passed in 41 min 50 s of wall time and 213 min 38 s of CPU time (user
-  12,084 s, system 735 s): lint, 37 test targets, elab, every proof task but the listed one, 74
+  the 8-core machine passed in 46 min 11 s of wall time and 227 min 49 s of CPU time (user
+  12,727 s, system 942 s): lint, 37 test targets, elab, every proof task but the listed one, 74
   mutants killed, 2 proved equivalent, 2 waived, and 99.3% of lines, 99.8% of branches and 43 of 43
   cover points. The best figure, with three jobs (`JOBS=3`) on the RTL before the highest `SN` sent,
   was 203 min 33 s. Measured target by target with three jobs, `lint` took 49 s of CPU time, `test`
   5,294 s and `elab` 376 s. The three top-level testbench builds (875, 489 and 547 s), the proofs
-  (about 2,100 s, of which the UDP-RTP compressor proof took 834 s of its 2,700 s limit in the
+  (about 2,100 s, of which the UDP-RTP compressor proof took 988 s of its 2,700 s limit in the
   8-core run) and the Verilator runs of the mutant copies take most of it.
