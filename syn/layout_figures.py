@@ -183,6 +183,8 @@ def main():
             f"antenna_nets {antenna}",
         ]
         clean = clean and routed and drc == 0 and antenna == 0
+    if arguments.signoff:
+        lines.append(f"signoff {'pass' if clean and not errors else 'fail'}")
     print("\n".join(lines))
 
     if errors:

@@ -64,7 +64,7 @@ define LAYOUT_REPORT
 	  run > $(1)/report.log 2>&1
 	$(PYTHON) syn/layout_figures.py $(1)/report \
 	  $(if $(filter routed,$(5)),--drc $(1)/reports/asap7/$(or $(6),$(2))/base/5_route_drc.rpt) \
-	  $(if $(filter $(PNR_BUILD),$(1)),--signoff) > $(1)/report.txt || (cat $(1)/report.txt; exit 1)
+	  $(if $(filter $(PNR_BUILD)/%,$(1)),--signoff) > $(1)/report.txt || (cat $(1)/report.txt; exit 1)
 	@cat $(1)/report.txt
 endef
 
@@ -176,22 +176,51 @@ route-unit: unit-check
 	$(call LAYOUT_REPORT,$(ROUTE_UNIT_BUILD)/$(UNIT),$(UNIT),$(UNIT_FILE_LIST),\
 	  $(CURDIR)/$(ROUTE_UNIT_BUILD)/$(UNIT)/logs/asap7/$(UNIT)/base/6_report.log,routed)
 
-# Layout build through routing and the final report. Yosys keeps the module hierarchy
-# through technology mapping, so ABC maps one module at a time: mapped flat, the layout
-# build was still in ABC after four hours.
-.PHONY: pnr
+# The layout build is laid out unit by unit. Each unit instance of pmap_top is its own flow
+# run through routing and the final report, from the same config and constraints, with 30%
+# of the period as input and output delay on its own ports. A unit whose pins, not its cells,
+# set its size gets a square die (DIE_SIDE). The units run smallest first, PNR_JOBS at a
+# time, and every one is taken as far as it goes before the summary fails on any miss.
+# Detailed routing of one unit takes up to 13 GB, so one job at a time is the default.
+PNR_UNITS := pmap_feedback pmap_timebase pmap_decompress_image pmap_decompress_unpack pmap_egress \
+  pmap_decompress_rebuild pmap_classifier pmap_deparser pmap_compress pmap_realigner pmap_ingress \
+  pmap_lookup pmap_parser pmap_ctrl pmap_crc pmap_ctx_engine
+PNR_JOBS ?= 1
+PNR_FLOOR_pmap_decompress_image := DIE_SIDE=55
+PNR_FLOOR_pmap_decompress_unpack := DIE_SIDE=72
+PNR_FLOOR_pmap_classifier := DIE_SIDE=244
+PNR_FLOOR_pmap_compress := DIE_SIDE=180
+PNR_FLOOR_pmap_ingress := DIE_SIDE=280
+PNR_FLOOR_pmap_ctrl := DIE_SIDE=580
+PNR_FLOOR_pmap_ctx_engine := DIE_SIDE=500
+
+.PHONY: pnr pnr-unit $(addprefix pnr-,$(PNR_UNITS))
 pnr:
-	$(call LAYOUT_REPORT,$(PNR_BUILD),pmap_top,rtl/pmap_full.f,finish,routed,pmap,SYNTH_HIERARCHICAL=1)
+	rm -f $(PNR_BUILD)/report.txt
+	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS))
+	$(PYTHON) syn/pnr_summary.py $(PNR_BUILD) $(PNR_UNITS) > $(PNR_BUILD)/report.new; \
+	  result=$$?; mv $(PNR_BUILD)/report.new $(PNR_BUILD)/report.txt; cat $(PNR_BUILD)/report.txt; \
+	  exit $$result
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@mkdir -p $(PNR_BUILD)/$*
+	$(MAKE) --no-print-directory pnr-unit UNIT=$* $(PNR_FLOOR_$*) \
+	  > $(PNR_BUILD)/$*/flow.log 2>&1 || (tail -n 20 $(PNR_BUILD)/$*/flow.log; exit 1)
+
+# one unit of make pnr, with the sign-off check
+pnr-unit: unit-check
+	$(call LAYOUT_REPORT,$(PNR_BUILD)/$(UNIT),$(UNIT),$(UNIT_FILE_LIST),\
+	  $(CURDIR)/$(PNR_BUILD)/$(UNIT)/logs/asap7/$(UNIT)/base/6_report.log,routed)
 
 # netlist reset check in Icarus from unknown values
 # NETLIST names another netlist of the module, such as a routed one. Without it the flow's
 # synthesis step alone makes the layout-size netlist in the unit's place-unit work area, or
-# in the pnr work area for pmap_top.
+# in a work area of its own for pmap_top.
 IVERILOG ?= iverilog
 VVP ?= vvp
 NETLIST_RESET_BUILD := build/netlist-reset
 NETLIST_RESET_TOP = $(filter pmap_top,$(UNIT))
-NETLIST_RESET_WORK = $(if $(NETLIST_RESET_TOP),$(PNR_BUILD),$(PLACE_UNIT_BUILD)/$(UNIT))
+NETLIST_RESET_WORK = $(if $(NETLIST_RESET_TOP),$(NETLIST_RESET_BUILD)/pmap_top/flow,$(PLACE_UNIT_BUILD)/$(UNIT))
 NETLIST_RESET_NICKNAME = $(if $(NETLIST_RESET_TOP),pmap,$(UNIT))
 NETLIST_RESET_LIST = $(if $(NETLIST_RESET_TOP),rtl/pmap_full.f,$(UNIT_FILE_LIST))
 NETLIST_RESET_FLOW = $(CURDIR)/$(NETLIST_RESET_WORK)/results/asap7/$(NETLIST_RESET_NICKNAME)/base/1_2_yosys.v
