@@ -279,8 +279,8 @@ One define selects the configuration, and every size derives from it in ``pmap_p
        synth``.
    * - Layout
      - ``PMAP_LAYOUT``
-     - 1,024 contexts as 4 ways of 256 buckets, 4-entry stash. ``make pnr``, from the same
-       configuration and SDC as the full build.
+     - 1,024 contexts as 4 ways of 256 buckets, 4-entry stash. ``make pnr``, unit by unit, from
+       the same configuration and SDC as the full build.
    * - Proof
      - ``PMAP_PROOF``
      - 2 ways of 2 buckets and one stash entry. SymbiYosys proofs and the small-build tests.
@@ -333,7 +333,8 @@ What runs where
      - Full-size synthesis and timing on ASAP7. Outside CI.
    * - ``make pnr``
      - OpenROAD flow
-     - Layout build to routed design, both corners. Outside CI, before a release.
+     - Every unit of the layout build alone, to a routed design checked at both corners. Outside
+       CI, before a release.
    * - ``make route-unit``, ``make place-unit``
      - OpenROAD flow
      - One unit at the layout size, routed or placed, with 30% of the period on its own ports.

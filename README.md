@@ -27,7 +27,8 @@ with the known issues listed at the end. It does not yet meet these release crit
 specification (Layout and Known issues):
 
 - Timing is not closed at 575 MHz.
-- `make pnr` has not taken the layout build to a routed design.
+- `make pnr` fails. It lays out the layout build unit by unit, and three of its sixteen units
+  are routed and meet sign-off (Layout).
 - The synthesized netlist has not run a top-level test. No make target simulates it with the
   top-level testbench, because the layout build's netlist has 2.3 million cells.
 - The netlist reset check has not been run on the top, only on five units.
@@ -112,7 +113,7 @@ make lint test elab formal mutants coverage
 | `formal` | SymbiYosys proofs at small sizes |
 | `coverage` | line and branch coverage of the RTL over every unit and top-level run, and the test plan's cover points, against 90% per unit (exclusions with reasons in `dv/coverage/exclusions.tsv`) |
 | `model` | the Murphi models of the lookup and context pipeline (outside CI, needs the `rumur` package) |
-| `synth`, `synth-unit UNIT=<module>`, `place-unit UNIT=<module>`, `route-unit UNIT=<module>`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
+| `synth`, `synth-unit UNIT=<module>`, `place-unit UNIT=<module>`, `route-unit UNIT=<module>`, `pnr`, `pnr-<module>` | the OpenROAD flow on ASAP7 (outside CI) |
 | `netlist-reset UNIT=<module>` | the layout-size netlist of a unit or of `pmap_top` in Icarus from unknown values, with every control output known in reset and after it (outside CI) |
 
 Every testbench is built once, with line and branch coverage of the RTL and the test plan's cover
@@ -173,9 +174,9 @@ the CRC unit (19), and none needed more than 1.4 GiB. The link and timing then t
 
 `make synth-unit` runs one unit alone, with 30% of the period as input and output delay on its own
 ports, so a unit's worst path there often starts at a port. `SYNTH_HIERARCHICAL=1` on it keeps the
-module hierarchy through mapping. `make pnr` runs at 1,024 contexts and a 4-entry stash (the
-`PMAP_LAYOUT` define) from the same `syn/config.mk` and `syn/constraint.sdc` as `make synth`, which
-takes the full 16,384-context build.
+module hierarchy through mapping. `make pnr` lays out each unit at 1,024 contexts and a 4-entry
+stash (the `PMAP_LAYOUT` define) from the same `syn/config.mk` and `syn/constraint.sdc` as
+`make synth`, which takes the full 16,384-context build.
 
 The register header for software is `sw/pmap_regs.h`; `test-regs` checks it against the RTL package.
 
@@ -280,120 +281,130 @@ of eight. The cell counts of the two partitions come from yosys `stat` in the sa
 
 ## Layout
 
-`make pnr` takes the layout build (`PMAP_LAYOUT`, 1,024 contexts as 4 ways of 256 buckets and a
-4-entry stash) through the OpenROAD flow to a routed design, from the same `syn/config.mk` and
-`syn/constraint.sdc` as `make synth`. The layout build is far above the 60,000 cells that this
-machine's 24 GB can route, so its units are also taken through the same flow one at a time, at the
-layout size and with 30% of the period as input and output delay on the unit's own ports.
-`make route-unit UNIT=<module>` runs a unit through detailed routing and the final report.
-`make place-unit UNIT=<module>` stops after placement and `repair_design`, before the clock tree is
-built, so its timing uses an ideal clock and placement parasitics. The port delays count from the
-clock at one of the block's own registers, because the registers on the far side of a port sit on
-the same clock tree. `NUM_CORES` sets the flow's threads (3 by default).
+`make pnr` lays out the layout build (`PMAP_LAYOUT`, 1,024 contexts as 4 ways of 256 buckets and a
+4-entry stash) unit by unit. The layout build has 2.3 million cells, far past the 40,000 at which
+the specification allows a block to be laid out in units, and well past what 24 GB can place or
+route whole. Each of the sixteen unit instances of `pmap_top` is its own OpenROAD flow run at the
+layout size, from the same `syn/config.mk` and `syn/constraint.sdc` as `make synth`, through
+detailed routing and the final report. A unit's own ports carry 30% of the period as maximum input
+and output delay and the constraint's separate minimum delays. The port delays count from the
+clock at one of the unit's own registers, because the registers on the far side of a port sit on
+the same clock tree. A unit's `rst_n` keeps the input delay of its other ports, because at the top
+it is driven by the reset synchronizer's register. The top's own logic (the reset synchronizer,
+the action select's delay and its select of the deparser's inputs) is not laid out alone, and its
+paths are timed in `make synth` only.
+
+The units run smallest first, `PNR_JOBS` at a time (1 by default) with `NUM_CORES` threads each
+(3 by default). Detailed routing of one unit took 4.3 GB (the decompressor image) to more than
+13 GB (the compressor), so on 24 GB a second job at once can lose a routing run to the kernel's
+out-of-memory kill. Every unit is taken as far as it goes, and `syn/pnr_summary.py` then writes
+`build/pnr/report.txt`, one line per unit with the stage it reached and its figures, and fails
+unless every unit meets sign-off: every net routed, no DRC or antenna violation, and no negative
+setup, hold, recovery or removal slack at either corner. `make pnr-<module>` runs one unit in
+`build/pnr/<module>`. The flow keeps each step's results, so a second run goes on from the last
+finished step of each unit.
 
 A unit with wide ports is sized by its pins rather than its cells. `DIE_SIDE=<microns>` gives it a
 square die with a 2 µm core margin in place of the 40% utilization rule, and its pins are then
 placed on every routing track of M4 and M5 (0.048 µm). The side must therefore be at least
-0.012 µm per pin.
+0.012 µm per pin. `make pnr` sets it for these units:
+
+| Unit | Pins | Die side (µm) |
+|---|---|---|
+| `pmap_decompress_image` | 3,148 | 55 |
+| `pmap_decompress_unpack` | 5,548 | 72 |
+| `pmap_compress` | 13,383 | 180 |
+| `pmap_classifier` | 19,718 | 244 |
+| `pmap_ingress` | 22,903 | 280 |
+| `pmap_ctx_engine` | 20,720 | 500 |
+| `pmap_ctrl` | 47,728 | 580 |
+
+Macros keep a halo of 2 µm. `make route-unit UNIT=<module>` runs one unit the same way without
+the sign-off check, and `make place-unit UNIT=<module>` stops after placement and `repair_design`,
+before the clock tree is built, so its timing uses an ideal clock and placement parasitics.
 
 Every run ends with `syn/layout_figures.py`, which reads the flow's reports into `report.txt` in the
-run's work area (`build/route-unit/<module>`, `build/place-unit/<module>` or `build/pnr`) and fails
-on a missing section or an unparsed line. For a routed design it also reads the router's DRC report
-and an antenna check of the final database. Under `make pnr` it fails unless every net is routed, no
-DRC or antenna violation remains, and no setup, hold, recovery or removal slack is negative at
-either corner. Recovery and removal time the release of the asynchronous reset at each flop's clear
-pin through the buffer tree that placement and clock tree synthesis build. A unit's `rst_n` keeps
-the input delay of its other ports, because at the top it is driven by the reset synchronizer's
-register, and only the top's own `rst_n` is cut, since it reaches the synchronizer's clear alone.
-Before placement (`make synth`, `synth-unit`) the reset net is not buffered, so recovery and removal
-are not timed there. Each placed or routed figure gives the worst slack per corner and the failing
-endpoints of each of the four checks.
-Utilization is the area of the standard cells and macros over the core area. Power is the flow's
-estimate with its default switching activity.
+run's work area and fails on a missing section or an unparsed line. For a routed design it also
+reads the router's DRC report and an antenna check of the final database. Recovery and removal
+time the release of the asynchronous reset at each flop's clear pin through the buffer tree that
+placement and clock tree synthesis build. Before placement (`make synth`, `synth-unit`) the reset
+net is not buffered, so recovery and removal are not timed there. Utilization is the area of the
+standard cells and macros over the core area. Power is the flow's estimate with its default
+switching activity.
 
-Setup slack is the worst at the slow corner (WC) and hold slack the worst at the fast corner (BC),
-on all paths, port paths included. A placed figure is timed with an ideal clock.
+### Units laid out
 
-| Unit | Make target | Stage | Cells | Cell area (µm²) | Utilization | Setup slack WC (ns) | Hold slack BC (ns) | Period met | DRC | Antenna | Power WC (mW) |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `pmap_timebase`, with recovery and removal | `route-unit UNIT=pmap_timebase` | routed | 15,625 (8 `fakeregfile_128x64`) | 1,945 | 42.4% | 0.455 | 0.002 | yes | 0 | 0 | 33.937 |
-| `pmap_decompress_image` | `route-unit UNIT=pmap_decompress_image DIE_SIDE=55` | placed (stopped in clock tree synthesis, known issues) | 11,020 | 1,529 | 59.2% | 0.384 | 0.038 | yes | not routed | not routed | 2.075 |
-| `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed | 79,130 | 11,563 | 37.4% | 0.063 | 0.036 | yes | not routed | not routed | 20.867 |
-| `pmap_lookup` | `place-unit UNIT=pmap_lookup` | placed | 133,379 (56 `fakeregfile_128x64`) | 17,295 | 41.6% | -0.144 | 0.013 | no | not routed | not routed | 214.980 |
-| `pmap_ctx_engine_comp`, with recovery and removal | `place-unit UNIT=pmap_ctx_engine_comp` | placed | 151,330 | 17,236 | 43.5% | -0.419 | 0.038 | no | not routed | not routed | 22.828 |
-| `pmap_ctx_engine_decomp` | `place-unit UNIT=pmap_ctx_engine_decomp REMOVE_ABC_BUFFERS=1` | placed | 451,670 | 52,362 | 46.8% | -1.655 | 0.038 | no | not routed | not routed | 363.106 |
-| `pmap_ingress` | `place-unit UNIT=pmap_ingress DIE_SIDE=280 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0` | placed | 116,325 | not read | 15.7% | -1.363 | met | no | not routed | not routed | 53.2 |
-| `pmap_ctx_engine_store` | `place-unit UNIT=pmap_ctx_engine_store` | placed | 18,841 (40 `fakeregfile_128x64`) | 2,167 | 41.3% | 0.402 | 0.009 | yes | not routed | not routed | 133.420 |
-| `pmap_ctx_engine_store`, with recovery and removal | `place-unit UNIT=pmap_ctx_engine_store` | placed | 21,078 (48 `fakeregfile_128x64`) | 2,471 | 41.4% | 0.410 | 0.015 | yes | not routed | not routed | 160.162 |
-| `pmap_egress`, with recovery and removal | `place-unit UNIT=pmap_egress` | placed | 32,262 | 4,282 | 41.0% | 0.440 | 0.043 | yes | not routed | not routed | 18.232 |
+The units below were run with `make pnr-<module> NUM_CORES=2`, up to twelve at once beside other
+work on the 8-core machine, on the RTL of this release. Setup slack is the worst at the slow corner
+(WC) and hold slack the worst at the fast corner (BC), on all paths, port paths included, with a
+propagated clock and the routed parasitics. Each passing unit has every net routed, no DRC or
+antenna violation and no failing endpoint in any check at either corner.
 
-In the compressor (13,377 pins) the worst setup path runs from the `ctx_compress_result_s25` input
-to `u_pack.compress_crc_out_request_s26`. The worst register-to-register path, from
-`u_prepare.slot_next_s16` to `u_prepare.product_s17`, has 0.171 ns of slack at the slow corner. The
-decompressor image's figures were read by `syn/layout_figures.py` from the placed design of its
-`route-unit` run. The time base is routed with every net connected, no DRC or antenna violation,
-and the period met at both corners with a propagated clock. Its worst register-to-register path at
-the slow corner has 0.904 ns of slack, and its worst setup path is a port path from `pipe_en` to
-`timebase_lookup_invalidate_ready`. The run took 64 minutes on two threads beside other work.
-The compressor's global placement was made under the earlier constraints, which timed port delays
-from the ideal clock edge. Its run was resumed at `repair_design` under the present ones, so the
-placement itself was not made again. Before the clock tree both forms give the same timing.
+| Unit | Cells (macros) | Die (µm) | Utilization | Setup WC (ns) | Hold BC (ns) | Recovery WC (ns) | Removal BC (ns) | Register to register WC (ns) | Power WC (mW) | Sign-off |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `pmap_feedback` | 13,135 | 68.0 | 41.2% | 0.394 | 0.032 | 1.087 | 0.016 | 0.877 | 7.077 | pass |
+| `pmap_timebase` | 15,625 (8 `fakeregfile_128x64`) | 101.5 | 42.4% | 0.455 | 0.002 | 1.004 | 0.023 | 0.904 | 33.937 | pass |
+| `pmap_decompress_image` | 11,842 | 55.0 | 67.1% | 0.350 | 0.023 | 1.164 | 0.013 | 1.300 | 3.421 | pass |
 
-Timed with recovery and removal, the state store, the egress and the routed time base meet every
-check at both corners with no failing endpoint. The store's worst recovery slack is 0.731 ns (WC)
-and removal 0.122 ns (BC), the egress's 1.055 ns and 0.032 ns, and the time base's 1.004 ns and
-0.023 ns, each from `rst_n`. That store placement was made on the RTL before its write copies moved
-to the sampled reset. The rows above without recovery and removal were timed with those checks
-off.
+The worst setup paths are port paths: the feedback's from `out_head_q` to the output
+`m_fb_axis_tdata`, the time base's from `pipe_en` to `timebase_lookup_invalidate_ready`, and the
+image's from the input `crc_decompress_ir_result_s19` to `decomp_lookup_ir_fail_s19`. Detailed
+routing took 53 minutes for the feedback, 1 h 32 min for the image and 2 h 37 min for the time base,
+at 4.3 to 6.0 GB.
 
-The context engine's state store (1,190 pins, 320-bit words in 40 macros at the layout size) meets
-the period after placement, with 0.793 ns of register-to-register slack at the slow corner from
-`memory_select_n_s25` to a macro, and its worst setup path is a port path from `pipe_en`
-(0.402 ns).
+No other unit has finished. Five were stopped in detailed routing by the kernel's out-of-memory
+kill, because several routing runs shared the 24 GB. Each had met setup and hold at both corners
+after clock tree synthesis and again after global routing, where the flow's `repair_timing` found
+no violation:
 
-The lookup (10,801 pins) misses the period after placement by 10 ps register to register. Its
-worst register-to-register path runs from the stash entry copy `u_stash.write` through the S19
-decision into the image's copy of the decision, `lookup_decomp_result_s20` (-0.010 ns at the slow
-corner). Its worst setup path is a port path from `pipe_en` to a key-table read data register
-(-0.144 ns), and 93 endpoints fail, all of them on port paths. An earlier placement of the same
-RTL, before the element decision was moved onto the registered S18 candidates, met the period
-register to register with 0.034 ns of slack (from `u_stash.write` into `u_table.write_word_q`) and
-missed by 0.049 ns from the input `class_lookup_ctrl_s15` to `u_table.read_bucket_q`. The run
-took 62 minutes on three threads beside other work.
+| Unit | Stage reached | Timing after global routing | Detailed routing when stopped |
+|---|---|---|---|
+| `pmap_decompress_unpack` | detailed routing | setup and hold met | 46 min, 5.6 GB, 4,654 violations after the first pass |
+| `pmap_egress` | detailed routing | setup and hold met | 1 h 26 min, 9.9 GB, 5,163 violations after the first pass |
+| `pmap_decompress_rebuild` | detailed routing | setup and hold met | 59 min, 10.3 GB, in the first pass |
+| `pmap_compress` | detailed routing | setup and hold met (0.448 ns of slack) | 64 min, 13.3 GB, in the first pass |
+| `pmap_realigner` | detailed routing | setup and hold met, 4,833 hold buffers at the macro write data | 61 min, 10.1 GB, in the first pass |
 
-The context engine's compressor part (5,710 pins, 151,330 cells) misses the period after placement
-by 54 ps register to register, from the kept select copy `u_forward_pick.select_copy_n` to
-`effective_ways_s25`, the same path that leads its synthesis figure. Its worst setup path runs from
-the input `engine_comp_final` to the same registers (-0.419 ns), and 1,923 endpoints fail at the slow
-corner. Recovery (1.192 ns) and removal (0.029 ns) are met. It took 44 minutes on three threads
-beside other work.
+The deparser and the classifier were still running when these figures were read (Known issues).
+The ingress and the lookup were stopped in global placement for time, and the parser, the control
+plane, the CRC unit and the context engine were not started. The context engine's first run was
+stopped in synthesis after two hours, still in ABC.
 
-The context engine's decompressor part (12,338 pins, 451,670 cells) misses by 874 ps register to
-register, from `decoded_s25` of the packet ahead back into the S24 pick (`pick_s24`), and by
-1,655 ps on the port path from `engine_decomp_fields_s25` to `decomp_engine_final_s25`, which runs
-between the 30% budgets of two of its own ports and is registered by the engine around it (3,434
-failing endpoints). `REMOVE_ABC_BUFFERS=1` skips the flow's floorplan `repair_timing`, which in
-the first run had worked 51 minutes on 1,001 port endpoints when it was stopped. The second run
-took about 85 minutes from synthesis to `repair_design`, on one thread beside other work.
+### Units placed alone before
 
-The ingress (22,903 pins) was placed on a die of 280 µm with global placement neither timing- nor
-routability-driven, because a first run at 8% utilization did not leave global placement within
-2.5 hours. It misses by 957 ps register to register, from `ingress_pbuf_wr_addr[1]` to
-`g_port[0].carrier_entry_q[16]`, and by 1,363 ps from a port path starting at `pipe_en`, with 802
-failing endpoints. Its cell area was not read from that run. In `make synth` the same unit has
-1.313 ns register to register, so the miss is that of a placement made without timing on a die
-sized by its pins.
+These figures come from `make place-unit` and `make route-unit` runs on earlier RTL, before the
+layout was taken unit by unit, and were not run again. They are the best figures of the units
+that `make pnr` has not yet taken through routing. The context engine was then placed in its
+parts, each with 30% of the period on the part's own ports.
 
-The CRC lane (`pmap_crc_lane`, `place-unit UNIT=pmap_crc_lane DIE_SIDE=712
-REMOVE_ABC_BUFFERS=1 GPL_ROUTABILITY_DRIVEN=0`) was in `repair_design` when the figures above were
-read and has no placed figure.
+| Unit | Make target | Stage | Cells | Setup slack WC (ns) | Hold slack BC (ns) | Period met |
+|---|---|---|---|---|---|---|
+| `pmap_compress` | `place-unit UNIT=pmap_compress DIE_SIDE=180` | placed | 79,130 | 0.063 | 0.036 | yes |
+| `pmap_lookup` | `place-unit UNIT=pmap_lookup` | placed | 133,379 (56 `fakeregfile_128x64`) | -0.144 | 0.013 | no |
+| `pmap_ctx_engine_comp` | `place-unit UNIT=pmap_ctx_engine_comp` | placed | 151,330 | -0.419 | 0.038 | no |
+| `pmap_ctx_engine_decomp` | `place-unit UNIT=pmap_ctx_engine_decomp REMOVE_ABC_BUFFERS=1` | placed | 451,670 | -1.655 | 0.038 | no |
+| `pmap_ingress` | `place-unit UNIT=pmap_ingress DIE_SIDE=280 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0` | placed | 116,325 | -1.363 | met | no |
+| `pmap_ctx_engine_store` | `place-unit UNIT=pmap_ctx_engine_store` | placed | 21,078 (48 `fakeregfile_128x64`) | 0.410 | 0.015 | yes |
+| `pmap_egress` | `place-unit UNIT=pmap_egress` | placed | 32,262 | 0.440 | 0.043 | yes |
+
+The lookup misses by 10 ps register to register, from the stash entry copy `u_stash.write` through
+the S19 decision into `lookup_decomp_result_s20`, and by 144 ps on port paths from `pipe_en`. The
+engine's compressor part misses by 54 ps register to register, from the kept select copy
+`u_forward_pick.select_copy_n` to `effective_ways_s25`, and by 419 ps from the input
+`engine_comp_final`. The decompressor part misses by 874 ps register to register, from
+`decoded_s25` of the packet ahead back into the S24 pick (`pick_s24`), and by 1,655 ps on the port
+path from `engine_decomp_fields_s25` to `decomp_engine_final_s25`, which runs between the budgets
+of two of its own ports and is internal to the engine that `make pnr` lays out whole. The ingress
+misses by 957 ps register to register on a placement made without timing on a die sized by its
+pins. The CRC lane alone has 58,979 pins, nearly all of them its 58,356-bit constant input, and
+is laid out only inside the CRC unit.
 
 ### Netlist reset check
 
 `make netlist-reset UNIT=<module>` simulates the synthesized netlist of a unit in Icarus with the
 platform's `*RVT*.v` and `empty.v` cell models and the register-file models of `dv/models`, so
 every flop and every memory word starts unknown. The netlist is the flow's `1_2_yosys.v` of the
-layout build in the unit's `place-unit` work area, or in the `build/pnr` work area for `pmap_top`.
+layout build in the unit's `place-unit` work area, or in a work area of its own for `pmap_top`.
 The target runs the flow's synthesis step alone when that netlist is missing or older than its
 sources. `NETLIST=<file>` checks another netlist of the same module, such as a routed `6_final.v`
 or a partition netlist of `make synth`.
@@ -495,8 +506,7 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   endpoints) and the engine's S24 decode from `forward_copy_s24` to `u_decomp/decoded_s25`
   (1.754 ns, 4 endpoints, 15 ps late) are logic depth, with no net above 10 loads. With the S20
   registers no failing path crosses from the lookup into the image or the engine, where the run
-  before them had 974 such endpoints (2.019 ns into the image). `make pnr` has not reached
-  placement (below).
+  before them had 974 such endpoints (2.019 ns into the image).
   `make synth-unit UNIT=pmap_lookup` (full size, before placement) gives 228,223 cells (31,194
   sequential, 896 `fakeregfile_128x64` macros). Its worst register-to-register path is 2.457 ns,
   from a key-table read address copy (`u_table.read_bucket_q`) back to its own enable through the
@@ -546,27 +556,30 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
 - `pmap_ingress` (1.484 ns from a port, 1.343 ns register to register) is within 15% of the period
   before placement in `make synth`, and misses after a placement made without timing (Layout above). Alone, with the feedback slots, it gives
   1.483 ns from a port and 1.058 ns register to register (`make synth-unit UNIT=pmap_ingress`).
-- `make pnr` has not reached placement. Its synthesis keeps the module hierarchy through technology
-  mapping (`SYNTH_HIERARCHICAL=1`), so ABC maps one module at a time. Mapped flat in a first run,
-  the layout build was still in ABC after four and a half hours. The second run finished synthesis
-  in 2 h 27 min with a peak of 5.5 GB, with 2,284,167 cells and 338,031 µm² of cell area. It
-  wrote `1_synth.odb` (3 min 26 s, 8.5 GB) and was still in `2_1_floorplan` after 25 minutes, at
-  4 GB, when it was stopped for time. The layout build is far above the
-  60,000 cells that 24 GB can route, so the units are taken through the flow alone (Layout above).
+- `make pnr` fails. Of its sixteen units, the feedback, the time base and the decompressor image
+  are routed and meet sign-off (Layout). The decompressor's unpack and rebuild, the egress, the
+  compressor and the realigner met setup and hold after global routing and were stopped in
+  detailed routing by the kernel's out-of-memory kill, because several routing runs shared the
+  24 GB. Detailed routing of one unit took from 4.3 GB to more than 13 GB, so `PNR_JOBS` is 1 by
+  default. The deparser and the classifier were still running when the figures were read, the
+  ingress and the lookup were stopped in global placement for time, and the parser, the control
+  plane, the CRC unit and the context engine were not run. The best figures of the units not yet
+  routed are those of their earlier placements (Layout).
+- The context engine, the CRC unit, the control plane and the parser have about 700,000, 610,000,
+  230,000 and 200,000 cells at the layout size. A flat synthesis of the context engine was still in
+  ABC after two hours, and the routing memory of the smaller units suggests that the largest
+  units will not route in 24 GB. The top's own logic (the reset synchronizer, the action select's
+  delay and its select of the deparser's inputs) is not laid out alone.
+- Before `make pnr` was taken unit by unit it laid out the layout build whole. That run failed in
+  the power grid (`PDN-0179`, an M2 channel between macros that the grid could not reach) after
+  4.6 hours, most of it in synthesis. The power grid of every unit with macros that has reached
+  that step (the time base, the deparser, the realigner and the lookup) was built with the same
+  2 µm macro halo. The whole-build failure was not reproduced with the macros of one unit placed
+  4 to 9.3 µm apart, and its cause has not been found.
 - The netlist reset check (`make netlist-reset`) has not been run on the top. The layout build's
-  netlist (`make pnr` above) has 2.3 million cells, and Icarus took 3.1 GB for the control plane's
+  netlist has 2.3 million cells, and Icarus took 3.1 GB for the control plane's
   229,065 cells, about 13 kB per cell, so the top would need about 30 GB.
-- `make route-unit` has routed one unit, the time base. The first run on the decompressor image
-  (`UNIT=pmap_decompress_image DIE_SIDE=55`) stopped in clock tree synthesis, where hold repair
-  ran out of buffers (`RSZ-0060`) on 1,223 input-to-register paths, because the port delays were
-  timed from the ideal clock edge. Under the present constraints its second run passed clock tree
-  synthesis and global routing and was in detailed routing, with 3,559 violations left in the
-  first optimization pass, when it was stopped for time. The egress was stopped in detailed
-  routing as well. The context engine's state store failed in
-  clock tree synthesis at 40% utilization, where detailed placement could not place one clock
-  buffer among its 40 macros (`DPL-0036`). At `CORE_UTILIZATION=30` it passed that step and was
-  stopped in global routing.
-- Placed at the layout size (Layout above), the context engine's decompressor part misses by
+- Placed at the layout size before the layout was taken unit by unit (Layout above), the context engine's decompressor part misses by
   0.874 ns register to register (`decoded_s25` into `pick_s24`) and 1.655 ns on a port-to-port path,
   the compressor part by 0.054 ns register to register and 0.419 ns from a port, and the ingress by
   0.957 ns register to register on a placement made without timing. The decompressor part and the
