@@ -181,7 +181,7 @@ route-unit: unit-check
 # of the period as input and output delay on its own ports. A unit whose pins, not its cells,
 # set its size gets a square die (DIE_SIDE). The units run smallest first, PNR_JOBS at a
 # time, and every one is taken as far as it goes before the summary fails on any miss.
-# Detailed routing of one unit takes up to 13 GB, so one job at a time is the default.
+# Detailed routing of one unit takes up to 15 GB, so one job at a time is the default.
 PNR_UNITS := pmap_feedback pmap_timebase pmap_decompress_image pmap_decompress_unpack pmap_egress \
   pmap_decompress_rebuild pmap_classifier pmap_deparser pmap_compress pmap_realigner pmap_ingress \
   pmap_lookup pmap_parser pmap_ctrl pmap_crc pmap_ctx_engine

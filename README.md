@@ -296,7 +296,7 @@ paths are timed in `make synth` only.
 
 The units run smallest first, `PNR_JOBS` at a time (1 by default) with `NUM_CORES` threads each
 (3 by default). Detailed routing of one unit took 4.3 GB (the decompressor image) to more than
-13 GB (the compressor), so on 24 GB a second job at once can lose a routing run to the kernel's
+14 GB (the deparser), so on 24 GB a second job at once can lose a routing run to the kernel's
 out-of-memory kill. Every unit is taken as far as it goes, and `syn/pnr_summary.py` then writes
 `build/pnr/report.txt`, one line per unit with the stage it reached and its figures, and fails
 unless every unit meets sign-off: every net routed, no DRC or antenna violation, and no negative
@@ -352,7 +352,7 @@ image's from the input `crc_decompress_ir_result_s19` to `decomp_lookup_ir_fail_
 routing took 53 minutes for the feedback, 1 h 32 min for the image and 2 h 37 min for the time base,
 at 4.3 to 6.0 GB.
 
-No other unit has finished. Five were stopped in detailed routing by the kernel's out-of-memory
+No other unit has finished. Six were stopped in detailed routing by the kernel's out-of-memory
 kill, because several routing runs shared the 24 GB. Each had met setup and hold at both corners
 after clock tree synthesis and again after global routing, where the flow's `repair_timing` found
 no violation:
@@ -364,9 +364,11 @@ no violation:
 | `pmap_decompress_rebuild` | detailed routing | setup and hold met | 59 min, 10.3 GB, in the first pass |
 | `pmap_compress` | detailed routing | setup and hold met (0.448 ns of slack) | 64 min, 13.3 GB, in the first pass |
 | `pmap_realigner` | detailed routing | setup and hold met, 4,833 hold buffers at the macro write data | 61 min, 10.1 GB, in the first pass |
+| `pmap_deparser` | detailed routing | setup and hold met, 5,165 hold buffers at the macro write data | 71 min, 14.5 GB, in the first pass |
 
-The deparser and the classifier were still running when these figures were read (Known issues).
-The ingress and the lookup were stopped in global placement for time, and the parser, the control
+The classifier, on its die of 244 µm, missed setup after clock tree synthesis by 111 ps on 14
+endpoints, from its S13 pick (`match_pick_vector_s13`), and was stopped in global routing for
+time. The ingress and the lookup were stopped in global placement for time, and the parser, the control
 plane, the CRC unit and the context engine were not started. The context engine's first run was
 stopped in synthesis after two hours, still in ABC.
 
@@ -558,11 +560,11 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   1.483 ns from a port and 1.058 ns register to register (`make synth-unit UNIT=pmap_ingress`).
 - `make pnr` fails. Of its sixteen units, the feedback, the time base and the decompressor image
   are routed and meet sign-off (Layout). The decompressor's unpack and rebuild, the egress, the
-  compressor and the realigner met setup and hold after global routing and were stopped in
-  detailed routing by the kernel's out-of-memory kill, because several routing runs shared the
-  24 GB. Detailed routing of one unit took from 4.3 GB to more than 13 GB, so `PNR_JOBS` is 1 by
-  default. The deparser and the classifier were still running when the figures were read, the
-  ingress and the lookup were stopped in global placement for time, and the parser, the control
+  compressor, the realigner and the deparser met setup and hold after global routing and were
+  stopped in detailed routing by the kernel's out-of-memory kill, because several routing runs
+  shared the 24 GB. Detailed routing of one unit took from 4.3 GB to more than 14 GB, so
+  `PNR_JOBS` is 1 by default. The classifier missed setup by 111 ps after clock tree synthesis
+  (Layout) and was stopped in global routing for time, the ingress and the lookup were stopped in global placement for time, and the parser, the control
   plane, the CRC unit and the context engine were not run. The best figures of the units not yet
   routed are those of their earlier placements (Layout).
 - The context engine, the CRC unit, the control plane and the parser have about 700,000, 610,000,
