@@ -204,6 +204,7 @@ pnr:
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@mkdir -p $(PNR_BUILD)/$*
+	rm -f $(PNR_BUILD)/$*/report.txt
 	$(MAKE) --no-print-directory pnr-unit UNIT=$* $(PNR_FLOOR_$*) \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || (tail -n 20 $(PNR_BUILD)/$*/flow.log; exit 1)
 
