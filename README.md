@@ -648,8 +648,8 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
 - Simulation only: with random power-on values, a reset already low at time zero gives the flops no
   edge until the first clock, so the reset checks of the bound checkers start at the second edge.
 - The CI run misses its CPU limit of 150 minutes. A clean-clone `.ci/run` with an empty HOME on
-  the 8-core machine passed in 46 min 11 s of wall time and 227 min 49 s of CPU time (user
-  12,727 s, system 942 s): lint, 37 test targets, elab, every proof task but the listed one, 74
+  the 8-core machine, beside layout runs, passed in 50 min 45 s of wall time and 236 min 56 s of
+  CPU time (user 12,888 s, system 1,328 s): lint, 37 test targets, elab, every proof task but the listed one, 74
   mutants killed, 2 proved equivalent, 2 waived, and 99.3% of lines, 99.8% of branches and 43 of 43
   cover points. The best figure, with three jobs (`JOBS=3`) on the RTL before the highest `SN` sent,
   was 203 min 33 s. Measured target by target with three jobs, `lint` took 49 s of CPU time, `test`
