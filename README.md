@@ -366,9 +366,9 @@ no violation:
 | `pmap_realigner` | detailed routing | setup and hold met, 4,833 hold buffers at the macro write data | 61 min, 10.1 GB, in the first pass |
 | `pmap_deparser` | detailed routing | setup and hold met, 5,165 hold buffers at the macro write data | 71 min, 14.5 GB, in the first pass |
 
-The classifier, on its die of 244 µm, missed setup after clock tree synthesis by 111 ps on 14
-endpoints, from its S13 pick (`match_pick_vector_s13`), and was stopped in global routing for
-time. The ingress and the lookup were stopped in global placement for time, and the parser, the control
+The classifier, on its die of 244 µm, missed setup by 111 ps on 14 endpoints after clock tree
+synthesis and by 188 ps on 16 endpoints after global routing, into its S13 pick
+(`match_pick_vector_s13`), and was stopped at the start of detailed routing for time. The ingress and the lookup were stopped in global placement for time, and the parser, the control
 plane, the CRC unit and the context engine were not started. The context engine's first run was
 stopped in synthesis after two hours, still in ABC.
 
@@ -563,8 +563,8 @@ in a copy of the control plane without the reset of `commit_state_q[0]`, which p
   compressor, the realigner and the deparser met setup and hold after global routing and were
   stopped in detailed routing by the kernel's out-of-memory kill, because several routing runs
   shared the 24 GB. Detailed routing of one unit took from 4.3 GB to more than 14 GB, so
-  `PNR_JOBS` is 1 by default. The classifier missed setup by 111 ps after clock tree synthesis
-  (Layout) and was stopped in global routing for time, the ingress and the lookup were stopped in global placement for time, and the parser, the control
+  `PNR_JOBS` is 1 by default. The classifier missed setup by 188 ps after global routing (Layout)
+  and was stopped at the start of detailed routing for time, the ingress and the lookup were stopped in global placement for time, and the parser, the control
   plane, the CRC unit and the context engine were not run. The best figures of the units not yet
   routed are those of their earlier placements (Layout).
 - The context engine, the CRC unit, the control plane and the parser have about 700,000, 610,000,
