@@ -4,7 +4,7 @@
 import pathlib
 import sys
 
-from synth_figures import fail
+from synth_figures import fail, fields
 
 STAGES = (
     ("1_2_yosys.v", "synthesized"),
@@ -44,9 +44,8 @@ def main():
         report = work / "report.txt"
         values = {}
         if report.exists():
-            for line in report.read_text().splitlines():
-                name, _, value = line.partition(" ")
-                values.setdefault(name, value)
+            for name, value in fields(report):
+                values.setdefault(name, " ".join(value))
         signoff = values.get("signoff", "fail")
         if signoff == "pass":
             passed += 1
